@@ -1,0 +1,467 @@
+Flatfish-SCF interface specification
+=====================================
+
+Flatfish-SCF decodes the PDCCH of one monitoring occasion at a time. Soft bits arrive per CCE on an
+AXI4-Stream port and are stored in one of two LLR banks. Software programs a working set of tables
+over APB4 and arms it. When an armed set and a full bank are both present, an occasion starts: the
+working set is copied to a shadow set, every candidate and DCI size pair becomes a hypothesis, and each
+hypothesis is rate-recovered and decoded by order-1 SC-flip with a distributed CRC. Every hypothesis
+gets exactly one 32-byte record, and records leave in hypothesis order through a FIFO read over APB.
+
+This document fixes everything that is visible at the ports and registers, and every timing rule
+needed to predict the start and stop cycle of every decoding attempt. It describes the single-core
+build (top ``ff_scf_ue``). The dual-core build is summarized at the end.
+
+.. code-block:: text
+
+   AXI4-Stream --> LLR banks --> rate recovery --+--> SC core --> reorder --> FIFO --> APB
+                       ^          frozen set ----+       ^          buffer
+   APB --> registers --+--> shadow set --> scheduler ----+
+   frame timer --------+
+
+Ports
+-----
+
+All ports are synchronous to ``clk_i``. Bus request and response structs are type parameters of the
+top, with the defaults of ``ff_pkg`` shown here.
+
+================  =====  ===============  =================================================
+Port              Dir    Type             Description
+================  =====  ===============  =================================================
+``clk_i``         in     logic            Clock, 480 MHz
+``rst_ni``        in     logic            Asynchronous reset, active low
+``llr_req_i``     in     ff_axis_req_t    TVALID, TDATA (48 bits), TUSER (1 bit), TLAST
+``llr_rsp_o``     out    ff_axis_rsp_t    TREADY
+``apb_req_i``     in     ff_apb_req_t     PSEL, PENABLE, PWRITE, PADDR (12 bits), PWDATA, PSTRB, PPROT
+``apb_rsp_o``     out    ff_apb_rsp_t     PREADY, PRDATA, PSLVERR
+``stamp_i``       in     ff_stamp_t       Frame timer: slot (8 bits) and symbol (4 bits)
+``irq_o``         out    logic            Interrupt, level, active high
+================  =====  ===============  =================================================
+
+Clock and reset
+---------------
+
+The block has one clock and one reset, so there is one reset domain. While ``rst_ni`` is low, TREADY
+and PREADY are low and ``irq_o`` is low. Reset returns every unit to idle, drops any occasion in
+progress without records, empties both LLR banks, the reorder buffer and the FIFO, and sets every
+register to its reset value. In the first cycle after ``rst_ni`` rises the block accepts an APB
+access and, if TREADY is high, a stream beat, exactly as in any later cycle.
+
+Soft values
+-----------
+
+An input LLR is a 6-bit two's complement value, positive meaning bit 0, already descrambled. Every
+internal LLR is 8-bit two's complement and saturates at -127 and +127, so -128 never occurs. Saturating
+addition is written ``sat(x) = min(127, max(-127, x))``.
+
+LLR stream
+----------
+
+Beat format
+~~~~~~~~~~~
+
+TDATA carries eight LLRs, lane ``i`` in bits ``6i+5:6i``, lane 0 first in stream order. TUSER bit 0 is
+set on the first beat of an occasion, and TLAST on its last beat. An occasion of C CCEs carries CCE 0
+to C-1 in order, 108 LLRs each, packed eight to a beat across CCE boundaries, so it takes
+``ceil(108 C / 8)`` beats. Lanes of the last beat past LLR ``108 C`` are ignored.
+
+Occasions and banks
+~~~~~~~~~~~~~~~~~~~
+
+The intake numbers occasions in the order their first beats are accepted, from 0 after reset, modulo
+256. Occasion ``k`` is written to bank ``k mod 2``. A bank is in one of four states.
+
+=======  =====  =========================================================================
+State    Code   Meaning
+=======  =====  =========================================================================
+free     0      holds nothing
+filling  1      receives the beats of an occasion
+full     2      holds a closed occasion that has not started
+owned    3      holds the LLRs of the running occasion
+=======  =====  =========================================================================
+
+A bank becomes filling when the first beat of its occasion is written, full when its occasion closes,
+owned at occasion start, and free when the running occasion releases it. The running occasion
+releases its bank exactly once, in the cycle in which its last hypothesis leaves the prep stage (see
+Scheduling), whatever that hypothesis's outcome. An occasion with no valid hypothesis releases its bank
+in occasion cycle 1. The slot and symbol on ``stamp_i`` are latched in the cycle the first beat of an
+occasion is accepted and become the stamp of every record of that occasion.
+
+Intake rules
+~~~~~~~~~~~~
+
+The intake is either outside an occasion, filling a bank, or holding a first beat.
+
+- Outside an occasion, TREADY is high only when the bank of the next occasion is free. A beat with
+  TUSER set is accepted and starts the next occasion. A beat without TUSER is accepted and dropped,
+  and ERR.STREAM_STRAY is set.
+- While filling, TREADY is high. A beat without TUSER is written, or dropped once 96 CCEs are complete
+  (the overflow case below). A beat with TLAST closes the occasion.
+- A beat with TUSER that arrives while filling is accepted into a one-beat holding register. The
+  current occasion closes as if its previous beat had carried TLAST, and ERR.STREAM_MARKER is set.
+  TREADY then stays low until the bank of the new occasion is free, when the held beat becomes the
+  first beat of that occasion. Nothing is lost and the pairing of arms and occasions is kept.
+- After reset the intake is outside an occasion, so beats of an occasion that was cut by the reset are
+  dropped until the next first beat.
+
+An occasion that closes after B beats holds ``C = min(96, floor(8 B / 108))`` whole CCEs. When
+``8 B - 108 floor(8 B / 108)`` is 8 or more and fewer than 96 CCEs are complete, the last CCE is
+partial: its LLRs are ignored and ERR.STREAM_PARTIAL is set. Beats that start at or after LLR
+``96 * 108`` of an occasion are accepted and dropped, and ERR.STREAM_OVERFLOW is set once for that
+occasion. TREADY is registered and never depends on TVALID, TDATA, TUSER or TLAST in the same cycle.
+
+Registers
+---------
+
+The APB4 completer has a 12-bit byte address and 32-bit data. Every access takes zero wait states
+(PREADY high in the first access cycle), except a read of the record window, which takes exactly one
+wait state. PPROT is ignored. A write must have PSTRB equal to 4'b1111. An access that ends with
+PSLVERR high changes no register, except the error flag that it sets, and reads as zero.
+
+PSLVERR is returned for a write with another PSTRB, a write to a read-only register, an access to an
+unmapped address, a write to the working set while ARMED is set, a refused ARM, a write of RETRIES
+above 8, a write of a SIZE entry with VALID set and A outside 12 to 140, and a read of the record
+window while the FIFO is empty.
+
+The working set is RETRIES, DEADLINE, SIZE, RNTI and CAND. Reads always return the working set.
+
+=======  ==============  ======  =====================================================  =============
+Offset   Name            Access  Fields                                                  Reset
+=======  ==============  ======  =====================================================  =============
+0x000    ID              RO      31:0 identifier 0x4646_0100                             0x46460100
+0x004    BUILD           RO      1:0 cores, 2 sink (0 FIFO, 1 ring), 15:8 FIFO records,  build value
+                                 23:16 reorder slots
+0x008    CTRL            RW      0 ARM (write 1 arms, reads ARMED), 1 QUIESCE             0
+0x00C    STATUS          RO      0 ARMED, 1 RUNNING, 2 IDLE, 5:4 bank 0 state,           0
+                                 7:6 bank 1 state, 15:8 last started occasion,
+                                 21:16 FIFO level, 31:24 next stream occasion
+0x010    ABORT           WO      7:0 occasion number                                      0
+0x014    ERR             W1C     see below                                                0
+0x018    IRQ_STATUS      W1C     0 RECORD, 1 OCC_DONE, 2 ERROR                            0
+0x01C    IRQ_ENABLE      RW      0 RECORD, 1 OCC_DONE, 2 ERROR                            0
+0x020    RETRIES         RW      3:0 T, flip retries per hypothesis (0 to 8)              0
+0x024    DEADLINE        RW      19:0 deadline in occasion cycles                         0xFFFFF
+0x028    HYP_COUNT       RO      8:0 hypotheses in the working set                        0
+0x040+4i SIZE i (i<4)    RW      7:0 A, 31 VALID                                          0
+0x060+4i RNTI i (i<8)    RW      15:0 RNTI, 31 ENABLE                                     0
+0x100+4i CAND i (i<64)   RW      4:0 L, 14:8 start CCE, 19:16 size mask                   0
+0x200+4w RECORD w (w<8)  RO      word w of the record at the FIFO head                    0
+=======  ==============  ======  =====================================================  =============
+
+Unlisted bits read as zero and ignore writes. Reads of ABORT return zero.
+
+ERR bits are set by events and cleared by writing one. An event in the cycle of a clearing write keeps
+the bit set.
+
+===  =================  =========================================================================
+Bit  Name               Event
+===  =================  =========================================================================
+0    STREAM_PARTIAL     an occasion closed with a partial last CCE
+1    STREAM_OVERFLOW    an occasion carried more than 96 CCEs
+2    STREAM_MARKER      a first beat arrived inside an occasion
+3    STREAM_STRAY       a beat without TUSER arrived outside an occasion
+4    ARM_REFUSED        an ARM write was refused
+5    ABORT_IGNORED      an ABORT write named no running occasion
+6    FIFO_EMPTY         the record window was read while the FIFO was empty
+===  =================  =========================================================================
+
+IRQ_STATUS bits are set by events and cleared by writing one, with the same rule for an event in the
+clearing cycle. RECORD is set when a record enters the FIFO. OCC_DONE is set when the last record of an
+occasion enters the FIFO, or in occasion cycle 1 of an occasion with no hypotheses. ERROR is set in
+every cycle in which any ERR event occurs. ``irq_o`` is registered and equals the OR of IRQ_STATUS AND
+IRQ_ENABLE of the previous cycle.
+
+STATUS.RUNNING is high from the start of an occasion until it has finished (see Scheduling).
+STATUS.IDLE is high while QUIESCE is set, no occasion runs, the reorder buffer is empty and no record
+is being written into the FIFO.
+
+Arming
+~~~~~~
+
+HYP_COUNT is the sum over all 64 CAND entries of the number of bits set in the size mask. An ARM write
+is refused, with PSLVERR and ERR.ARM_REFUSED, when ARMED is already set, when HYP_COUNT exceeds 64, or
+when no RNTI entry is enabled. An accepted ARM sets ARMED from the cycle after its access. ARMED is
+cleared in the cycle after the occasion start that takes the set. The n-th accepted ARM pairs with the
+n-th occasion on the stream. QUIESCE stops occasions from starting while it is set, and an occasion that
+is running finishes normally.
+
+ABORT is decoded, but aborting an occasion is not built in this release. Every ABORT write sets
+ERR.ABORT_IGNORED and has no other effect.
+
+Record window
+~~~~~~~~~~~~~
+
+A read of RECORD w returns word w of the record at the FIFO head, after one wait state. A read of
+RECORD 7 pops that record, so eight reads in order consume one record. Any word can be read any number
+of times before the pop. While the FIFO is empty a read returns zero with PSLVERR and sets
+ERR.FIFO_EMPTY. The window read has priority over the record writer at the FIFO memory, so a read never
+takes more than one wait state. STATUS.FIFO_LEVEL counts complete records.
+
+Hypotheses
+----------
+
+At occasion start the working set is copied into the shadow set, which the occasion uses throughout.
+Hypotheses are numbered from 0 in CAND order, and within a candidate by ascending size index, over the
+set bits of each size mask. A hypothesis of candidate c and size index z has L = CAND c.L, start CCE
+s = CAND c.start, A = SIZE z.A and K = A + 24. It is invalid, and gets an INVALID record without any
+attempt, when any of these holds:
+
+- L is not 1, 2, 4, 8 or 16;
+- ``s + L`` exceeds C, the whole CCEs loaded in the occasion's bank;
+- SIZE z is not valid;
+- fewer than K positions remain outside the pre-frozen set, which for these aggregation levels happens
+  exactly when L = 1 and K > 108.
+
+Code parameters
+---------------
+
+For a valid hypothesis E = 108 L. N follows TS 38.212 clause 5.3.1 with n_min = 5, n_max = 9 and
+R_min = 1/8, which for K from 36 to 164 gives N = 128 for L = 1, 256 for L = 2 and 512 for L = 4, 8 and
+16. Rate matching is repetition when E >= N, puncturing when 16 K <= 7 E, and shortening otherwise
+(TS 38.212 clause 5.4.1.1). The pre-frozen set and the frozen set follow TS 38.212 clause 5.3.1.2,
+with ``n_PC = 0``. The sub-block interleaver J(n) is the one of TS 38.212 clause 5.4.1.1. Bit-interleaving
+of coded bits is not used (``I_BIL = 0``).
+
+Channel LLRs
+~~~~~~~~~~~~
+
+The hypothesis reads LLRs ``e_0`` to ``e_(E-1)``, which are LLRs 0 to 107 of CCE s, then of CCE s+1,
+and so on. Rate recovery builds N channel LLRs ``y_0`` to ``y_(N-1)`` in rate-matching order:
+
+- repetition: ``y_n = sat(sum of e_k over k < E with k mod N = n)``, the sum saturating after every
+  addition in increasing k;
+- puncturing: ``y_n = 0`` for ``n < N - E`` and ``y_n = e_(n-N+E)`` otherwise;
+- shortening: ``y_n = e_n`` for ``n < E`` and ``y_n = +127`` otherwise.
+
+The LLR of codeword bit ``d_J(n)`` is ``y_n``. Because every input is at most 32 in magnitude and a
+position is hit at most four times, repetition saturates only at -128, which becomes -127.
+
+Schedule mask
+~~~~~~~~~~~~~
+
+The schedule mask decides which leaves the decoder skips. For N = 128 and 256 it is the frozen set of
+the hypothesis. For N = 512 it is the intersection of the frozen sets for L = 4 (E = 432) and L = 8
+(E = 864) at the same K, so that one schedule serves L = 4, 8 and 16. A leaf that is in the frozen set
+but not in the schedule mask is decoded and forced to 0.
+
+Decoding
+--------
+
+Tree and arithmetic
+~~~~~~~~~~~~~~~~~~~
+
+The code tree has the root at stage ``n = log2 N`` and leaves at stage 0. Node ``(s, j)`` covers bits
+``j 2^s`` to ``(j + 1) 2^s - 1`` and holds ``2^s`` LLRs ``alpha``. The root's ``alpha_m`` is the LLR of
+``d_m``. With ``h = 2^(s-1)`` the children of a node are computed as
+
+- left child: ``f(alpha_i, alpha_(i+h)) = (sign(a) xor sign(b)) ? -min(|a|, |b|) : min(|a|, |b|)``;
+- right child: ``g(alpha_i, alpha_(i+h), beta_i) = beta_i ? sat(b - a) : sat(b + a)``, with
+  ``a = alpha_i`` and ``b = alpha_(i+h)``,
+
+where ``beta`` are the partial sums of the left child, and the partial sums of a node are
+``[beta_left xor beta_right, beta_right]``. A leaf's bit is 1 when its LLR is negative and 0 otherwise,
+except that a leaf in the frozen set is 0. Its reliability is the magnitude of its 8-bit LLR.
+
+Steps
+~~~~~
+
+A node is Rate-0 when every leaf it covers is in the schedule mask. A Rate-0 node is skipped with no
+cycles, and its partial sums are zero. The decoder visits the root, and a visit of a node at stage
+``s >= 1`` does, in order: if the left child is not Rate-0, an f step into it and a visit of it; then, if
+the right child is not Rate-0, a g step into it and a visit of it. A step leaving a node at stage ``s``
+takes ``ceil(2^(s-1) / 64)`` cycles.
+
+A node X at stage 1 to 5 with exactly one child that is not Rate-0 is a merge node. The step into a
+merge node is taken in the same cycle as the step from it to its child, unless the step into the merge
+node was itself taken in the cycle of the step into its parent. So along a chain of merge nodes the
+steps pair up from the top down. A leaf's bit is decided at the end of the cycle of the step that
+produced its LLR, and at most one bit is decided per cycle.
+
+Attempt timing
+~~~~~~~~~~~~~~
+
+An attempt that starts in cycle ``t`` takes ``S = 2`` setup cycles, then its steps from cycle ``t + 2``
+in order, one step cycle after another with no gap. Let q be the number of step cycles up to and
+including the one in which the stop bit is decided. The attempt's last cycle is ``t + S + q - 1 + D``
+with ``D = 2``, and its length is ``S + q + D``. Bits decided after the stop bit's cycle are discarded.
+The full length ``L_full(N, K)`` is the length when the stop bit is the last information or CRC bit in
+bit order, which is also the last step of the schedule. With no skipping, an N = 512 attempt would take
+1,032 step cycles.
+
+Distributed CRC and stop
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The K bits outside the frozen set are the information and CRC bits. The k-th of them in bit order
+carries ``c_Pi(k)``, where Pi is the DCI interleaver of TS 38.212 clause 5.3.1.1 for this K
+(``Pi(k) = Pi_max(m) - (164 - K)`` over the entries of ``Pi_max`` not less than ``164 - K``, in order).
+Role ``Pi(k) < A`` is payload bit ``a_Pi(k)``, and role ``Pi(k) >= A`` is CRC bit ``i = Pi(k) - A``.
+
+A 24-bit syndrome starts at the CRC of the 24 leading ones of TS 38.212 clause 7.3.2 for this A, and
+every payload bit ``a_j`` decided as 1 adds ``x^(A+23-j) mod g(x)``, with g the CRC24C generator. When
+CRC bit i is decided, its parity is the syndrome's coefficient for CRC bit i (the coefficient of
+``x^(23-i)``) xor the decided bit.
+
+- For i < 8 a parity of 1 stops the attempt as failed.
+- For i >= 8 every RNTI in the mask whose bit ``15 - (i - 8)`` differs from the parity leaves the mask
+  (RNTI bit 15 goes with CRC bit 8). The attempt stops as failed when the mask becomes empty.
+
+The mask starts as the set of enabled RNTI entries of the shadow set. An attempt passes when its last
+information or CRC bit is decided with no failure and the mask not empty. The matched RNTI is the
+lowest index left in the mask, and the payload is ``a_0`` to ``a_(A-1)`` as decided.
+
+Flip list
+~~~~~~~~~
+
+During the first attempt of a hypothesis every information or CRC decision up to and including the stop
+bit is offered to the flip list. The list keeps the T smallest reliabilities in ascending order. A new
+decision whose reliability equals one already in the list goes after it. Retry r (1 to T) decodes
+again from bit 0 with the decision of list entry r inverted and stops by the same rules. Flip retries
+are not built in this release: every hypothesis makes one attempt, and RETRIES is stored but has no
+effect.
+
+Scheduling
+----------
+
+All cycle figures below count from occasion start. The occasion counter is 0 in the start cycle,
+counts every cycle and saturates at 0xFFFFF.
+
+Occasion start
+~~~~~~~~~~~~~~
+
+An occasion starts in the first cycle in which all of these hold: ARMED is set, the bank of the next
+occasion in order is full (from the cycle after the beat that closed it was accepted, which is the
+held first beat of the next occasion when a first beat closed it), the previous occasion
+has finished (from the cycle after its last record was written into the reorder buffer), and QUIESCE
+is clear. In that cycle the shadow set is latched, the bank becomes owned and the record stamp and
+occasion number are taken from the bank.
+
+Prep stage
+~~~~~~~~~~
+
+One prep stage takes the hypotheses in order. It may decide on hypothesis h from cycle 1 for h = 0, and
+from the cycle after it finished with h-1 otherwise. It decides in the first such cycle in which the
+reorder buffer holds fewer than 8 records (counting a record from the cycle its hypothesis is decided
+until the cycle it retires, inclusive) and one of these holds:
+
+- h is invalid: an INVALID record is written in that cycle, and the stage is finished with h;
+- the counter is greater than DEADLINE: a DEADLINE_SKIPPED record is written in that cycle, and the
+  stage is finished with h;
+- an input set of the core is free: prep of h starts in that cycle, takes
+  ``P(L) = max(9 L, 64) + 8`` cycles, and the stage is finished with h in its last cycle.
+
+The core has two input sets, used alternately. A set is free from the start of the occasion, and again
+from the cycle after the attempt that used it stops or after its hypothesis was skipped at dispatch.
+The last hypothesis leaving the prep stage releases the bank in the cycle the stage finishes with it.
+
+Dispatch and deadline
+~~~~~~~~~~~~~~~~~~~~~
+
+A prepped set is ready from the cycle after its prep's last cycle. The core takes ready sets in prep
+order. It considers a ready set in the first cycle t in which the set is ready and the core is not
+running an attempt (the core is free again in the cycle after an attempt's last cycle). If
+``t + L_full <= DEADLINE`` the attempt starts in cycle t. Otherwise the hypothesis gets a
+DEADLINE_SKIPPED record in cycle t, and the core may consider the next ready set in cycle t + 1. No
+attempt therefore ends after the deadline.
+
+Results and the reorder buffer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An attempt whose last cycle is ``t_e`` writes its record into the reorder buffer in cycle ``t_e + 1``,
+FOUND if it passed and FAILED otherwise. Records retire from the reorder buffer into the FIFO writer in
+hypothesis order, one per cycle at most, from the cycle after they were written, whenever the FIFO
+writer accepts one. The FIFO writer accepts a record when it is not already holding one, writes it to
+the FIFO memory in eight word cycles once the FIFO has room, and is ready for the next record in the
+cycle after the last word. An occasion has finished from the cycle after its last record was written
+into the reorder buffer, and an occasion with no hypotheses has finished from occasion cycle 2.
+
+Records
+-------
+
+Every hypothesis gets exactly one record of eight 32-bit words. Word w is read at RECORD w.
+
+====  =======  ================  ===========================================================
+Word  Bits     Field             Content
+====  =======  ================  ===========================================================
+0     3:0      status            see the status table
+0     7:4      attempts          attempts made (0 without an attempt)
+0     15:8     occasion          stream occasion number
+0     21:16    hypothesis        hypothesis index within the occasion
+0     23:22    size index        SIZE entry of the hypothesis
+0     26:24    RNTI index        matched RNTI entry (FOUND), else 0
+0     31:27    L                 aggregation level as programmed
+1     6:0      start CCE         as programmed
+1     7        unchecked         reserved for duplicate suppression, 0
+1     15:8     A                 A of the SIZE entry as programmed
+1     24:16    stop bit          bit index of the stop bit of the last attempt, else 0
+2     8:0      flipped bit       bit flipped by the last attempt, else 0
+2     15:10    kept hypothesis   reserved for duplicate suppression, 0
+2     23:16    slot              stamp of the occasion
+2     27:24    symbol            stamp of the occasion
+3-7   ...      payload           bit ``a_j`` at word ``3 + j / 32``, bit ``j mod 32``, for
+                                 j < A on FOUND; every other payload bit is 0
+7     31:12    completion cycle  see below
+====  =======  ================  ===========================================================
+
+Reserved bits are zero. The completion cycle is the last cycle of the last attempt, or, for a record
+without an attempt, the cycle in which its outcome was decided.
+
+=====  ================  =================================================================
+Code   Status            Meaning
+=====  ================  =================================================================
+1      FOUND             an attempt passed under the RNTI index given
+2      FAILED            every attempt failed
+3      DEADLINE_SKIPPED  the first attempt could not fit before the deadline
+4      RETRIES_CUT       a retry could not fit before the deadline (with flip retries)
+5      ABORTED           the occasion was aborted (with abort)
+6      INVALID           the hypothesis is invalid
+7      DUPLICATE         the same DCI was found at another level (with duplicate suppression)
+=====  ================  =================================================================
+
+Codes 4, 5 and 7 are not produced in this release.
+
+Where requests meet
+-------------------
+
+==================================================  ===================================================
+Case                                                Outcome
+==================================================  ===================================================
+working-set write in the cycle of occasion start    refused with PSLVERR, since ARMED is still set
+ARM write in the cycle of occasion start            refused with PSLVERR, since ARMED is still set
+W1C write in the cycle of a new event                the bit stays set
+record window read and record write to the FIFO     the read is served first, the writer waits a cycle
+pop and record completion in one cycle              FIFO level unchanged
+bank release and a waiting first beat                the beat is taken from the cycle after release
+first beat while filling and the other bank owned   beat held, occasion closed, TREADY low until free
+==================================================  ===================================================
+
+Observation points
+------------------
+
+The top drives a struct ``mon`` of type ``ff_mon_t`` that the testbench's monitor reads by hierarchical
+reference (``dut.mon``). It carries no function and synthesis removes it.
+
+=======================  ==================================================================
+Field                    Meaning
+=======================  ==================================================================
+sched.occ_start          high in the start cycle of an occasion
+sched.occasion           number of the running occasion
+sched.cycle              occasion counter
+sched.prep_start         high in the first cycle of a prep, with sched.prep_hyp
+sched.record_write       high when a record is written into the reorder buffer, with
+                         sched.record_hyp
+sched.retire             high when a record retires into the FIFO writer
+core[c].attempt_start    high in the first cycle of an attempt, with hyp and retry
+core[c].decision         high when a leaf bit is decided, with bit_index, bit_value, bit_info
+                         (1 for an information or CRC bit) and magnitude (reliability)
+core[c].attempt_stop     high in the last cycle of an attempt, with pass and stop_bit
+=======================  ==================================================================
+
+Decisions reported after the stop bit's cycle belong to no attempt.
+
+Dual-core build
+---------------
+
+The dual-core build ``ff_scf_ue2`` is not built in this release. It will share every rule above, with
+two cores fed by the one prep stage (the next hypothesis going to the core that frees a set first,
+core 0 on a tie) and an AXI4 manager writing each record as one 32-byte burst to a ring in memory in
+place of the FIFO.

@@ -1,0 +1,218 @@
+module ff_crc
+  import ff_pkg::*;
+  import ff_tables_pkg::*;
+(
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    input  logic                                       start_i,
+    input  logic     [      KWidth-1:0]                k_i,
+    input  logic     [      AWidth-1:0]                a_i,
+    input  logic     [      CrcLen-1:0]                crc_ones_i,
+    input  logic     [        KMax-1:0][RoleWidth-1:0] roles_i,
+    input  ff_rnti_t [     NumRnti-1:0]                rnti_i,
+    input  logic                                       bit_valid_i,
+    input  logic                                       bit_i,
+    output logic                                       stop_o,
+    output logic                                       pass_o,
+    output logic     [RntiIdxWidth-1:0]                rnti_idx_o,
+    output logic     [        AMax-1:0]                payload_o
+);
+
+  localparam int unsigned CrcIdxWidth = $clog2(CrcLen);
+  localparam int unsigned ColumnCount = $size(FF_CRC_COL);
+  localparam int unsigned ColumnIdxWidth = $clog2(ColumnCount);
+  localparam int unsigned RntiTailBase = CrcLen - 1;
+  localparam int unsigned RntiPosWidth = $clog2(RntiWidth);
+
+  typedef enum logic [1:0] {
+    CrcIdle,
+    CrcPrime,
+    CrcRun,
+    CrcStopped
+  } crc_state_e;
+
+  // role of one information bit, with everything the decision cycle needs
+  typedef struct packed {
+    logic                 payload;
+    logic [RoleWidth-1:0] role;
+    logic [CrcLen-1:0]    column;
+    logic                 plain;
+    logic [CrcLen-1:0]    select;
+    logic [NumRnti-1:0]   rnti_bits;
+    logic                 last;
+  } bit_info_t;
+
+  crc_state_e state_q, state_d;
+
+  logic [AWidth-1:0] a_q;
+  logic [KWidth-1:0] k_q;
+  logic [KWidth:0] fetch_idx_q;
+  logic [RoleWidth-1:0] role_next_q;
+  bit_info_t info_q;
+
+  logic [CrcLen-1:0] syndrome_q;
+  logic [NumRnti-1:0] mask_q;
+  logic pass_q;
+  logic [AMax-1:0] payload_q;
+
+  // bit info from a role
+  function automatic bit_info_t info_of(input logic [RoleWidth-1:0] role,
+                                        input logic [AWidth-1:0] a, input logic last,
+                                        input ff_rnti_t [NumRnti-1:0] rnti);
+    bit_info_t info;
+    logic [AWidth:0] column_idx;
+    logic [RoleWidth-1:0] crc_idx;
+    logic [CrcIdxWidth-1:0] crc_bit;
+    logic [RntiPosWidth-1:0] rnti_pos;
+
+    info = '0;
+    info.role = role;
+    info.last = last;
+    info.payload = role < a;
+
+    column_idx = {1'b0, a} + (AWidth + 1)'(CrcLen - 1) - (AWidth + 1)'(role);
+    if (info.payload && (column_idx < (AWidth + 1)'(ColumnCount))) begin
+      info.column = FF_CRC_COL[ColumnIdxWidth'(column_idx)];
+    end
+
+    crc_idx = role - a;
+    crc_bit = CrcIdxWidth'(crc_idx);
+    if (!info.payload && (crc_idx < RoleWidth'(CrcLen))) begin
+      info.select = CrcLen'(1) << crc_bit;
+      info.plain = crc_idx < RoleWidth'(CrcPlainBits);
+      rnti_pos = RntiPosWidth'(RntiTailBase - int'(crc_bit));
+      for (int r = 0; r < NumRnti; r++) begin
+        info.rnti_bits[r] = rnti[r].rnti[rnti_pos];
+      end
+    end
+    return info;
+  endfunction
+
+  // decision
+  logic decide;
+  logic parity;
+  logic plain_fail;
+  logic [NumRnti-1:0] mask_next;
+  logic stop_now;
+
+  assign decide = (state_q == CrcRun) && bit_valid_i;
+  assign parity = (^(syndrome_q & info_q.select)) ^ bit_i;
+  assign plain_fail = !info_q.payload && info_q.plain && parity;
+
+  always_comb begin
+    mask_next = mask_q;
+    if (!info_q.payload && !info_q.plain) begin
+      mask_next = mask_q & ~(info_q.rnti_bits ^{NumRnti{parity}});
+    end
+  end
+
+  assign stop_now = plain_fail || (!info_q.payload && (mask_next == '0)) || info_q.last;
+
+  // state
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      CrcIdle: ;
+      CrcPrime: state_d = CrcRun;
+      CrcRun: if (decide && stop_now) state_d = CrcStopped;
+      CrcStopped: ;
+      default: state_d = CrcIdle;
+    endcase
+    if (start_i) state_d = CrcPrime;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= CrcIdle;
+    end else begin
+      state_q <= state_d;
+    end
+  end
+
+  // role prefetch, two bits ahead
+  logic [RoleWidth-1:0] role_fetch;
+
+  always_comb begin
+    role_fetch = '0;
+    if (fetch_idx_q < (KWidth + 1)'(KMax)) begin
+      role_fetch = roles_i[fetch_idx_q[KWidth-1:0]];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a_q <= '0;
+      k_q <= '0;
+      fetch_idx_q <= '0;
+      role_next_q <= '0;
+      info_q <= '0;
+    end else if (state_q == CrcPrime) begin
+      a_q <= a_i;
+      k_q <= k_i;
+      fetch_idx_q <= (KWidth + 1)'(2);
+      role_next_q <= roles_i[1];
+      info_q <= info_of(roles_i[0], a_i, k_i == KWidth'(1), rnti_i);
+    end else if (decide) begin
+      fetch_idx_q <= fetch_idx_q + 1'b1;
+      role_next_q <= role_fetch;
+      info_q <= info_of(role_next_q, a_q, fetch_idx_q == {1'b0, k_q}, rnti_i);
+    end
+  end
+
+  // syndrome, mask and payload
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      syndrome_q <= '0;
+      mask_q <= '0;
+      pass_q <= 1'b0;
+      payload_q <= '0;
+    end else if (start_i) begin
+      syndrome_q <= '0;
+      mask_q <= '0;
+      pass_q <= 1'b0;
+      payload_q <= '0;
+    end else if (state_q == CrcPrime) begin
+      syndrome_q <= crc_ones_i;
+      for (int r = 0; r < NumRnti; r++) begin
+        mask_q[r] <= rnti_i[r].enable;
+      end
+    end else if (decide) begin
+      if (info_q.payload && bit_i) begin
+        syndrome_q <= syndrome_q ^ info_q.column;
+      end
+      if (info_q.payload && (info_q.role < RoleWidth'(AMax))) begin
+        payload_q[info_q.role] <= bit_i;
+      end
+      mask_q <= mask_next;
+      pass_q <= info_q.last && !plain_fail && (mask_next != '0);
+    end
+  end
+
+  // lowest index left
+  always_comb begin
+    rnti_idx_o = '0;
+    for (int r = NumRnti - 1; r >= 0; r--) begin
+      if (mask_q[r]) rnti_idx_o = RntiIdxWidth'(r);
+    end
+  end
+
+  assign stop_o = state_q == CrcStopped;
+  assign pass_o = pass_q;
+  assign payload_o = payload_q;
+
+`ifndef SYNTHESIS
+  a_no_bit_early :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == CrcPrime |-> !bit_valid_i);
+  a_pass_has_rnti :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pass_q |-> mask_q != '0);
+  a_pass_only_stopped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pass_q |-> state_q == CrcStopped);
+  a_fetch_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      decide |-> fetch_idx_q <= (KWidth + 1)'(KMax) + 1'b1);
+  a_k_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == CrcPrime |-> k_i >= KWidth'(1) && k_i <= KWidth'(KMax));
+`endif
+
+endmodule

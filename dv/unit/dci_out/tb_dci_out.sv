@@ -1,0 +1,214 @@
+module tb_dci_out;
+  import ff_pkg::*;
+
+  localparam int unsigned WatchdogCycles = 200000;
+  localparam int unsigned FifoRecords = CfgUe.fifo_records;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  int   errors = 0;
+  int   seed = 1;
+  int   cycle = 0;
+
+  always #5 clk = ~clk;
+  initial #1 rst_n = 1'b0;
+
+  ff_rec_t rec;
+  logic rec_valid;
+  logic rec_ready;
+  ff_win_req_t win_req;
+  ff_win_rsp_t win_rsp;
+  logic [5:0] level;
+  logic record_event;
+  logic occ_done_event;
+  logic busy;
+
+  ff_dci_out #(
+      .Cfg(CfgUe)
+  ) u_dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .rec_i           (rec),
+      .rec_valid_i     (rec_valid),
+      .rec_ready_o     (rec_ready),
+      .win_req_i       (win_req),
+      .win_rsp_o       (win_rsp),
+      .level_o         (level),
+      .record_event_o  (record_event),
+      .occ_done_event_o(occ_done_event),
+      .busy_o          (busy)
+  );
+
+  task automatic fail(input string msg);
+    errors++;
+    $error("%s", msg);
+  endtask
+
+  task automatic step();
+    @(posedge clk);
+    #1;
+  endtask
+
+  // records in flight, oldest first
+  ff_rec_t sent_q[$];
+  int entered = 0;
+  int popped = 0;
+  int taken = 0;
+  int last_taken = 0;
+  int done_seen = 0;
+
+  // writer timing by the word-cycle rule
+  bit holding = 1'b0;
+  int word_cycles = 0;
+  int expect_event = 0;
+
+  // window read expectations
+  bit rsp_due = 1'b0;
+  bit rsp_empty_exp;
+  logic [31:0] rsp_data_exp;
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WatchdogCycles) begin
+      fail("watchdog expired");
+      $finish;
+    end
+    if (rst_n) begin
+      // response of the previous cycle's request
+      if (win_rsp.valid != rsp_due) fail("window response not exactly one cycle after request");
+      if (rsp_due && win_rsp.valid) begin
+        if (win_rsp.empty != rsp_empty_exp) fail($sformatf("empty %0b", win_rsp.empty));
+        if (!rsp_empty_exp && win_rsp.data !== rsp_data_exp) begin
+          fail($sformatf("window data %h, expected %h", win_rsp.data, rsp_data_exp));
+        end
+        if (rsp_empty_exp && win_rsp.data != '0) fail("empty read returned data");
+      end
+
+      // events
+      if (record_event != (expect_event == cycle)) begin
+        fail($sformatf(
+             "record event %0b at cycle %0d, expected at %0d", record_event, cycle, expect_event));
+      end
+      if (record_event) entered++;
+      if (occ_done_event) done_seen++;
+      if (level != 6'(entered - popped)) begin
+        fail($sformatf("level %0d, expected %0d", level, entered - popped));
+      end
+
+      // writer rule: eight word cycles with room and no window read
+      if (busy != holding) fail("busy differs from the holding rule");
+      if (rec_ready == holding) fail("ready differs from the holding rule");
+      if (holding) begin
+        if (level < FifoRecords && !win_req.valid) word_cycles++;
+        if (word_cycles == RecordWords) begin
+          holding = 1'b0;
+          expect_event = cycle + 1;
+        end
+      end
+      if (rec_valid && rec_ready) begin
+        holding = 1'b1;
+        word_cycles = 0;
+        taken++;
+        if (rec.last) last_taken++;
+      end
+
+      // this cycle's request
+      rsp_due = win_req.valid;
+      if (win_req.valid) begin
+        rsp_empty_exp = level == 0;
+        if (level != 0) begin
+          rsp_data_exp = sent_q[0].record[32*win_req.word+:32];
+          if (win_req.word == 3'd7) begin
+            void'(sent_q.pop_front());
+            popped++;
+          end
+        end
+      end
+    end
+  end
+
+  // record source
+  int send_gap_max = 3;
+  int records_to_send = 0;
+  initial begin
+    rec = '0;
+    rec_valid = 1'b0;
+    @(posedge rst_n);
+    forever begin
+      @(posedge clk);
+      if (rec_valid && rec_ready) rec_valid <= 1'b0;
+      #1;
+      if (!rec_valid && records_to_send > 0 && $urandom_range(send_gap_max) == 0) begin
+        ff_rec_t r;
+        for (int w = 0; w < RecordWords; w++) r.record[32*w+:32] = $urandom;
+        r.last = $urandom_range(3) == 0;
+        rec = r;
+        rec_valid = 1'b1;
+        sent_q.push_back(r);
+        records_to_send--;
+      end
+    end
+  end
+
+  // reader, word by word or whole records
+  task automatic read_word(input int word);
+    win_req = '{valid: 1'b1, word: 3'(word)};
+    step();
+    win_req.valid = 1'b0;
+    step();
+    repeat ($urandom_range(2)) step();
+  endtask
+
+  task automatic read_records(input int count);
+    for (int n = 0; n < count; n++) begin
+      if ($urandom_range(3) == 0) read_word($urandom_range(6));
+      for (int w = 0; w < RecordWords; w++) read_word(w);
+    end
+  endtask
+
+  initial begin
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    win_req = '0;
+    repeat (3) step();
+    rst_n = 1'b1;
+
+    // empty reads
+    read_word(0);
+    read_word(7);
+
+    // fill past full, then drain while the writer waits
+    records_to_send = FifoRecords + 3;
+    send_gap_max = 0;
+    while (records_to_send > 0 || busy || rec_valid) begin
+      step();
+      if (level == FifoRecords && busy) break;
+    end
+    repeat (50) step();
+    if (level != FifoRecords) fail("fifo did not fill");
+    read_records(FifoRecords + 3);
+    repeat (40) step();
+    if (level != 0) fail("fifo did not drain");
+
+    // concurrent traffic
+    records_to_send = 120;
+    send_gap_max = 12;
+    for (int n = 0; n < 40; n++) begin
+      repeat ($urandom_range(30)) step();
+      if (level != 0) read_records(1);
+      else read_word($urandom_range(7));
+    end
+    while (records_to_send > 0 || busy || rec_valid || level != 0) begin
+      if (level != 0) read_records(1);
+      else step();
+    end
+    repeat (20) step();
+
+    if (entered != taken) fail($sformatf("%0d records taken, %0d entered", taken, entered));
+    if (done_seen != last_taken) fail("occasion-done events differ from last records");
+    if (sent_q.size() != 0) fail("records left over");
+    $display("records %0d", entered);
+    if (errors == 0) $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

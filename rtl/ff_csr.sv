@@ -1,0 +1,417 @@
+module ff_csr
+  import ff_pkg::*;
+#(
+    parameter ff_cfg_t Cfg = CfgUe,
+    parameter type apb_req_t = ff_apb_req_t,
+    parameter type apb_rsp_t = ff_apb_rsp_t
+) (
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  apb_req_t                        apb_req_i,
+    output apb_rsp_t                        apb_rsp_o,
+    output logic                            armed_o,
+    output logic                            quiesce_o,
+    input  logic                            occ_start_i,
+    output ff_set_t                         shadow_o,
+    input  logic                            running_i,
+    input  logic                            drained_i,
+    input  logic        [OccWidth-1:0]      last_occasion_i,
+    input  logic        [OccWidth-1:0]      next_stream_occasion_i,
+    input  logic        [NumBanks-1:0][1:0] bank_state_i,
+    input  logic        [         5:0]      fifo_level_i,
+    input  logic        [         3:0]      stream_err_i,
+    input  logic                            record_event_i,
+    input  logic                            occ_done_event_i,
+    output ff_win_req_t                     win_req_o,
+    input  ff_win_rsp_t                     win_rsp_i,
+    output logic                            irq_o
+);
+
+  localparam logic [31:0] IdValue = 32'h4646_0100;
+  localparam int unsigned NumErr = 7;
+  localparam int unsigned NumIrq = 3;
+
+  // register offsets
+  localparam logic [11:0] AddrId = 12'h000;
+  localparam logic [11:0] AddrBuild = 12'h004;
+  localparam logic [11:0] AddrCtrl = 12'h008;
+  localparam logic [11:0] AddrStatus = 12'h00C;
+  localparam logic [11:0] AddrAbort = 12'h010;
+  localparam logic [11:0] AddrErr = 12'h014;
+  localparam logic [11:0] AddrIrqStatus = 12'h018;
+  localparam logic [11:0] AddrIrqEnable = 12'h01C;
+  localparam logic [11:0] AddrRetries = 12'h020;
+  localparam logic [11:0] AddrDeadline = 12'h024;
+  localparam logic [11:0] AddrHypCount = 12'h028;
+
+  localparam int unsigned ErrStreamPartial = 0;
+  localparam int unsigned ErrArmRefused = 4;
+  localparam int unsigned ErrAbortIgnored = 5;
+  localparam int unsigned ErrFifoEmpty = 6;
+
+  localparam int unsigned IrqRecord = 0;
+  localparam int unsigned IrqOccDone = 1;
+  localparam int unsigned IrqError = 2;
+
+  typedef enum logic [3:0] {
+    RegNone,
+    RegId,
+    RegBuild,
+    RegCtrl,
+    RegStatus,
+    RegAbort,
+    RegErr,
+    RegIrqStatus,
+    RegIrqEnable,
+    RegRetries,
+    RegDeadline,
+    RegHypCount,
+    RegSize,
+    RegRnti,
+    RegCand,
+    RegRecord
+  } reg_e;
+
+  // working set and control state
+  ff_set_t working_q;
+  ff_set_t shadow_q;
+  logic armed_q;
+  logic quiesce_q;
+  logic [HypCountWidth-1:0] hyp_count_q;
+  logic [NumErr-1:0] err_q;
+  logic [NumIrq-1:0] irq_status_q;
+  logic [NumIrq-1:0] irq_enable_q;
+  logic irq_q;
+
+  // access phase tracking
+  logic [31:0] rdata_q;
+  logic window_wait_q;
+
+  // address decode
+  logic [11:0] addr;
+  reg_e reg_sel;
+  logic [CandIdxWidth-1:0] cand_idx;
+  logic [SizeIdxWidth-1:0] size_idx;
+  logic [RntiIdxWidth-1:0] rnti_idx;
+
+  logic unused_pprot;
+
+  assign unused_pprot = ^apb_req_i.pprot;
+  assign addr = apb_req_i.paddr;
+  assign cand_idx = addr[2+:CandIdxWidth];
+  assign size_idx = addr[2+:SizeIdxWidth];
+  assign rnti_idx = addr[2+:RntiIdxWidth];
+
+  always_comb begin
+    reg_sel = RegNone;
+    if (addr[1:0] == 2'b00) begin
+      unique casez (addr)
+        AddrId:             reg_sel = RegId;
+        AddrBuild:          reg_sel = RegBuild;
+        AddrCtrl:           reg_sel = RegCtrl;
+        AddrStatus:         reg_sel = RegStatus;
+        AddrAbort:          reg_sel = RegAbort;
+        AddrErr:            reg_sel = RegErr;
+        AddrIrqStatus:      reg_sel = RegIrqStatus;
+        AddrIrqEnable:      reg_sel = RegIrqEnable;
+        AddrRetries:        reg_sel = RegRetries;
+        AddrDeadline:       reg_sel = RegDeadline;
+        AddrHypCount:       reg_sel = RegHypCount;
+        12'b0000_0100_????: reg_sel = RegSize;
+        12'b0000_011?_????: reg_sel = RegRnti;
+        12'b0001_????_????: reg_sel = RegCand;
+        12'b0010_000?_????: reg_sel = RegRecord;
+        default:            reg_sel = RegNone;
+      endcase
+    end
+  end
+
+  // read data, captured in the setup phase
+  logic [31:0] status_word;
+  logic [31:0] build_word;
+  logic [31:0] read_word;
+
+  assign build_word = {
+    8'd0, 8'(Cfg.rob_depth), 8'(Cfg.fifo_records), 5'd0, Cfg.sink == SinkRing, 2'(Cfg.num_cores)
+  };
+
+  assign status_word = {
+    next_stream_occasion_i,
+    2'd0,
+    fifo_level_i,
+    last_occasion_i,
+    bank_state_i[1],
+    bank_state_i[0],
+    1'b0,
+    quiesce_q & drained_i,
+    running_i,
+    armed_q
+  };
+
+  always_comb begin
+    read_word = '0;
+    unique case (reg_sel)
+      RegId:        read_word = IdValue;
+      RegBuild:     read_word = build_word;
+      RegCtrl:      read_word = {30'd0, quiesce_q, armed_q};
+      RegStatus:    read_word = status_word;
+      RegErr:       read_word = 32'(err_q);
+      RegIrqStatus: read_word = 32'(irq_status_q);
+      RegIrqEnable: read_word = 32'(irq_enable_q);
+      RegRetries:   read_word = 32'(working_q.retries);
+      RegDeadline:  read_word = 32'(working_q.deadline);
+      RegHypCount:  read_word = 32'(hyp_count_q);
+      RegSize: begin
+        read_word[31] = working_q.size[size_idx].valid;
+        read_word[AWidth-1:0] = working_q.size[size_idx].a;
+      end
+      RegRnti: begin
+        read_word[31] = working_q.rnti[rnti_idx].enable;
+        read_word[RntiWidth-1:0] = working_q.rnti[rnti_idx].rnti;
+      end
+      RegCand: begin
+        read_word[LevelWidth-1:0] = working_q.cand[cand_idx].level;
+        read_word[8+:CceWidth] = working_q.cand[cand_idx].start_cce;
+        read_word[16+:NumSizes] = working_q.cand[cand_idx].size_mask;
+      end
+      default:      read_word = '0;
+    endcase
+  end
+
+  // access phase
+  logic setup_phase;
+  logic access;
+  logic write_access;
+  logic read_access;
+  logic window_read;
+  logic write_ok;
+  logic write_error;
+  logic read_error;
+  logic working_reg;
+  logic arm_request;
+  logic arm_refused;
+  logic [4:0] pwdata_level;
+  logic [AWidth-1:0] pwdata_a;
+  logic any_rnti_enabled;
+
+  assign setup_phase = apb_req_i.psel & ~apb_req_i.penable;
+  assign access = apb_req_i.psel & apb_req_i.penable;
+  assign write_access = access & apb_req_i.pwrite;
+  assign read_access = access & ~apb_req_i.pwrite;
+  assign window_read = read_access & (reg_sel == RegRecord);
+
+  assign working_reg = reg_sel inside {RegRetries, RegDeadline, RegSize, RegRnti, RegCand};
+  assign pwdata_level = apb_req_i.pwdata[LevelWidth-1:0];
+  assign pwdata_a = apb_req_i.pwdata[AWidth-1:0];
+
+  always_comb begin
+    any_rnti_enabled = 1'b0;
+    for (int r = 0; r < NumRnti; r++) begin
+      any_rnti_enabled |= working_q.rnti[r].enable;
+    end
+  end
+
+  assign arm_request = write_access & (reg_sel == RegCtrl) & apb_req_i.pwdata[0];
+  assign arm_refused = arm_request & (armed_q | (hyp_count_q > HypCountWidth'(MaxHyp))
+                                      | ~any_rnti_enabled);
+
+  always_comb begin
+    write_error = 1'b0;
+    if (apb_req_i.pstrb != 4'hF) begin
+      write_error = 1'b1;
+    end else begin
+      unique case (reg_sel)
+        RegNone, RegId, RegBuild, RegStatus, RegHypCount, RegRecord: write_error = 1'b1;
+        RegCtrl: write_error = arm_refused;
+        RegRetries:
+        write_error = armed_q | (apb_req_i.pwdata[3:0] > 4'(MaxRetries))
+                                  | (apb_req_i.pwdata[31:4] != '0);
+        RegSize:
+        write_error = armed_q | (apb_req_i.pwdata[31] &
+                                 ((pwdata_a < AWidth'(AMin)) | (pwdata_a > AWidth'(AMax))));
+        RegDeadline, RegRnti, RegCand: write_error = armed_q;
+        default: write_error = 1'b0;
+      endcase
+    end
+  end
+
+  assign read_error = reg_sel == RegNone;
+  assign write_ok   = write_access & ~write_error;
+
+  // window read: one wait state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_wait_q <= 1'b0;
+    end else begin
+      window_wait_q <= window_read & ~window_wait_q;
+    end
+  end
+
+  assign win_req_o.valid = window_read & ~window_wait_q;
+  assign win_req_o.word  = addr[4:2];
+
+  always_comb begin
+    apb_rsp_o.pready  = rst_ni & access & (~window_read | window_wait_q);
+    apb_rsp_o.pslverr = 1'b0;
+    apb_rsp_o.prdata  = '0;
+    if (access) begin
+      if (apb_req_i.pwrite) begin
+        apb_rsp_o.pslverr = write_error;
+      end else if (window_read) begin
+        apb_rsp_o.pslverr = window_wait_q & win_rsp_i.empty;
+        apb_rsp_o.prdata  = (window_wait_q & ~win_rsp_i.empty) ? win_rsp_i.data : '0;
+      end else begin
+        apb_rsp_o.pslverr = read_error;
+        apb_rsp_o.prdata  = read_error ? '0 : rdata_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rdata_q <= '0;
+    end else if (setup_phase) begin
+      rdata_q <= read_word;
+    end
+  end
+
+  // hypothesis count, kept up to date on every candidate write
+  function automatic logic [2:0] mask_count(logic [NumSizes-1:0] mask);
+    mask_count = '0;
+    for (int z = 0; z < NumSizes; z++) begin
+      mask_count += 3'(mask[z]);
+    end
+  endfunction
+
+  logic cand_write;
+  logic [NumSizes-1:0] new_mask;
+  logic [NumSizes-1:0] old_mask;
+
+  assign cand_write = write_ok & (reg_sel == RegCand);
+  assign new_mask   = apb_req_i.pwdata[16+:NumSizes];
+  assign old_mask   = working_q.cand[cand_idx].size_mask;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hyp_count_q <= '0;
+    end else if (cand_write) begin
+      hyp_count_q <= hyp_count_q + HypCountWidth'(mask_count(new_mask)) -
+          HypCountWidth'(mask_count(old_mask));
+    end
+  end
+
+  // working set
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      working_q <= '0;
+      working_q.deadline <= '1;
+    end else if (write_ok && working_reg) begin
+      unique case (reg_sel)
+        RegRetries: working_q.retries <= apb_req_i.pwdata[RetryWidth-1:0];
+        RegDeadline: working_q.deadline <= apb_req_i.pwdata[CycleWidth-1:0];
+        RegSize: begin
+          working_q.size[size_idx].valid <= apb_req_i.pwdata[31];
+          working_q.size[size_idx].a <= pwdata_a;
+        end
+        RegRnti: begin
+          working_q.rnti[rnti_idx].enable <= apb_req_i.pwdata[31];
+          working_q.rnti[rnti_idx].rnti   <= apb_req_i.pwdata[RntiWidth-1:0];
+        end
+        RegCand: begin
+          working_q.cand[cand_idx].level <= pwdata_level;
+          working_q.cand[cand_idx].start_cce <= apb_req_i.pwdata[8+:CceWidth];
+          working_q.cand[cand_idx].size_mask <= new_mask;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // shadow set, latched at occasion start
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_q <= '0;
+    end else if (occ_start_i) begin
+      shadow_q <= working_q;
+    end
+  end
+
+  // arm and quiesce
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      armed_q   <= 1'b0;
+      quiesce_q <= 1'b0;
+    end else begin
+      if (occ_start_i) begin
+        armed_q <= 1'b0;
+      end else if (write_ok && reg_sel == RegCtrl && apb_req_i.pwdata[0]) begin
+        armed_q <= 1'b1;
+      end
+      if (write_ok && reg_sel == RegCtrl) begin
+        quiesce_q <= apb_req_i.pwdata[1];
+      end
+    end
+  end
+
+  // error and interrupt status
+  logic [NumErr-1:0] err_event;
+  logic [NumErr-1:0] err_clear;
+  logic [NumIrq-1:0] irq_event;
+  logic [NumIrq-1:0] irq_clear;
+  logic [NumIrq-1:0] irq_enable_next;
+
+  assign err_event[ErrStreamPartial+:4] = stream_err_i;
+  assign err_event[ErrArmRefused] = arm_refused;
+  assign err_event[ErrAbortIgnored] = write_ok & (reg_sel == RegAbort);
+  assign err_event[ErrFifoEmpty] = window_wait_q & win_rsp_i.valid & win_rsp_i.empty;
+  assign err_clear = (write_ok && reg_sel == RegErr) ? apb_req_i.pwdata[NumErr-1:0] : '0;
+
+  assign irq_event[IrqRecord] = record_event_i;
+  assign irq_event[IrqOccDone] = occ_done_event_i;
+  assign irq_event[IrqError] = |err_event;
+  assign irq_clear = (write_ok && reg_sel == RegIrqStatus) ? apb_req_i.pwdata[NumIrq-1:0] : '0;
+  assign irq_enable_next = (write_ok && reg_sel == RegIrqEnable) ? apb_req_i.pwdata[NumIrq-1:0]
+                                                                 : irq_enable_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_q <= '0;
+      irq_status_q <= '0;
+      irq_enable_q <= '0;
+      irq_q <= 1'b0;
+    end else begin
+      err_q <= (err_q & ~err_clear) | err_event;
+      irq_status_q <= (irq_status_q & ~irq_clear) | irq_event;
+      irq_enable_q <= irq_enable_next;
+      irq_q <= |(irq_status_q & irq_enable_q);
+    end
+  end
+
+  assign armed_o = armed_q;
+  assign quiesce_o = quiesce_q;
+  assign shadow_o = shadow_q;
+  assign irq_o = irq_q;
+
+`ifndef SYNTHESIS
+  // access phases
+  assert property (@(posedge clk_i) disable iff (!rst_ni) win_req_o.valid |=> win_rsp_i.valid)
+  else $error("window read without a response");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) win_rsp_i.valid |-> window_wait_q)
+  else $error("window response without a request");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   access & ~apb_rsp_o.pready |=> access & apb_rsp_o.pready)
+  else $error("more than one wait state");
+
+  // working set frozen while armed
+  assert property (@(posedge clk_i) disable iff (!rst_ni) armed_q & ~occ_start_i |=> $stable(
+      working_q
+  ))
+  else $error("working set changed while armed");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) occ_start_i |-> armed_q)
+  else $error("occasion start without an armed set");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   hyp_count_q <= HypCountWidth'(NumCand * NumSizes))
+  else $error("hypothesis count out of range");
+`endif
+
+endmodule

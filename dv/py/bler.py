@@ -1,0 +1,137 @@
+#!/usr/bin/env python3
+import argparse
+import sys
+
+import numpy as np
+
+import channel
+import decoder
+import nr_polar
+
+CASES = ((40, 2), (40, 8), (64, 2), (64, 8))
+MODELS = (("double", 0), ("double", 8), ("fixed", 0), ("fixed", 8))
+TARGET = 0.01
+GAP_FIXED = 0.2
+GAIN_FLIP = 0.2
+
+# a short run is judged against looser limits, since its crossings move by a few tenths of a dB
+SHORT_SLACK = 0.3
+FULL_BLOCKS = 20000
+STEP_DB = 0.25
+BATCH = 1000
+
+MAX_POINTS = 24
+
+# sweeps start between the T = 0 and T = 8 crossings and widen until every model is bracketed
+START_DB = {(40, 2): 0.5, (40, 8): -6.0, (64, 2): 1.75, (64, 8): -5.0}
+
+
+def block_errors(code, esn0_db, blocks, seed, scale):
+    rng = np.random.default_rng(seed)
+    rntis = rng.choice(1 << 16, size=8, replace=False)
+    enabled = np.ones(8, dtype=bool)
+    errors = dict.fromkeys(MODELS, 0)
+
+    for start in range(0, blocks, BATCH):
+        count = min(BATCH, blocks - start)
+        payload = rng.integers(0, 2, (count, code.a)).astype(np.uint8)
+        rnti_index = rng.integers(0, 8, count)
+        bits = np.array([code.encode(payload[b], rntis[rnti_index[b]]) for b in range(count)])
+        llr = channel.transmit(bits, esn0_db, rng)
+
+        inputs = {
+            "double": decoder.rate_recover(code, llr, fixed=False),
+            "fixed": decoder.rate_recover(code, channel.quantize(llr, scale), fixed=True),
+        }
+        for model, retries in MODELS:
+            result = decoder.sc_flip(code, inputs[model], rntis, enabled, retries, model == "fixed")
+            correct = (
+                result["found"]
+                & (result["rnti_index"] == rnti_index)
+                & (result["payload"] == payload).all(axis=1)
+            )
+            errors[(model, retries)] += int(np.count_nonzero(~correct))
+    return errors
+
+
+def crossing(points):
+    # log-linear interpolation between the points that bracket the target
+    for (snr_low, bler_low), (snr_high, bler_high) in zip(points, points[1:]):
+        if bler_low >= TARGET > bler_high:
+            if bler_high == 0:
+                return snr_high
+            slope = (np.log10(bler_high) - np.log10(bler_low)) / (snr_high - snr_low)
+            return snr_low + (np.log10(TARGET) - np.log10(bler_low)) / slope
+    return None
+
+
+def sweep(a, level, blocks, seed, scale, log):
+    code = nr_polar.dci_code(a, level)
+    curves = {model: [] for model in MODELS}
+    esn0 = START_DB[(a, level)]
+    for _ in range(MAX_POINTS):
+        errors = block_errors(code, esn0, blocks, seed, scale)
+        for model in MODELS:
+            curves[model].append((esn0, errors[model] / blocks))
+        log(f"A={a:3d} L={level:2d} Es/N0={esn0:6.2f} dB  " + "  ".join(
+            f"{name}/T={retries}: {errors[(name, retries)] / blocks:.4f}" for name, retries in MODELS))
+
+        highest = max(bler for model in MODELS for _, bler in curves[model][-1:])
+        lowest = min(bler for model in MODELS for _, bler in curves[model][:1])
+        if lowest < TARGET:
+            esn0 = min(snr for snr, _ in curves[MODELS[0]]) - STEP_DB
+        elif highest >= TARGET:
+            esn0 = max(snr for snr, _ in curves[MODELS[0]]) + STEP_DB
+        else:
+            break
+        for model in MODELS:
+            curves[model].sort()
+    else:
+        return dict.fromkeys(MODELS)
+
+    return {model: crossing(sorted(curves[model])) for model in MODELS}
+
+
+def main():
+    parser = argparse.ArgumentParser(description="BLER of the fixed-point and double-precision models")
+    parser.add_argument("--full", action="store_true", help="20,000 blocks a point instead of 400")
+    parser.add_argument("--blocks", type=int, help="blocks a point")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--scale", type=float, default=channel.LLR_SCALE, help="input steps per LLR unit")
+    parser.add_argument("--quiet", action="store_true")
+    args = parser.parse_args()
+
+    blocks = args.blocks or (FULL_BLOCKS if args.full else 400)
+    slack = 0.0 if blocks >= FULL_BLOCKS else SHORT_SLACK
+    log = (lambda text: None) if args.quiet else (lambda text: print(text, flush=True))
+
+    print(f"Es/N0 in dB at {TARGET:.0%} BLER, {blocks} blocks a point, LLR scale {args.scale}")
+    print(f"{'A':>4} {'L':>3} {'double T=0':>11} {'double T=8':>11} {'fixed T=0':>10} {'fixed T=8':>10} "
+          f"{'fix-dbl T=0':>12} {'fix-dbl T=8':>12} {'gain dbl':>9} {'gain fix':>9}")
+    misses = []
+    for a, level in CASES:
+        point = sweep(a, level, blocks, args.seed + 100 * a + level, args.scale, log)
+        if any(value is None for value in point.values()):
+            print(f"{a:4d} {level:3d}  no crossing found")
+            misses.append(f"A={a} L={level}: no crossing")
+            continue
+        gaps = {retries: point[("fixed", retries)] - point[("double", retries)] for retries in (0, 8)}
+        gains = {model: point[(model, 0)] - point[(model, 8)] for model in ("double", "fixed")}
+        print(f"{a:4d} {level:3d} {point[('double', 0)]:11.2f} {point[('double', 8)]:11.2f} "
+              f"{point[('fixed', 0)]:10.2f} {point[('fixed', 8)]:10.2f} {gaps[0]:12.2f} {gaps[8]:12.2f} "
+              f"{gains['double']:9.2f} {gains['fixed']:9.2f}")
+        for retries, gap in gaps.items():
+            if gap > GAP_FIXED + slack:
+                misses.append(f"A={a} L={level} T={retries}: fixed point {gap:.2f} dB behind double")
+        if gains["fixed"] < GAIN_FLIP - slack:
+            misses.append(f"A={a} L={level}: T=8 gains {gains['fixed']:.2f} dB over T=0")
+
+    for miss in misses:
+        print(f"miss: {miss}")
+    if slack:
+        print(f"short run, limits widened by {slack} dB")
+    return 1 if misses else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,233 @@
+import functools
+
+import numpy as np
+from py3gpp.nrPolarDecode import nrPolarDecode
+from py3gpp.nrRateRecoverPolar import nrRateRecoverPolar
+
+import nr_polar
+
+LLR_MAX = 127
+# shortened bits are known zeros; a large finite value keeps b - a defined where infinity would not
+SHORTENED_FLOAT = 1.0e4
+SETUP_CYCLES = 2
+DRAIN_CYCLES = 2
+NUM_PE = 64
+MERGE_STAGES = range(1, 6)
+
+
+def rate_recover(code, e_llr, fixed):
+    e_llr = np.atleast_2d(e_llr)
+    batch = e_llr.shape[0]
+    dtype = np.int32 if fixed else np.float64
+    y = np.zeros((batch, code.n), dtype=dtype)
+    if code.mode == "repetition":
+        for start in range(0, code.e, code.n):
+            chunk = e_llr[:, start : start + code.n]
+            y[:, : chunk.shape[1]] += chunk
+        # at most four inputs of magnitude 32 meet, so one clip equals saturating every addition
+        if fixed:
+            np.clip(y, -LLR_MAX, LLR_MAX, out=y)
+    elif code.mode == "puncturing":
+        y[:, code.n - code.e :] = e_llr
+    else:
+        y[:, : code.e] = e_llr
+        y[:, code.e :] = LLR_MAX if fixed else SHORTENED_FLOAT
+
+    alpha = np.empty_like(y)
+    alpha[:, code.subblock] = y
+    return alpha
+
+
+class _Tree:
+    def __init__(self, code, fixed):
+        self.frozen = code.frozen
+        self.fixed = fixed
+        self.log_n = code.n.bit_length() - 1
+        self.rate0 = [code.frozen]
+        for _ in range(self.log_n):
+            below = self.rate0[-1]
+            self.rate0.append(below[0::2] & below[1::2])
+
+    def decode(self, alpha, flip):
+        batch = alpha.shape[0]
+        self.flip = flip
+        self.bits = np.zeros((batch, alpha.shape[1]), dtype=np.uint8)
+        self.leaf = np.zeros(alpha.shape, dtype=alpha.dtype)
+        self._visit(alpha, self.log_n, 0)
+        return self.bits, self.leaf
+
+    def _visit(self, alpha, stage, index):
+        if self.rate0[stage][index]:
+            return np.zeros(alpha.shape, dtype=np.uint8)
+
+        if stage == 0:
+            llr = alpha[:, 0]
+            self.leaf[:, index] = llr
+            if self.frozen[index]:
+                bit = np.zeros(llr.shape, dtype=np.uint8)
+            else:
+                bit = (llr < 0).astype(np.uint8) ^ (self.flip == index)
+            self.bits[:, index] = bit
+            return bit[:, None]
+
+        half = alpha.shape[1] // 2
+        a = alpha[:, :half]
+        b = alpha[:, half:]
+
+        magnitude = np.minimum(np.abs(a), np.abs(b))
+        left = np.where((a < 0) ^ (b < 0), -magnitude, magnitude)
+        beta_left = self._visit(left, stage - 1, 2 * index)
+
+        right = np.where(beta_left == 1, b - a, b + a)
+        if self.fixed:
+            np.clip(right, -LLR_MAX, LLR_MAX, out=right)
+        beta_right = self._visit(right, stage - 1, 2 * index + 1)
+
+        return np.concatenate([beta_left ^ beta_right, beta_right], axis=1)
+
+
+def crc_verdict(code, info_bits, rntis, enabled):
+    batch = info_bits.shape[0]
+    columns = nr_polar.crc_columns()
+    rntis = np.asarray(rntis, dtype=np.int64)
+
+    syndrome = np.full(batch, nr_polar.crc_ones(code.a), dtype=np.int64)
+    mask = np.tile(np.asarray(enabled, dtype=bool), (batch, 1))
+    stop = np.full(batch, code.k - 1)
+    failed = np.zeros(batch, dtype=bool)
+
+    for k, role in enumerate(code.roles):
+        bit = info_bits[:, k].astype(np.int64)
+        if role < code.a:
+            syndrome ^= bit * columns[code.a + 23 - role]
+            continue
+
+        i = role - code.a
+        parity = ((syndrome >> i) & 1) ^ bit
+        if i < nr_polar.CRC_PLAIN:
+            newly = ~failed & (parity == 1)
+        else:
+            rnti_bit = (rntis >> (15 - (i - nr_polar.CRC_PLAIN))) & 1
+            live = ~failed
+            mask[live] &= rnti_bit[None, :] == parity[live, None]
+            newly = live & ~mask.any(axis=1)
+        stop[newly] = k
+        failed |= newly
+
+    passed = ~failed
+    rnti_index = np.where(passed, np.argmax(mask, axis=1), 0)
+    return stop, passed, rnti_index
+
+
+@functools.lru_cache(maxsize=None)
+def _tree(a, level, fixed):
+    return _Tree(nr_polar.dci_code(a, level), fixed)
+
+
+def sc_flip(code, alpha, rntis, enabled, retries, fixed):
+    tree = _tree(code.a, code.level, fixed)
+    batch = alpha.shape[0]
+    no_flip = np.full(batch, -1)
+
+    bits, leaf = tree.decode(alpha, no_flip)
+    info_bits = bits[:, code.info]
+    stop, found, rnti_index = crc_verdict(code, info_bits, rntis, enabled)
+
+    result = {
+        "found": found,
+        "rnti_index": rnti_index,
+        "attempts": np.ones(batch, dtype=int),
+        "stop_bit": code.info[stop],
+        "flip_bit": np.zeros(batch, dtype=int),
+        "info_bits": info_bits,
+    }
+
+    # flip list of the first attempt, earlier decision first on equal magnitude
+    magnitude = np.abs(leaf[:, code.info]).astype(np.float64)
+    magnitude[np.arange(code.k)[None, :] > stop[:, None]] = np.inf
+    order = np.argsort(magnitude, axis=1, kind="stable")[:, :retries]
+    listed = np.take_along_axis(magnitude, order, axis=1) < np.inf
+
+    for r in range(retries):
+        rows = np.flatnonzero(~result["found"] & listed[:, r])
+        if rows.size == 0:
+            break
+        flip = code.info[order[rows, r]]
+        bits, _ = tree.decode(alpha[rows], flip)
+        info_bits = bits[:, code.info]
+        stop, passed, rnti_index = crc_verdict(code, info_bits, rntis, enabled)
+
+        result["found"][rows] = passed
+        result["rnti_index"][rows] = rnti_index
+        result["attempts"][rows] = r + 2
+        result["stop_bit"][rows] = code.info[stop]
+        result["flip_bit"][rows] = flip
+        result["info_bits"][rows] = info_bits
+
+    result["payload"] = code.payload_from_bits(result["info_bits"])
+    result["payload"][~result["found"]] = 0
+    return result
+
+
+def peer_decode(code, e_llr, rntis, enabled):
+    # nrPolarDecode takes the frozen set for N = 2^nmax without pre-freezing, and nrRateRecoverPolar
+    # undoes repetition only, so py3gpp serves only N = 512 with repetition
+    if code.n != 512 or code.mode != "repetition":
+        raise ValueError("py3gpp decodes only N = 512 with repetition")
+    rec = nrRateRecoverPolar(np.asarray(e_llr, dtype=np.float64), code.k, code.n, discardRepetition=False)
+    c = nrPolarDecode(rec, code.k, code.e, 1, nmax=9, iil=True)
+    payload = c[: code.a].astype(np.uint8)
+    received = c[code.a :]
+    expected = nr_polar.crc_attach(payload, 0)[code.a :]
+    syndrome = received ^ expected
+    if syndrome[: nr_polar.CRC_PLAIN].any():
+        return False, 0, payload
+    rnti = int("".join(str(int(bit)) for bit in syndrome[nr_polar.CRC_PLAIN :]), 2)
+    for index, (value, on) in enumerate(zip(rntis, enabled)):
+        if on and value == rnti:
+            return True, index, payload
+    return False, 0, payload
+
+
+def schedule_cycles(schedule, merges=True):
+    n = len(schedule)
+    log_n = n.bit_length() - 1
+    rate0 = [np.asarray(schedule, dtype=bool)]
+    for _ in range(log_n):
+        below = rate0[-1]
+        rate0.append(below[0::2] & below[1::2])
+
+    steps = []
+
+    def visit(stage, index, absorbed):
+        if stage == 0:
+            return
+        children = [(stage - 1, 2 * index + side) for side in (0, 1)]
+        live = [child for child in children if not rate0[child[0]][child[1]]]
+        merge = merges and stage in MERGE_STAGES and stage < log_n and len(live) == 1 and not absorbed
+        for child_stage, child_index in live:
+            cost = -(-(1 << (stage - 1)) // NUM_PE)
+            steps.append((0 if merge else cost, child_index if child_stage == 0 else None))
+            visit(child_stage, child_index, merge)
+
+    visit(log_n, 0, False)
+    cycles = np.full(n, -1)
+    elapsed = 0
+    for cost, leaf in steps:
+        elapsed += cost
+        if leaf is not None:
+            cycles[leaf] = elapsed
+    return cycles
+
+
+@functools.lru_cache(maxsize=None)
+def decision_cycles(a, level, merges=True):
+    return schedule_cycles(nr_polar.dci_code(a, level).schedule, merges)
+
+
+def attempt_length(code, stop_bit, merges=True):
+    return SETUP_CYCLES + decision_cycles(code.a, code.level, merges)[stop_bit] + DRAIN_CYCLES
+
+
+def full_length(code, merges=True):
+    return attempt_length(code, code.info[-1], merges)

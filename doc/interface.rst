@@ -45,7 +45,8 @@ The block has one clock and one reset, so there is one reset domain. While ``rst
 and PREADY are low and ``irq_o`` is low. Reset returns every unit to idle, drops any occasion in
 progress without records, empties both LLR banks, the reorder buffer and the FIFO, and sets every
 register to its reset value. In the first cycle after ``rst_ni`` rises the block accepts an APB
-access and, if TREADY is high, a stream beat, exactly as in any later cycle.
+access exactly as in any later cycle. TREADY is registered, so it is still low in that cycle and rises
+in the next one.
 
 Soft values
 -----------
@@ -84,8 +85,8 @@ A bank becomes filling when the first beat of its occasion is written, full when
 owned at occasion start, and free when the running occasion releases it. The running occasion
 releases its bank exactly once, in the cycle in which its last hypothesis leaves the prep stage (see
 Scheduling), whatever that hypothesis's outcome. An occasion with no valid hypothesis releases its bank
-in occasion cycle 1. The slot and symbol on ``stamp_i`` are latched in the cycle the first beat of an
-occasion is accepted and become the stamp of every record of that occasion.
+in occasion cycle 1 instead. The slot and symbol on ``stamp_i`` are latched in the cycle the first beat of an
+occasion is accepted (for a held beat, the cycle it enters the holding register) and become the stamp of every record of that occasion.
 
 Intake rules
 ~~~~~~~~~~~~
@@ -195,7 +196,8 @@ A read of RECORD w returns word w of the record at the FIFO head, after one wait
 RECORD 7 pops that record, so eight reads in order consume one record. Any word can be read any number
 of times before the pop. While the FIFO is empty a read returns zero with PSLVERR and sets
 ERR.FIFO_EMPTY. The window read has priority over the record writer at the FIFO memory, so a read never
-takes more than one wait state. STATUS.FIFO_LEVEL counts complete records.
+takes more than one wait state. The writer waits one cycle for every window read, including a read of
+an empty FIFO. STATUS.FIFO_LEVEL counts complete records.
 
 Hypotheses
 ----------
@@ -341,7 +343,7 @@ Prep stage
 One prep stage takes the hypotheses in order. It may decide on hypothesis h from cycle 1 for h = 0, and
 from the cycle after it finished with h-1 otherwise. It decides in the first such cycle in which the
 reorder buffer holds fewer than 8 records (counting a record from the cycle its hypothesis is decided
-until the cycle it retires, inclusive) and one of these holds:
+until the cycle it retires, inclusive) and one of these holds, checked in this order:
 
 - h is invalid: an INVALID record is written in that cycle, and the stage is finished with h;
 - the counter is greater than DEADLINE: a DEADLINE_SKIPPED record is written in that cycle, and the
@@ -359,7 +361,7 @@ Dispatch and deadline
 A prepped set is ready from the cycle after its prep's last cycle. The core takes ready sets in prep
 order. It considers a ready set in the first cycle t in which the set is ready and the core is not
 running an attempt (the core is free again in the cycle after an attempt's last cycle). If
-``t + L_full <= DEADLINE`` the attempt starts in cycle t. Otherwise the hypothesis gets a
+``t + L_full <= DEADLINE``, computed without wrap-around, the attempt starts in cycle t. Otherwise the hypothesis gets a
 DEADLINE_SKIPPED record in cycle t, and the core may consider the next ready set in cycle t + 1. No
 attempt therefore ends after the deadline.
 
@@ -448,11 +450,14 @@ sched.occasion           number of the running occasion
 sched.cycle              occasion counter
 sched.prep_start         high in the first cycle of a prep, with sched.prep_hyp
 sched.record_write       high when a record is written into the reorder buffer, with
-                         sched.record_hyp
+                         sched.record_hyp; of several records written in one cycle it
+                         shows an attempt's record first, then a skip at dispatch, then
+                         the prep stage's record
 sched.retire             high when a record retires into the FIFO writer
 core[c].attempt_start    high in the first cycle of an attempt, with hyp and retry
 core[c].decision         high when a leaf bit is decided, with bit_index, bit_value, bit_info
-                         (1 for an information or CRC bit) and magnitude (reliability)
+                         (1 for an information or CRC bit) and magnitude (reliability, also for
+                         a forced frozen bit)
 core[c].attempt_stop     high in the last cycle of an attempt, with pass and stop_bit
 =======================  ==================================================================
 

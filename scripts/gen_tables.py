@@ -12,7 +12,7 @@ CRC_BITS = 24
 CRC24C_POLY = (1 << 24) | 0xB2B117
 A_MAX = 140
 K_MAX = 164
-COL_ENTRIES = 188
+COL_ENTRIES = 256
 OUTPUT = pathlib.Path(__file__).resolve().parent.parent / "rtl" / "ff_tables_pkg.sv"
 
 

@@ -393,13 +393,13 @@ module ff_csr
   assign irq_o = irq_q;
 
 `ifndef SYNTHESIS
-  // access phases
-  assert property (@(posedge clk_i) disable iff (!rst_ni) win_req_o.valid |=> win_rsp_i.valid)
+  // the reset is in each antecedent because disable iff sees the reset after its release edge
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni & win_req_o.valid |=> win_rsp_i.valid)
   else $error("window read without a response");
   assert property (@(posedge clk_i) disable iff (!rst_ni) win_rsp_i.valid |-> window_wait_q)
   else $error("window response without a request");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   access & ~apb_rsp_o.pready |=> access & apb_rsp_o.pready)
+                   rst_ni & access & ~apb_rsp_o.pready |=> access & apb_rsp_o.pready)
   else $error("more than one wait state");
 
   // working set frozen while armed

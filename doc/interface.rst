@@ -152,7 +152,9 @@ Offset   Name            Access  Fields                                         
 Unlisted bits read as zero and ignore writes. Reads of ABORT return zero.
 
 ERR bits are set by events and cleared by writing one. An event in the cycle of a clearing write keeps
-the bit set.
+the bit set. A stream error is an event in the cycle after the beat that causes it (for a partial CCE,
+the beat with TLAST or the held first beat), so its bit reads as set from the second cycle after that
+beat. An ARM refusal, an ABORT write and an empty window read are events in the cycle of their access.
 
 ===  =================  =========================================================================
 Bit  Name               Event

@@ -211,7 +211,8 @@ module ff_csr
     end
   end
 
-  assign arm_request = write_access & (reg_sel == RegCtrl) & apb_req_i.pwdata[0];
+  assign arm_request = write_access & (reg_sel == RegCtrl) & apb_req_i.pwdata[0]
+                       & (apb_req_i.pstrb == 4'hF);
   assign arm_refused = arm_request & (armed_q | (hyp_count_q > HypCountWidth'(MaxHyp))
                                       | ~any_rnti_enabled);
 
@@ -223,9 +224,7 @@ module ff_csr
       unique case (reg_sel)
         RegNone, RegId, RegBuild, RegStatus, RegHypCount, RegRecord: write_error = 1'b1;
         RegCtrl: write_error = arm_refused;
-        RegRetries:
-        write_error = armed_q | (apb_req_i.pwdata[3:0] > 4'(MaxRetries))
-                                  | (apb_req_i.pwdata[31:4] != '0);
+        RegRetries: write_error = armed_q | (apb_req_i.pwdata[3:0] > 4'(MaxRetries));
         RegSize:
         write_error = armed_q | (apb_req_i.pwdata[31] &
                                  ((pwdata_a < AWidth'(AMin)) | (pwdata_a > AWidth'(AMax))));

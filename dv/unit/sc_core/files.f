@@ -1,0 +1,12 @@
+rtl/ff_pkg.sv
+rtl/ff_tables_pkg.sv
+rtl/ff_sc_pe.sv
+rtl/ff_psum.sv
+rtl/ff_chan_set.sv
+rtl/ff_sc_ctrl.sv
+rtl/ff_sc_dp.sv
+rtl/ff_crc.sv
+rtl/ff_flip.sv
+rtl/ff_sc_core.sv
+dv/model/ff_model_pkg.sv
+dv/unit/sc_core/tb_sc_core.sv

@@ -1,0 +1,108 @@
+#!/usr/bin/env python3
+"""Input LLRs of the core unit test: coded DCIs over QPSK in AWGN, and noise alone."""
+import argparse
+import pathlib
+import sys
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "py"))
+
+import channel  # noqa: E402
+import decoder  # noqa: E402
+import nr_polar  # noqa: E402
+
+NUM_RNTI = 8
+
+# level, A, kind, Es/N0 in dB; kind: dci (enabled RNTI), stranger (RNTI not enabled), noise, and
+# flip (a DCI whose first attempt fails and whose first retry passes)
+CASES = [
+    (1, 12, "dci", 6.0),
+    (1, 40, "dci", 8.0),
+    (1, 60, "noise", 0.0),
+    (2, 40, "dci", 4.0),
+    (2, 100, "dci", 8.0),
+    (2, 64, "noise", 0.0),
+    (4, 64, "dci", 2.0),
+    (4, 12, "noise", 0.0),
+    (8, 40, "dci", -1.0),
+    (8, 64, "noise", 0.0),
+    (8, 64, "stranger", 4.0),
+    (16, 140, "dci", 10.0),
+    (16, 20, "noise", 0.0),
+    (4, 140, "dci", 0.5),
+    (2, 84, "noise", 0.0),
+    (1, 84, "dci", 1.0),
+    (1, 23, "dci", 3.0),
+    (1, 24, "dci", 3.0),
+    (2, 70, "dci", 2.0),
+    (2, 71, "noise", 0.0),
+    (2, 40, "flip", 0.0),
+    (1, 24, "flip", 2.0),
+    (8, 64, "flip", -4.0),
+]
+FLIP_BATCH = 400
+FLIP_TRIES = 20
+LEVELS = (1, 2, 4, 8, 16)
+KINDS = ("dci", "stranger", "noise")
+
+
+def random_cases(rng, count):
+    cases = []
+    for _ in range(count):
+        level = int(rng.choice(LEVELS))
+        a = int(rng.integers(12, (84 if level == 1 else 140) + 1))
+        kind = str(rng.choice(KINDS))
+        cases.append((level, a, kind, float(rng.uniform(-1.0, 6.0))))
+    return cases
+
+
+def flip_case(code, rntis, enabled, target, esn0, rng):
+    """Searches noisy codewords for one that the first retry decodes."""
+    for _ in range(FLIP_TRIES):
+        payload = rng.integers(0, 2, (FLIP_BATCH, code.a)).astype(np.uint8)
+        bits = np.stack([code.encode(p, rntis[target]) for p in payload])
+        llr = channel.quantize(channel.transmit(bits, esn0, rng))
+        alpha = decoder.rate_recover(code, llr, True)
+        result = decoder.sc_flip(code, alpha, rntis, enabled, 1, True)
+        wins = np.flatnonzero((result["attempts"] == 2) & result["found"])
+        if wins.size:
+            return llr[wins[0]]
+    raise RuntimeError(f"no retry win for L {code.level} A {code.a}")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--random", type=int, default=0, help="random cases after the fixed ones")
+    parser.add_argument("--out", default="sc_core_vectors.txt")
+    args = parser.parse_args()
+    rng = np.random.default_rng(args.seed)
+
+    lines = []
+    for level, a, kind, esn0 in CASES + random_cases(rng, args.random):
+        code = nr_polar.dci_code(a, level)
+        rntis = [int(value) for value in rng.integers(0, 1 << 16, NUM_RNTI)]
+        enabled = [bool(on) for on in rng.integers(0, 2, NUM_RNTI)]
+        target = int(rng.integers(0, NUM_RNTI))
+        enabled[target] = True
+        if kind == "noise":
+            quantized = channel.quantize(channel.noise_only((code.e,), esn0, rng))
+        elif kind == "flip":
+            quantized = flip_case(code, rntis, enabled, target, esn0, rng)
+        else:
+            payload = rng.integers(0, 2, a).astype(np.uint8)
+            rnti = rntis[target]
+            if kind == "stranger":
+                rnti ^= 0x0100
+                rntis = [value if value != rnti else value ^ 1 for value in rntis]
+            quantized = channel.quantize(channel.transmit(code.encode(payload, rnti), esn0, rng))
+        table = " ".join(f"{int(on)} {value:04x}" for on, value in zip(enabled, rntis))
+        lines.append(f"case {level} {a} {table}")
+        lines.append(" ".join(str(int(v)) for v in quantized))
+    lines.append("end")
+    pathlib.Path(args.out).write_text("\n".join(lines) + "\n")
+
+
+if __name__ == "__main__":
+    main()

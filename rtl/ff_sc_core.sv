@@ -1,0 +1,359 @@
+module ff_sc_core
+  import ff_pkg::*;
+#(
+    parameter int unsigned CoreId = 0
+) (
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  ff_chan_wr_t                      chan_wr_i,
+    input  ff_setup_wr_t                     setup_wr_i,
+    input  ff_rnti_t        [   NumRnti-1:0] rnti_i,
+    input  logic            [RetryWidth-1:0] retries_i,
+    input  ff_attempt_req_t                  attempt_req_i,
+    output ff_attempt_rsp_t                  attempt_rsp_o,
+    output ff_core_mon_t                     mon_o
+);
+
+  localparam int unsigned ChunkWidth = $clog2(NMax / 2 / NumPe);
+
+  typedef enum logic [1:0] {
+    AttemptIdle,
+    AttemptPrime,
+    AttemptRun
+  } attempt_state_e;
+
+  // writes into the input sets, channel writes one cycle late for the read-add-write
+  ff_chan_wr_t  chan_wr_q;
+  ff_setup_wr_t setup_wr;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chan_wr_q <= '0;
+    end else begin
+      chan_wr_q <= chan_wr_i;
+      chan_wr_q.valid <= chan_wr_i.valid && (chan_wr_i.core == 1'(CoreId));
+    end
+  end
+
+  always_comb begin
+    setup_wr = setup_wr_i;
+    setup_wr.valid = setup_wr_i.valid && (setup_wr_i.core == 1'(CoreId));
+  end
+
+  llr_t [NumSets-1:0][NMax-1:0] chan;
+  logic [NumSets-1:0][NMax-1:0] frozen;
+  logic [NumSets-1:0][NMax-1:0] sched;
+  logic [NumSets-1:0][KMax-1:0][RoleWidth-1:0] roles;
+  ff_setup_param_t [NumSets-1:0] param;
+
+  for (genvar s = 0; s < NumSets; s++) begin : g_set
+    ff_chan_set #(
+        .SetId(s)
+    ) u_set (
+        .clk_i     (clk_i),
+        .chan_wr_i (chan_wr_q),
+        .setup_wr_i(setup_wr),
+        .llr_o     (chan[s]),
+        .frozen_o  (frozen[s]),
+        .sched_o   (sched[s]),
+        .roles_o   (roles[s]),
+        .param_o   (param[s])
+    );
+  end
+
+  // attempt control
+  attempt_state_e state_q, state_d;
+  logic start;
+  logic finish;
+  logic crc_stop;
+
+  logic set_q;
+  logic [SeqWidth-1:0] seq_q;
+  logic [HypWidth-1:0] hyp_q;
+  logic [RetryWidth-1:0] retry_q;
+  logic [LogNWidth-1:0] log_n_q;
+
+  assign start  = attempt_req_i.valid;
+  assign finish = (state_q == AttemptRun) && crc_stop;
+
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      AttemptIdle:  if (start) state_d = AttemptPrime;
+      AttemptPrime: state_d = AttemptRun;
+      AttemptRun:   if (finish) state_d = AttemptIdle;
+      default:      state_d = AttemptIdle;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= AttemptIdle;
+      set_q   <= 1'b0;
+      seq_q   <= '0;
+      hyp_q   <= '0;
+      retry_q <= '0;
+      log_n_q <= LogNWidth'(LogNMax);
+    end else begin
+      state_q <= state_d;
+      if (start) begin
+        set_q   <= attempt_req_i.set;
+        seq_q   <= attempt_req_i.seq;
+        hyp_q   <= attempt_req_i.hyp;
+        retry_q <= attempt_req_i.retry;
+        log_n_q <= param[attempt_req_i.set].log_n;
+      end
+    end
+  end
+
+  logic [NumSets-1:0][LogNWidth-1:0] set_log_n;
+
+  always_comb begin
+    for (int unsigned k = 0; k < NumSets; k++) begin
+      set_log_n[k] = param[k].log_n;
+    end
+  end
+
+  logic [LogNMax:LogNMin] log_n_onehot;
+
+  always_comb begin
+    for (int unsigned n = LogNMin; n <= LogNMax; n++) begin
+      log_n_onehot[n] = log_n_q == LogNWidth'(n);
+    end
+  end
+
+  // step sequencer, one cycle ahead of the datapath
+  logic next_valid;
+  logic next_root;
+  logic [LogNMax:1] next_src;
+  logic [ChunkWidth-1:0] next_chunk;
+  logic next_g;
+  logic next_beta_zero;
+  logic next_merge;
+  logic next_merge_g;
+  logic next_leaf;
+  logic [BitIdxWidth-1:0] next_leaf_index;
+  logic walk_busy;
+
+  ff_sc_ctrl u_ctrl (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .start_i          (start),
+      .set_i            (attempt_req_i.set),
+      .sched_i          (sched),
+      .log_n_i          (set_log_n),
+      .halt_i           (finish),
+      .next_valid_o     (next_valid),
+      .next_root_o      (next_root),
+      .next_src_o       (next_src),
+      .next_chunk_o     (next_chunk),
+      .next_g_o         (next_g),
+      .next_beta_zero_o (next_beta_zero),
+      .next_merge_o     (next_merge),
+      .next_merge_g_o   (next_merge_g),
+      .next_leaf_o      (next_leaf),
+      .next_leaf_index_o(next_leaf_index),
+      .busy_o           (walk_busy)
+  );
+
+  // datapath
+  logic [NMax-2:0] beta;
+  logic leaf_valid;
+  logic [BitIdxWidth-1:0] leaf_index;
+  llr_t leaf_llr;
+
+  ff_sc_dp u_dp (
+      .rst_ni           (rst_ni),
+      .clk_i            (clk_i),
+      .next_valid_i     (next_valid),
+      .next_root_i      (next_root),
+      .next_src_i       (next_src),
+      .next_chunk_i     (next_chunk),
+      .next_g_i         (next_g),
+      .next_beta_zero_i (next_beta_zero),
+      .next_merge_i     (next_merge),
+      .next_merge_g_i   (next_merge_g),
+      .next_leaf_i      (next_leaf),
+      .next_leaf_index_i(next_leaf_index),
+      .chan_i           (chan),
+      .set_i            (set_q),
+      .log_n_onehot_i   (log_n_onehot),
+      .beta_i           (beta),
+      .leaf_valid_o     (leaf_valid),
+      .leaf_index_o     (leaf_index),
+      .leaf_llr_o       (leaf_llr)
+  );
+
+  // decision and partial sums
+  logic decide;
+  logic leaf_frozen;
+  logic leaf_bit;
+  logic flip_en_q;
+  logic [BitIdxWidth-1:0] flip_index_q;
+
+  assign decide = leaf_valid && (state_q == AttemptRun);
+  assign leaf_frozen = frozen[set_q][leaf_index];
+
+  ff_psum u_psum (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (start),
+      .decide_i    (decide),
+      .index_i     (leaf_index),
+      .hard_i      (leaf_llr[LlrWidth-1]),
+      .frozen_i    (leaf_frozen),
+      .flip_en_i   (flip_en_q),
+      .flip_index_i(flip_index_q),
+      .bit_o       (leaf_bit),
+      .beta_o      (beta)
+  );
+
+  mag_t leaf_magnitude;
+
+  assign leaf_magnitude = leaf_llr[LlrWidth-1] ? mag_t'(-leaf_llr) : mag_t'(leaf_llr);
+
+  // information and crc decisions, registered towards the crc and the flip list
+  logic info_valid_q;
+  logic info_bit_q;
+  logic [BitIdxWidth-1:0] info_index_q;
+  llr_t info_llr_q;
+  mag_t info_magnitude;
+  logic [BitIdxWidth-1:0] stop_index_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      info_valid_q <= 1'b0;
+      info_bit_q   <= 1'b0;
+      info_index_q <= '0;
+      info_llr_q   <= '0;
+      stop_index_q <= '0;
+    end else begin
+      info_valid_q <= decide && !leaf_frozen && !crc_stop && !finish;
+      if (decide && !leaf_frozen) begin
+        info_bit_q   <= leaf_bit;
+        info_index_q <= leaf_index;
+        info_llr_q   <= leaf_llr;
+      end
+      if (start) begin
+        stop_index_q <= '0;
+      end else if (info_valid_q && !crc_stop) begin
+        stop_index_q <= info_index_q;
+      end
+    end
+  end
+
+  assign info_magnitude = info_llr_q[LlrWidth-1] ? mag_t'(-info_llr_q) : mag_t'(info_llr_q);
+
+  // distributed crc
+  logic crc_pass;
+  logic [RntiIdxWidth-1:0] crc_rnti_idx;
+  logic [AMax-1:0] crc_payload;
+
+  ff_crc u_crc (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .start_i    (start),
+      .k_i        (KWidth'(param[set_q].k)),
+      .a_i        (param[set_q].a),
+      .crc_ones_i (param[set_q].crc_ones),
+      .roles_i    (roles[set_q]),
+      .rnti_i     (rnti_i),
+      .bit_valid_i(info_valid_q),
+      .bit_i      (info_bit_q),
+      .stop_o     (crc_stop),
+      .pass_o     (crc_pass),
+      .rnti_idx_o (crc_rnti_idx),
+      .payload_o  (crc_payload)
+  );
+
+  // flip list, filled by the first attempt only
+  logic [RetryWidth-1:0] flip_select;
+  logic flip_select_valid;
+  logic [BitIdxWidth-1:0] flip_select_index;
+
+  always_comb begin
+    unique case (state_q)
+      AttemptPrime: flip_select = retry_q;
+      default:      flip_select = retry_q + 1'b1;
+    endcase
+  end
+
+  ff_flip u_flip (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (start && (attempt_req_i.retry == '0)),
+      .depth_i       (retries_i),
+      .insert_i      (info_valid_q && !crc_stop && (retry_q == '0)),
+      .index_i       (info_index_q),
+      .magnitude_i   (info_magnitude),
+      .select_i      (flip_select),
+      .select_valid_o(flip_select_valid),
+      .select_index_o(flip_select_index)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flip_en_q <= 1'b0;
+      flip_index_q <= '0;
+    end else if (start) begin
+      flip_en_q <= 1'b0;
+    end else if (state_q == AttemptPrime) begin
+      flip_en_q <= (retry_q != '0) && flip_select_valid;
+      flip_index_q <= flip_select_index;
+    end
+  end
+
+  // response in the attempt's last cycle
+  always_comb begin
+    attempt_rsp_o = '0;
+    attempt_rsp_o.valid = finish;
+    attempt_rsp_o.seq = seq_q;
+    attempt_rsp_o.pass = crc_pass;
+    attempt_rsp_o.rnti_idx = crc_pass ? crc_rnti_idx : '0;
+    attempt_rsp_o.stop_bit = stop_index_q;
+    attempt_rsp_o.retry = retry_q;
+    attempt_rsp_o.flip_bit = flip_en_q ? flip_index_q : '0;
+    attempt_rsp_o.next_flip = flip_select_valid && (retry_q < retries_i);
+    attempt_rsp_o.payload = crc_pass ? crc_payload : '0;
+  end
+
+  // observation
+  always_comb begin
+    mon_o = '0;
+    mon_o.attempt_start = start;
+    mon_o.hyp = start ? attempt_req_i.hyp : hyp_q;
+    mon_o.retry = start ? attempt_req_i.retry : retry_q;
+    mon_o.decision = decide;
+    mon_o.bit_index = leaf_index;
+    mon_o.bit_value = leaf_bit;
+    mon_o.bit_info = !leaf_frozen;
+    mon_o.magnitude = leaf_magnitude;
+    mon_o.attempt_stop = finish;
+    mon_o.pass = crc_pass;
+    mon_o.stop_bit = stop_index_q;
+  end
+
+`ifndef SYNTHESIS
+  a_start_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> state_q == AttemptIdle);
+  a_no_step_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      next_valid |-> state_q inside {AttemptPrime, AttemptRun});
+  a_stop_only_running :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      attempt_rsp_o.valid |-> state_q == AttemptRun);
+  a_walk_covers_stop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == AttemptRun && !walk_busy && !next_valid |-> ##[0:2] crc_stop);
+  a_set_in_use_chan :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q != AttemptIdle && chan_wr_q.valid |-> chan_wr_q.set != set_q);
+  a_set_in_use_setup :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q != AttemptIdle && setup_wr.valid |-> setup_wr.set != set_q);
+  a_log_n_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      start |-> set_log_n[attempt_req_i.set] inside {LogNWidth'(7), LogNWidth'(8), LogNWidth'(9)});
+`endif
+
+endmodule

@@ -4,6 +4,7 @@ module ff_chan_set
     parameter int unsigned SetId = 0
 ) (
     input  logic                                      clk_i,
+    input  logic                                      rst_ni,
     input  ff_chan_wr_t                               chan_wr_i,
     input  ff_setup_wr_t                              setup_wr_i,
     output llr_t            [NMax-1:0]                llr_o,
@@ -107,21 +108,21 @@ module ff_chan_set
   for (genvar w = 0; w < WriteQuads; w++) begin : g_check
     for (genvar v = w + 1; v < WriteQuads; v++) begin : g_pair
       a_distinct_quads :
-      assert property (@(posedge clk_i)
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
           chan_hit && chan_wr_i.quad_en[w] && chan_wr_i.quad_en[v]
           |-> chan_wr_i.quad[w] != chan_wr_i.quad[v]);
     end
   end
 
   a_mask_index :
-  assert property (@(posedge clk_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       setup_hit && setup_wr_i.field inside {SetupFrozen, SetupSched}
       |-> setup_wr_i.index < SetupIdxWidth'(MaskWords));
   a_role_index :
-  assert property (@(posedge clk_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       setup_hit && setup_wr_i.field == SetupRole |-> setup_wr_i.index < SetupIdxWidth'(RoleWords));
   a_param_index :
-  assert property (@(posedge clk_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       setup_hit && setup_wr_i.field == SetupParam |-> setup_wr_i.index == '0);
 `endif
 

@@ -51,6 +51,7 @@ module ff_sc_core
         .SetId(s)
     ) u_set (
         .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
         .chan_wr_i (chan_wr_q),
         .setup_wr_i(setup_wr),
         .llr_o     (chan[s]),

@@ -44,7 +44,8 @@ Clock and reset
 The block has one clock and one reset, so there is one reset domain. While ``rst_ni`` is low, TREADY
 and PREADY are low and ``irq_o`` is low. Reset returns every unit to idle, drops any occasion in
 progress without records, empties both LLR banks, the reorder buffer and the FIFO, and sets every
-register to its reset value. In the first cycle after ``rst_ni`` rises the block accepts an APB
+register to its reset value. An APB transfer in progress when ``rst_ni`` falls is abandoned, and the
+master must start it again after reset. In the first cycle after ``rst_ni`` rises the block accepts an APB
 access exactly as in any later cycle. TREADY is registered, so it is still low in that cycle and rises
 in the next one.
 
@@ -100,8 +101,9 @@ The intake is either outside an occasion, filling a bank, or holding a first bea
   (the overflow case below). A beat with TLAST closes the occasion.
 - A beat with TUSER that arrives while filling is accepted into a one-beat holding register. The
   current occasion closes as if its previous beat had carried TLAST, and ERR.STREAM_MARKER is set.
-  TREADY then stays low until the bank of the new occasion is free, when the held beat becomes the
-  first beat of that occasion. Nothing is lost and the pairing of arms and occasions is kept.
+  TREADY then stays low until the bank of the new occasion is free. The held beat becomes the first
+  beat of that occasion in the cycle after the bank is released, and TREADY rises in the cycle after
+  that. Nothing is lost and the pairing of arms and occasions is kept.
 - After reset the intake is outside an occasion, so beats of an occasion that was cut by the reset are
   dropped until the next first beat.
 

@@ -1,0 +1,544 @@
+module ff_scf_ue_tb;
+
+  import ff_pkg::*;
+  import ff_tb_pkg::*;
+  import ff_model_pkg::*;
+
+  localparam int unsigned StatusPollGap = 4;
+
+  logic         clk;
+  logic         rst_n;
+  ff_axis_req_t axis_req;
+  ff_axis_rsp_t axis_rsp;
+  ff_apb_req_t  apb_req;
+  ff_apb_rsp_t  apb_rsp;
+  ff_stamp_t    stamp;
+  logic         irq;
+
+  ff_scf_ue #(
+      .Cfg(CfgUe)
+  ) dut (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .llr_req_i(axis_req),
+      .llr_rsp_o(axis_rsp),
+      .apb_req_i(apb_req),
+      .apb_rsp_o(apb_rsp),
+      .stamp_i  (stamp),
+      .irq_o    (irq)
+  );
+
+  ff_tb_axis_source source (
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .stamp_i(stamp),
+      .req_o  (axis_req),
+      .rsp_i  (axis_rsp)
+  );
+
+  ff_tb_apb_master apb (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .req_o (apb_req),
+      .rsp_i (apb_rsp)
+  );
+
+  ff_tb_frame_timer timer (
+      .clk_i  (clk),
+      .stamp_o(stamp)
+  );
+
+  ff_tb_monitor monitor (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .mon_i (dut.mon)
+  );
+
+  ff_tb_scoreboard scoreboard (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .mon_i     (dut.mon),
+      .axis_req_i(axis_req),
+      .axis_rsp_i(axis_rsp),
+      .stamp_i   (stamp)
+  );
+
+  // clock and cycle count
+  longint unsigned cycle;
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+  initial cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // errors of the test itself; the scoreboard counts its own
+  int unsigned       errors;
+  logic        [6:0] err_caused;
+  ff_set_t           working;
+
+  function automatic void fail(string message);
+    errors++;
+    $error("%0t: %s", $time, message);
+    if (errors > 50) $fatal(1, "testbench: too many errors");
+  endfunction
+
+  // watchdog on progress and on total time
+  longint unsigned max_cycles;
+  longint unsigned stall_cycles;
+  longint unsigned progress_cycle;
+  int unsigned     progress_mark;
+  initial begin
+    if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 3_000_000;
+    if (!$value$plusargs("STALL_CYCLES=%d", stall_cycles)) stall_cycles = 200_000;
+    progress_cycle = 0;
+    progress_mark  = 0;
+  end
+  always @(posedge clk) begin
+    int unsigned mark;
+    mark = scoreboard.records_read + source.accepted_beats + int'(scoreboard.attempt_stops);
+    if (mark != progress_mark) begin
+      progress_mark  = mark;
+      progress_cycle = cycle;
+    end
+    if (cycle - progress_cycle > stall_cycles) begin
+      $fatal(1, "watchdog: no progress for %0d cycles at cycle %0d", stall_cycles, cycle);
+    end
+    if (cycle > max_cycles) $fatal(1, "watchdog: test ran past %0d cycles", max_cycles);
+  end
+
+  // register transfers run in one process, so that the many call sites stay small
+  bit          reg_busy;
+  bit          reg_write_cmd;
+  logic [11:0] reg_addr;
+  logic [31:0] reg_data;
+  bit          reg_expect;
+  event        reg_start;
+  event        reg_done;
+
+  initial begin
+    reg_busy = 1'b0;
+    forever begin
+      logic               error;
+      logic        [31:0] rdata;
+      int unsigned        waits;
+      @(reg_start);
+      apb.access(reg_write_cmd, reg_addr, reg_data, 4'hF, rdata, error, waits);
+      if (!apb.aborted) begin
+        if (error !== reg_expect) begin
+          fail($sformatf(
+               "%s 0x%03h: PSLVERR %0d, expected %0d",
+               reg_write_cmd ? "write" : "read",
+               reg_addr,
+               error,
+               reg_expect
+               ));
+        end
+        if (!reg_write_cmd && error && rdata !== 32'h0) begin
+          fail($sformatf("read 0x%03h with PSLVERR returned %08h", reg_addr, rdata));
+        end
+        if (waits != (!reg_write_cmd && reg_addr >= RegRecord && reg_addr < RegRecord + 32)) begin
+          fail($sformatf("access to 0x%03h took %0d wait states", reg_addr, waits));
+        end
+      end
+      reg_data = rdata;
+      ->reg_done;
+    end
+  end
+
+  task automatic reg_access(input bit write, input logic [11:0] addr, inout logic [31:0] data,
+                            input bit expect_error);
+    while (reg_busy) @(posedge clk);
+    reg_busy = 1'b1;
+    reg_write_cmd = write;
+    reg_addr = addr;
+    reg_data = data;
+    reg_expect = expect_error;
+    ->reg_start;
+    @(reg_done);
+    data = reg_data;
+    reg_busy = 1'b0;
+  endtask
+
+  task automatic reg_write(input logic [11:0] addr, input logic [31:0] data,
+                           input bit expect_error = 1'b0);
+    reg_access(1'b1, addr, data, expect_error);
+  endtask
+
+  task automatic reg_read(input logic [11:0] addr, output logic [31:0] data,
+                          input bit expect_error = 1'b0);
+    data = '0;
+    reg_access(1'b0, addr, data, expect_error);
+  endtask
+
+  task automatic reg_check(input logic [11:0] addr, input logic [31:0] mask,
+                           input logic [31:0] want, input string what);
+    logic [31:0] data;
+    reg_read(addr, data);
+    if ((data & mask) !== (want & mask)) begin
+      fail($sformatf(
+           "%s: 0x%03h reads %08h, expected %08h under mask %08h", what, addr, data, want, mask));
+    end
+  endtask
+
+  // working set
+  function automatic logic [31:0] cand_word(ff_cand_t c);
+    return {12'h0, c.size_mask, 1'b0, c.start_cce, 3'b0, c.level};
+  endfunction
+
+  int unsigned reset_epoch;
+
+  // a reset in the middle abandons the programming, since the working set is gone
+  task automatic program_set(input ff_set_t set, input bit force_all = 1'b0);
+    int unsigned epoch;
+    epoch = reset_epoch;
+    if (force_all || set.retries != working.retries) begin
+      reg_write(RegRetries, 32'(set.retries));
+    end
+    if (force_all || set.deadline != working.deadline) begin
+      reg_write(RegDeadline, 32'(set.deadline));
+    end
+    for (int i = 0; i < NumSizes; i++) begin
+      if (epoch != reset_epoch) return;
+      if (force_all || set.size[i] != working.size[i]) begin
+        reg_write(RegSize + 12'(4 * i), {set.size[i].valid, 23'h0, set.size[i].a});
+      end
+    end
+    for (int i = 0; i < NumRnti; i++) begin
+      if (epoch != reset_epoch) return;
+      if (force_all || set.rnti[i] != working.rnti[i]) begin
+        reg_write(RegRnti + 12'(4 * i), {set.rnti[i].enable, 15'h0, set.rnti[i].rnti});
+      end
+    end
+    for (int i = 0; i < NumCand; i++) begin
+      if (epoch != reset_epoch) return;
+      if (force_all || set.cand[i] != working.cand[i]) begin
+        reg_write(RegCand + 12'(4 * i), cand_word(set.cand[i]));
+      end
+    end
+    if (epoch == reset_epoch) working = set;
+  endtask
+
+  task automatic wait_disarmed();
+    logic [31:0] status;
+    forever begin
+      reg_read(RegStatus, status);
+      if (!status[0] && !apb.aborted) break;
+      repeat (StatusPollGap) @(posedge clk);
+    end
+  endtask
+
+  task automatic arm(tb_occasion occ, output bit done);
+    int unsigned epoch;
+    done  = 1'b0;
+    epoch = reset_epoch;
+    wait_disarmed();
+    if (epoch != reset_epoch) return;
+    program_set(occ.set);
+    if (epoch != reset_epoch) return;
+    reg_check(RegHypCount, 32'h1FF, 32'(occ.hyps()), "HYP_COUNT");
+    if (epoch != reset_epoch) return;
+    reg_write(RegCtrl, 32'h1);
+    if (epoch != reset_epoch || apb.aborted) return;
+    scoreboard.arm(occ);
+    done = 1'b1;
+  endtask
+
+  task automatic arm_all(input tb_occasion plan[$], input int unsigned first);
+    int unsigned epoch;
+    bit done;
+    epoch = reset_epoch;
+    for (int i = int'(first); i < plan.size(); i++) begin
+      if (epoch != reset_epoch) return;
+      if (!plan[i].no_first) arm(plan[i], done);
+    end
+  endtask
+
+  // the block's reset, aligned to the clock; unless asked otherwise no APB transfer starts from
+  // the cycle before it, so none is in its access phase when it ends
+  task automatic reset_block(input int unsigned cycles = 5, input bit in_flight = 1'b0);
+    if (!in_flight) begin
+      apb.hold = 1'b1;
+      @(posedge clk);
+      if (cycles < 2) cycles = 2;
+    end
+    reset_epoch++;
+    rst_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    rst_n <= 1'b1;
+    apb.hold = 1'b0;
+    working = '0;
+    working.deadline = 20'hFFFFF;
+    err_caused = '0;
+    scoreboard.err_expected = '0;
+  endtask
+
+  // record reader on the window
+  typedef enum int {
+    ReadFast,
+    ReadRandom,
+    ReadStop
+  } read_mode_e;
+
+  read_mode_e      read_mode;
+  bit              reader_on;
+  longint unsigned stop_at;
+  longint unsigned stop_cycles;
+  int unsigned     max_read_gap;
+  bit              stopped;
+
+  task automatic read_record(output bit done);
+    record_bits_t bits;
+    logic [31:0] word;
+    int unsigned epoch;
+    done  = 1'b0;
+    epoch = reset_epoch;
+    for (int w = 0; w < RecordWords; w++) begin
+      if (epoch != reset_epoch) return;
+      if (read_mode == ReadRandom && $urandom_range(3) == 0) begin
+        repeat ($urandom_range(max_read_gap)) @(posedge clk);
+      end
+      while (apb.hold) @(posedge clk);
+      if (epoch != reset_epoch) return;
+      reg_read(RegRecord + 12'(4 * w), word);
+      if (apb.aborted || !rst_n || epoch != reset_epoch) return;
+      bits[32*w+:32] = word;
+
+      // a word read again before the pop reads the same
+      if (read_mode == ReadRandom && w < RecordWords - 1 && $urandom_range(7) == 0) begin
+        int unsigned again;
+        again = $urandom_range(w);
+        reg_read(RegRecord + 12'(4 * again), word);
+        if (apb.aborted || !rst_n || epoch != reset_epoch) return;
+        if (word !== bits[32*again+:32]) begin
+          fail($sformatf(
+               "record word %0d read again as %08h, first %08h", again, word, bits[32*again+:32]));
+        end
+      end
+    end
+    scoreboard.check_record(bits);
+    done = 1'b1;
+  endtask
+
+  task automatic reader();
+    logic [31:0] status;
+    bit done;
+    forever begin
+      @(posedge clk);
+      if (!reader_on || !rst_n) continue;
+      if (read_mode == ReadStop && !stopped && cycle >= stop_at) begin
+        stopped = 1'b1;
+        repeat (stop_cycles) @(posedge clk);
+        continue;
+      end
+      reg_read(RegStatus, status);
+      if (apb.aborted) continue;
+      if (status[21:16] == 0) begin
+        if (read_mode == ReadRandom) repeat ($urandom_range(max_read_gap)) @(posedge clk);
+        continue;
+      end
+      read_record(done);
+      if (read_mode == ReadRandom) repeat ($urandom_range(max_read_gap)) @(posedge clk);
+    end
+  endtask
+
+  // vector files of the occasion generator
+  string vector_dir;
+
+  function automatic bit load_vector(int index, tb_occasion occ);
+    string path;
+    string key;
+    int fd;
+    int count;
+    int v[8];
+    logic [AMax-1:0] payload;
+    logic [TdataWidth-1:0] tdata;
+
+    path = $sformatf("%s/occ_%04d.txt", vector_dir, index);
+    fd   = $fopen(path, "r");
+    if (fd == 0) return 1'b0;
+    occ.label = path;
+    occ.has_peer = 1'b1;
+    forever begin
+      count = $fscanf(fd, "%s", key);
+      if (count != 1 || key == "end") break;
+      case (key)
+        "occasion": count = $fscanf(fd, "%d %d %d %d %d %d", v[0], v[1], v[2], v[3], v[4], v[5]);
+        "retries": begin
+          count = $fscanf(fd, "%d", v[0]);
+          occ.set.retries = RetryWidth'(v[0]);
+        end
+        "deadline": begin
+          count = $fscanf(fd, "%d", v[0]);
+          occ.set.deadline = cycle_t'(v[0]);
+        end
+        "rnti": begin
+          count = $fscanf(fd, "%d %d %h", v[0], v[1], v[2]);
+          occ.set.rnti[v[0]].enable = v[1][0];
+          occ.set.rnti[v[0]].rnti = 16'(v[2]);
+        end
+        "size": begin
+          count = $fscanf(fd, "%d %d %d", v[0], v[1], v[2]);
+          occ.set.size[v[0]].valid = v[1][0];
+          occ.set.size[v[0]].a = AWidth'(v[2]);
+        end
+        "cand": begin
+          count = $fscanf(fd, "%d %d %d %d", v[0], v[1], v[2], v[3]);
+          occ.set.cand[v[0]].level = LevelWidth'(v[1]);
+          occ.set.cand[v[0]].start_cce = CceWidth'(v[2]);
+          occ.set.cand[v[0]].size_mask = NumSizes'(v[3]);
+        end
+        "dci": begin
+          count = $fscanf(fd, "%d %d %d %d %h", v[0], v[1], v[2], v[3], payload);
+          for (int c = 0; c < NumCand; c++) begin
+            if (occ.set.cand[c].level == v[0] && occ.set.cand[c].start_cce == v[1] &&
+                occ.set.cand[c].size_mask[v[2]]) begin
+              occ.word[c][v[2]].valid = 1'b1;
+              occ.word[c][v[2]].rnti_idx = v[3];
+              occ.word[c][v[2]].payload = payload;
+            end
+          end
+        end
+        "model": begin
+          count = $fscanf(
+              fd,
+              "%d %d %d %d %d %d %d %d %h",
+              v[0],
+              v[1],
+              v[2],
+              v[3],
+              v[4],
+              v[5],
+              v[6],
+              v[7],
+              payload
+          );
+          occ.peer_status[v[0]] = v[1];
+          occ.peer_rnti[v[0]] = v[3];
+          occ.peer_stop[v[0]] = v[4];
+          occ.peer_full[v[0]] = v[6];
+          occ.peer_length[v[0]] = v[7];
+          occ.peer_payload[v[0]] = payload;
+        end
+        "beat": begin
+          count = $fscanf(fd, "%d %d %h", v[0], v[1], tdata);
+          for (int lane = 0; lane < BeatLlrs; lane++) begin
+            occ.llr.push_back(tdata[LlrInWidth*lane+:LlrInWidth]);
+          end
+        end
+        default: begin
+          $fatal(1, "vector file %s: unknown line %s", path, key);
+        end
+      endcase
+    end
+    $fclose(fd);
+    return 1'b1;
+  endfunction
+
+  tb_occasion vectors[$];
+
+  // every occasion file of the folder, read once before the test
+  task automatic load_vectors();
+    int index;
+    index = 0;
+    if (!$value$plusargs("VECTORS=%s", vector_dir)) vector_dir = ".";
+    forever begin
+      tb_occasion occ;
+      occ = new();
+      if (!load_vector(index, occ)) break;
+      vectors.push_back(occ);
+      index++;
+    end
+    if (index != 0) $display("loaded %0d occasions from %s", index, vector_dir);
+  endtask
+
+  function automatic void need_vectors();
+    if (vectors.size() == 0) $fatal(1, "no occasion files in %s", vector_dir);
+  endfunction
+
+  // plan runner: arms and stream in parallel, then waits for every record
+  task automatic run_plan(input tb_occasion plan[$], input int unsigned records);
+    fork
+      arm_all(plan, 0);
+      begin
+        foreach (plan[i]) source.send(plan[i]);
+      end
+    join
+    wait_records(records);
+  endtask
+
+  task automatic wait_records(input int unsigned records);
+    while (scoreboard.records_read < records) @(posedge clk);
+  endtask
+
+  function automatic int unsigned plan_records(input tb_occasion plan[$]);
+    int unsigned total;
+    total = 0;
+    foreach (plan[i]) if (!plan[i].no_first) total += plan[i].hyps();
+    return total;
+  endfunction
+
+  // end of test: nothing left over, error flags as caused
+  task automatic finish_test();
+    logic [31:0] status;
+    repeat (200) @(posedge clk);
+    reader_on = 1'b0;
+    repeat (40) @(posedge clk);
+    reg_read(RegStatus, status);
+    if (status[21:16] != 0) fail($sformatf("FIFO holds %0d records at the end", status[21:16]));
+    if (status[1]) fail("an occasion still runs at the end");
+    if (status[0]) fail("still armed at the end");
+    reg_check(RegErr, 32'h7F, 32'(scoreboard.err_expected | err_caused), "ERR");
+    scoreboard.check_drained();
+    $display("records %0d (found %0d), attempts %0d, occasions %0d, cycles %0d",
+             scoreboard.records_read, scoreboard.records_found, scoreboard.attempt_stops,
+             scoreboard.started.size(), cycle);
+    $display(
+        "attempts passed %0d, stopped by parity %0d (at the first CRC bit %0d), by an empty RNTI mask %0d",
+        scoreboard.stop_pass, scoreboard.stop_parity, scoreboard.stop_first_crc,
+        scoreboard.stop_mask);
+    $display("first beats held while filling: %0d", scoreboard.holds);
+    if ($test$plusargs("EXPECT_HOLD") && scoreboard.holds == 0) fail("no first beat was held");
+    if ($test$plusargs("EXPECT_MASK_EMPTY") && scoreboard.stop_mask == 0) begin
+      fail("no attempt stopped on an empty RNTI mask");
+    end
+    if ($test$plusargs("EXPECT_FIRST_PARITY") && scoreboard.stop_first_crc == 0) begin
+      fail("no attempt stopped on the parity of the first CRC bit");
+    end
+    if (errors == 0 && scoreboard.errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors + scoreboard.errors);
+    $finish;
+  endtask
+
+  `include "ff_scf_ue_tb_tests.svh"
+
+  string test;
+
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("TEST=%s", test)) test = "smoke";
+    if ($value$plusargs("SEED=%d", seed)) process::self().srandom(seed);
+    if (!$value$plusargs("STALL=%d", source.stall_percent)) source.stall_percent = 0;
+    read_mode = ReadFast;
+    reader_on = 1'b1;
+    stopped = 1'b0;
+    max_read_gap = 40;
+    errors = 0;
+    reset_epoch = 0;
+    err_caused = '0;
+    rst_n = 1'b0;
+    working = '0;
+    working.deadline = 20'hFFFFF;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    fork
+      reader();
+    join_none
+    $display("test %s", test);
+    load_vectors();
+    run_test(test);
+    finish_test();
+  end
+
+endmodule

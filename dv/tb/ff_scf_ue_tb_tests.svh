@@ -1,0 +1,824 @@
+// scenarios of ff_scf_ue_tb, selected by +TEST=name
+
+// occasions of the vector files, back to back
+function automatic void plan_vectors(inout tb_occasion plan[$]);
+  bit first_only;
+  bit must_find;
+  need_vectors();
+  plan = vectors;
+  first_only = $test$plusargs("FIRST_CAND_ONLY");
+  must_find = $test$plusargs("MUST_FIND");
+  foreach (plan[i]) begin
+    plan[i].must_find = must_find;
+    if (first_only) begin
+      for (int c = 1; c < NumCand; c++) plan[i].set.cand[c] = '0;
+    end
+  end
+endfunction
+
+// the transmitted RNTI moved to each index in turn, then left disabled
+function automatic void plan_rnti(inout tb_occasion plan[$]);
+  tb_occasion file[$];
+  need_vectors();
+  file = vectors;
+  for (int i = 0; i < NumRnti; i++) begin
+    tb_occasion occ;
+    ff_rnti_t   sent;
+    occ = file[0].copy();
+    for (int c = 1; c < NumCand; c++) occ.set.cand[c] = '0;
+    sent = occ.set.rnti[0];
+    occ.set.rnti[0] = occ.set.rnti[i];
+    occ.set.rnti[i] = sent;
+    occ.word[0][0].rnti_idx = i;
+    occ.must_find = 1'b1;
+    plan.push_back(occ);
+  end
+
+  // the sent RNTI disabled, so the mask empties
+  begin
+    tb_occasion occ;
+    occ = file[0].copy();
+    occ.set.rnti[0].enable = 1'b0;
+    plan.push_back(occ);
+  end
+
+  // only one RNTI, not the sent one
+  begin
+    tb_occasion occ;
+    occ = file[0].copy();
+    for (int i = 0; i < NumRnti; i++) occ.set.rnti[i].enable = i == 5;
+    plan.push_back(occ);
+  end
+endfunction
+
+// noise-only occasions of random candidates
+
+function automatic void plan_noise(inout tb_occasion plan[$]);
+  int unsigned count;
+  if (!$value$plusargs("OCCASIONS=%d", count)) count = 6;
+  for (int i = 0; i < int'(count); i++) begin
+    tb_occasion  occ;
+    int unsigned cces;
+    occ  = new();
+    cces = $urandom_range(NumCce, 16);
+    occ.noise(cces);
+    occ.random_set(cces, $urandom_range(20, 1), 10);
+    plan.push_back(occ);
+  end
+endfunction
+
+// model run of one occasion as planned, with an ideal sink, to place deadlines
+function automatic ff_model_occasion predict(tb_occasion occ);
+  ff_model_occasion m;
+  int retire[$];
+  int finish;
+  m = new();
+  m.num_cce = occ.llr.size() / CceLlrs;
+  if (m.num_cce > NumCce) m.num_cce = NumCce;
+  for (int i = 0; i < m.num_cce * CceLlrs; i++) m.llr[i] = byte'($signed(occ.llr[i]));
+  m.set  = occ.set;
+  finish = ff_model_run_occasion(m, retire);
+  return m;
+endfunction
+
+// noise occasion of hypotheses with long and short attempts
+function automatic tb_occasion deadline_occasion();
+  tb_occasion  occ;
+  int unsigned sizes[4] = '{140, 12, 64, 40};
+  occ = new();
+  occ.noise(32, 3);
+  occ.enable_rntis(8);
+  for (int z = 0; z < NumSizes; z++) begin
+    occ.set.size[z].valid = 1'b1;
+    occ.set.size[z].a = AWidth'(sizes[z]);
+  end
+  occ.set.cand[0] = '{level: 5'd16, start_cce: 7'd0, size_mask: 4'b0001};
+  occ.set.cand[1] = '{level: 5'd4, start_cce: 7'd4, size_mask: 4'b0010};
+  occ.set.cand[2] = '{level: 5'd8, start_cce: 7'd8, size_mask: 4'b1111};
+  occ.set.cand[3] = '{level: 5'd2, start_cce: 7'd2, size_mask: 4'b0101};
+  occ.set.cand[4] = '{level: 5'd16, start_cce: 7'd16, size_mask: 4'b0001};
+  return occ;
+endfunction
+
+function automatic void plan_deadline(inout tb_occasion plan[$]);
+  ff_model_occasion m;
+  tb_occasion base;
+  int last;
+  base = deadline_occasion();
+  m = predict(base);
+  last = m.hyps.size() - 1;
+  foreach (m.hyps[h]) begin
+    $display("unbounded: hyp %0d L %0d A %0d prep %0d start %0d last %0d full %0d", h,
+             m.hyps[h].level, m.hyps[h].a, m.hyps[h].prep_start, m.hyps[h].attempt_start,
+             m.hyps[h].attempt_last, m.hyps[h].code.l_full);
+  end
+
+  // first hypothesis one cycle short, then exactly fitting
+  for (int slack = -1; slack <= 0; slack++) begin
+    tb_occasion occ;
+    occ = base.copy();
+    occ.set.deadline = cycle_t'(m.hyps[0].attempt_start + m.hyps[0].code.l_full + slack);
+    plan.push_back(occ);
+  end
+
+  // last hypothesis one cycle short, then exactly fitting
+  for (int slack = -1; slack <= 0; slack++) begin
+    tb_occasion occ;
+    occ = base.copy();
+    occ.set.deadline = cycle_t'(m.hyps[last].attempt_start + m.hyps[last].code.l_full + slack);
+    plan.push_back(occ);
+  end
+
+  // deadline passed in the prep stage, and at zero
+  begin
+    tb_occasion occ;
+    occ = base.copy();
+    occ.set.deadline = cycle_t'(m.hyps[2].prep_start + 1);
+    plan.push_back(occ);
+    occ = base.copy();
+    occ.set.deadline = '0;
+    plan.push_back(occ);
+  end
+  plan.push_back(base.copy());
+endfunction
+
+// every rule that makes a hypothesis invalid
+function automatic void plan_invalid(inout tb_occasion plan[$]);
+  tb_occasion occ;
+  occ = new();
+  occ.noise(8);
+  occ.enable_rntis(2);
+  occ.set.size[0] = '{valid: 1'b1, a: 8'd40};
+  occ.set.size[1] = '{valid: 1'b0, a: 8'd40};
+  occ.set.size[2] = '{valid: 1'b1, a: 8'd85};
+  occ.set.size[3] = '{valid: 1'b1, a: 8'd84};
+  occ.set.cand[0] = '{level: 5'd3, start_cce: 7'd0, size_mask: 4'b0001};
+  occ.set.cand[1] = '{level: 5'd0, start_cce: 7'd0, size_mask: 4'b0001};
+  occ.set.cand[2] = '{level: 5'd12, start_cce: 7'd0, size_mask: 4'b0001};
+  occ.set.cand[3] = '{level: 5'd8, start_cce: 7'd1, size_mask: 4'b0001};
+  occ.set.cand[4] = '{level: 5'd4, start_cce: 7'd4, size_mask: 4'b0011};
+  occ.set.cand[5] = '{level: 5'd1, start_cce: 7'd7, size_mask: 4'b1101};
+  occ.set.cand[6] = '{level: 5'd16, start_cce: 7'd0, size_mask: 4'b0001};
+  occ.set.cand[7] = '{level: 5'd2, start_cce: 7'd8, size_mask: 4'b0001};
+  occ.set.cand[8] = '{level: 5'd31, start_cce: 7'd0, size_mask: 4'b0001};
+  occ.set.cand[9] = '{level: 5'd2, start_cce: 7'd6, size_mask: 4'b0100};
+  plan.push_back(occ);
+endfunction
+
+// arm refusals and PSLVERR cases, then an occasion that still decodes
+task automatic test_registers();
+  tb_occasion plan[$];
+  tb_occasion occ;
+  logic [31:0] data;
+  logic error;
+  int unsigned waits;
+  bit done;
+  ff_set_t big;
+
+  reg_check(RegId, 32'hFFFF_FFFF, IdValue, "ID");
+  reg_check(RegBuild, 32'h00FF_FF07, 32'h0008_2001, "BUILD");
+  reg_check(RegDeadline, 32'hFFFF_FFFF, 32'h000F_FFFF, "DEADLINE reset");
+  reg_check(RegStatus, 32'h0000_00F7, 32'h0, "STATUS reset");
+
+  // unmapped, read-only and bad strobes
+  reg_write(12'h02C, 32'h1, 1'b1);
+  reg_read(12'h030, data, 1'b1);
+  reg_read(12'h300, data, 1'b1);
+  reg_write(RegId, 32'h0, 1'b1);
+  reg_write(RegStatus, 32'h0, 1'b1);
+  reg_write(RegHypCount, 32'h0, 1'b1);
+  reg_write(RegRecord, 32'h0, 1'b1);
+  apb.access(1'b1, RegRetries, 32'h3, 4'b0111, data, error, waits);
+  if (!error) fail("write with PSTRB 0111 accepted");
+  reg_check(RegRetries, 32'hF, 32'h0, "RETRIES after a refused strobe");
+  reg_write(RegRetries, 32'd9, 1'b1);
+  reg_write(RegRetries, 32'd8);
+  reg_check(RegRetries, 32'hF, 32'd8, "RETRIES");
+  reg_write(RegSize, {1'b1, 23'h0, 8'd11}, 1'b1);
+  reg_write(RegSize, {1'b1, 23'h0, 8'd141}, 1'b1);
+  reg_write(RegSize, {1'b0, 23'h0, 8'd141});
+  reg_check(RegSize, 32'h8000_00FF, {1'b0, 23'h0, 8'd141}, "SIZE 0 invalid entry");
+  reg_read(RegRecord, data, 1'b1);
+  reg_read(RegRecord + 12'h1C, data, 1'b1);
+  err_caused[ErrFifoEmpty] = 1'b1;
+  reg_write(RegAbort, 32'h0);
+  err_caused[ErrAbortIgnored] = 1'b1;
+  reg_check(RegAbort, 32'hFFFF_FFFF, 32'h0, "ABORT reads zero");
+  working.retries = 8;
+  working.size[0] = '{valid: 1'b0, a: 8'd141};
+
+  // refused arms: no RNTI enabled, then more than 64 hypotheses
+  reg_write(RegCtrl, 32'h1, 1'b1);
+  err_caused[ErrArmRefused] = 1'b1;
+  big = '0;
+  big.deadline = 20'hFFFFF;
+  big.rnti[3] = '{enable: 1'b1, rnti: 16'hBEEF};
+  big.size[0] = '{valid: 1'b1, a: 8'd40};
+  for (int c = 0; c < 17; c++) big.cand[c] = '{level: 5'd8, start_cce: 7'd0, size_mask: 4'hF};
+  program_set(big);
+  reg_check(RegHypCount, 32'h1FF, 32'd68, "HYP_COUNT of 68");
+  reg_write(RegCtrl, 32'h1, 1'b1);
+  reg_check(RegStatus, 32'h1, 32'h0, "ARMED after refusal");
+
+  // ERR is write-one-to-clear
+  reg_check(RegErr, 32'h7F, 32'(err_caused), "ERR before clearing");
+  reg_write(RegErr, 32'(1 << ErrAbortIgnored));
+  err_caused[ErrAbortIgnored] = 1'b0;
+  reg_check(RegErr, 32'h7F, 32'(err_caused), "ERR after clearing one bit");
+
+  // armed: a second arm and every working-set write refused
+  occ = new();
+  occ.noise(8);
+  occ.enable_rntis(3);
+  occ.set.retries = 2;
+  occ.set.size[0] = '{valid: 1'b1, a: 8'd40};
+  occ.set.cand[0] = '{level: 5'd8, start_cce: 7'd0, size_mask: 4'b0001};
+  occ.set.cand[1] = '{level: 5'd4, start_cce: 7'd4, size_mask: 4'b0001};
+  arm(occ, done);
+  reg_check(RegStatus, 32'h1, 32'h1, "ARMED");
+  reg_write(RegCtrl, 32'h1, 1'b1);
+  reg_write(RegRetries, 32'd1, 1'b1);
+  reg_write(RegDeadline, 32'd100, 1'b1);
+  reg_write(RegSize + 12'h4, {1'b1, 23'h0, 8'd64}, 1'b1);
+  reg_write(RegRnti + 12'h1C, {1'b1, 15'h0, 16'h1234}, 1'b1);
+  reg_write(RegCand + 12'hFC, 32'h0001_0008, 1'b1);
+  reg_check(RegRetries, 32'hF, 32'd2, "RETRIES kept while armed");
+  reg_check(RegDeadline, 32'hF_FFFF, 32'hF_FFFF, "DEADLINE kept while armed");
+  reg_check(RegSize + 12'h4, 32'h8000_00FF, 32'h0, "SIZE 1 kept while armed");
+  reg_check(RegCand + 12'hFC, 32'hFFFF_FFFF, 32'h0, "CAND 63 kept while armed");
+  plan.push_back(occ);
+  fork
+    source.send(occ);
+  join
+  wait_records(plan_records(plan));
+endtask
+
+// stream errors, each followed by occasions that must decode as loaded
+function automatic void plan_stream_errors(inout tb_occasion plan[$]);
+  tb_occasion occ;
+
+  // stray beats before any occasion
+  occ = new();
+  occ.no_first = 1'b1;
+  occ.noise(1);
+  plan.push_back(occ);
+
+  // partial last CCE
+  occ = new();
+  occ.noise(5);
+  repeat (60) occ.llr.push_back(llr_in_t'($urandom));
+  occ.enable_rntis(4);
+  occ.set.size[0] = '{valid: 1'b1, a: 8'd40};
+  occ.set.cand[0] = '{level: 5'd4, start_cce: 7'd0, size_mask: 4'b0001};
+  occ.set.cand[1] = '{level: 5'd1, start_cce: 7'd4, size_mask: 4'b0001};
+  occ.set.cand[2] = '{level: 5'd1, start_cce: 7'd5, size_mask: 4'b0001};
+  occ.set.cand[3] = '{level: 5'd2, start_cce: 7'd4, size_mask: 4'b0001};
+  plan.push_back(occ);
+
+  // more than 96 CCEs
+  occ = new();
+  occ.noise(99);
+  occ.enable_rntis(2);
+  occ.set.size[1] = '{valid: 1'b1, a: 8'd64};
+  occ.set.cand[0] = '{level: 5'd16, start_cce: 7'd80, size_mask: 4'b0010};
+  occ.set.cand[1] = '{level: 5'd1, start_cce: 7'd95, size_mask: 4'b0010};
+  occ.set.cand[2] = '{level: 5'd1, start_cce: 7'd96, size_mask: 4'b0010};
+  occ.set.cand[3] = '{level: 5'd2, start_cce: 7'd96, size_mask: 4'b0010};
+  plan.push_back(occ);
+
+  // exactly 96 CCEs, no error
+  occ = new();
+  occ.noise(96);
+  occ.enable_rntis(1);
+  occ.set.size[2] = '{valid: 1'b1, a: 8'd12};
+  occ.set.cand[0] = '{level: 5'd16, start_cce: 7'd80, size_mask: 4'b0100};
+  plan.push_back(occ);
+
+  // stray beats between occasions
+  occ = new();
+  occ.no_first = 1'b1;
+  occ.noise(2);
+  plan.push_back(occ);
+
+  // no TLAST, closed by the next first beat
+  occ = new();
+  occ.noise(6);
+  repeat (20) occ.llr.push_back(llr_in_t'($urandom));
+  occ.no_last = 1'b1;
+  occ.enable_rntis(8);
+  occ.set.size[0] = '{valid: 1'b1, a: 8'd12};
+  occ.set.cand[0] = '{level: 5'd4, start_cce: 7'd0, size_mask: 4'b0001};
+  occ.set.cand[1] = '{level: 5'd2, start_cce: 7'd5, size_mask: 4'b0001};
+  occ.set.cand[2] = '{level: 5'd1, start_cce: 7'd6, size_mask: 4'b0001};
+  plan.push_back(occ);
+
+  occ = new();
+  occ.noise(16);
+  occ.random_set(16, 8, 0);
+  plan.push_back(occ);
+endfunction
+
+// DR-1: deadline-cut occasions back to back, then a normal one
+function automatic void plan_deadline_cut(inout tb_occasion plan[$]);
+  for (int i = 0; i < 4; i++) begin
+    tb_occasion occ;
+    occ = new();
+    occ.noise(32);
+    occ.enable_rntis(8);
+    occ.set.size[0] = '{valid: 1'b1, a: 8'd140};
+    occ.set.size[1] = '{valid: 1'b1, a: 8'd40};
+    for (int c = 0; c < 12; c++) begin
+      occ.set.cand[c] = '{level: 5'd16, start_cce: 7'(16 * (c % 2)), size_mask: 4'b0011};
+    end
+    occ.set.deadline = i < 3 ? cycle_t'(400 + 150 * i) : 20'hFFFFF;
+    plan.push_back(occ);
+  end
+endfunction
+
+// DR-1: an all-invalid occasion after a short stream, one with no hypotheses, then normal ones
+function automatic void plan_all_invalid(inout tb_occasion plan[$]);
+  tb_occasion occ;
+  occ = new();
+  occ.noise(2);
+  occ.enable_rntis(1);
+  occ.set.size[0] = '{valid: 1'b1, a: 8'd40};
+  for (int c = 0; c < 6; c++)
+  occ.set.cand[c] = '{level: 5'd4, start_cce: 7'(c), size_mask: 4'b0001};
+  plan.push_back(occ);
+
+  occ = new();
+  occ.noise(3);
+  occ.enable_rntis(1);
+  plan.push_back(occ);
+
+  for (int i = 0; i < 2; i++) begin
+    occ = new();
+    occ.noise(24);
+    occ.random_set(24, 10, 0);
+    plan.push_back(occ);
+  end
+endfunction
+
+// DR-6: slow reader with occasions queued, 13 hypotheses then 64 with other sizes
+function automatic void plan_slow_reader(inout tb_occasion plan[$]);
+  tb_occasion occ;
+  read_mode = ReadRandom;
+  if (!$value$plusargs("READ_GAP=%d", max_read_gap)) max_read_gap = 300;
+
+  occ = new();
+  occ.noise(40);
+  occ.enable_rntis(4);
+  occ.set.size[0] = '{valid: 1'b1, a: 8'd40};
+  occ.set.size[1] = '{valid: 1'b1, a: 8'd12};
+  occ.set.size[2] = '{valid: 1'b1, a: 8'd100};
+  for (int c = 0; c < 4; c++) begin
+    occ.set.cand[c] = '{level: 5'(1 << (c + 1)), start_cce: 7'(8 * c), size_mask: 4'b0111};
+  end
+  occ.set.cand[4] = '{level: 5'd1, start_cce: 7'd39, size_mask: 4'b0001};
+  plan.push_back(occ);
+
+  occ = new();
+  occ.noise(64);
+  occ.enable_rntis(8);
+  occ.set.size[0] = '{valid: 1'b1, a: 8'd64};
+  occ.set.size[1] = '{valid: 1'b1, a: 8'd24};
+  occ.set.size[2] = '{valid: 1'b1, a: 8'd140};
+  occ.set.size[3] = '{valid: 1'b1, a: 8'd71};
+  for (int c = 0; c < 16; c++) begin
+    occ.set.cand[c] = '{level: 5'(1 << (c % 5)), start_cce: 7'(4 * c), size_mask: 4'hF};
+  end
+  plan.push_back(occ);
+
+  occ = new();
+  occ.noise(8);
+  occ.random_set(8, 6, 10);
+  plan.push_back(occ);
+endfunction
+
+// DR-11: the reader stops for 20,000 cycles, then drains
+function automatic void plan_reader_stop(inout tb_occasion plan[$]);
+  read_mode = ReadStop;
+  if (!$value$plusargs("STOP_CYCLES=%d", stop_cycles)) stop_cycles = 20_000;
+  stop_at = cycle + 300;
+  for (int i = 0; i < 3; i++) begin
+    tb_occasion occ;
+    occ = new();
+    occ.noise(48);
+    occ.enable_rntis(8);
+    occ.set.size[0] = '{valid: 1'b1, a: 8'd40};
+    occ.set.size[1] = '{valid: 1'b1, a: 8'd64};
+    for (int c = 0; c < 32; c++) begin
+      occ.set.cand[c] = '{level: 5'(1 << (c % 4)), start_cce: 7'(c), size_mask: 4'b0011};
+    end
+    occ.set.deadline = i == 0 ? 20'd15_000 : 20'd60_000;
+    plan.push_back(occ);
+  end
+endfunction
+
+// bank 0 owned, bank 1 filling, and a first beat arrives
+function automatic void plan_bank_hold(inout tb_occasion plan[$]);
+  tb_occasion occ;
+  occ = new();
+  occ.noise(64);
+  occ.enable_rntis(8);
+  occ.set.size[0] = '{valid: 1'b1, a: 8'd140};
+  for (int c = 0; c < 24; c++)
+  occ.set.cand[c] = '{level: 5'd16, start_cce: 7'(16 * (c % 4)), size_mask: 4'b0001};
+  plan.push_back(occ);
+
+  occ = new();
+  occ.noise(10);
+  occ.no_last = 1'b1;
+  occ.random_set(10, 6, 0);
+  plan.push_back(occ);
+
+  occ = new();
+  occ.noise(20);
+  occ.random_set(20, 6, 0);
+  plan.push_back(occ);
+endfunction
+
+// random occasions from the vector file or made here, with random stalls and reads
+function automatic void plan_random(inout tb_occasion plan[$]);
+  int unsigned count;
+  source.stall_percent = 30;
+  read_mode = ReadRandom;
+  max_read_gap = 60;
+  plan = vectors;
+  if (!$value$plusargs("OCCASIONS=%d", count)) count = 4;
+  for (int i = 0; i < int'(count); i++) begin
+    tb_occasion  occ;
+    int unsigned cces;
+    occ  = new();
+    cces = $urandom_range(NumCce, 1);
+    occ.noise(cces, $urandom_range(32, 2));
+    occ.random_set(cces, $urandom_range(64, 0), 10);
+    plan.insert($urandom_range(plan.size()), occ);
+  end
+  foreach (plan[i]) begin
+    if ($urandom_range(3) == 0) begin
+      ff_model_occasion m;
+      int unsigned pick;
+      m = predict(plan[i]);
+      if (m.hyps.size() != 0) begin
+        pick = $urandom_range(m.hyps.size() - 1);
+        if (m.hyps[pick].attempt_start >= 0) begin
+          plan[i].set.deadline = cycle_t'(m.hyps[pick].attempt_start + m.hyps[pick].code.l_full -
+                                          $urandom_range(1));
+        end
+      end
+    end
+  end
+endfunction
+
+// the block's reset in mid-traffic, with the source and reader going on
+task automatic reset_when(input string phase);
+  case (phase)
+    "intake": begin
+      while (!(axis_req.tvalid && axis_rsp.tready && !axis_req.tuser)) @(posedge clk);
+      repeat ($urandom_range(30)) @(posedge clk);
+    end
+    "prep": while (!dut.mon.sched.prep_start) @(posedge clk);
+    "apb": begin
+      while (!dut.mon.core[0].attempt_start) @(posedge clk);
+      while (!(apb_req.psel && !apb_req.penable)) @(posedge clk);
+      $display("reset with an APB transfer in its access phase at cycle %0d", cycle);
+      reset_block(1, 1'b1);
+      return;
+    end
+    "attempt": begin
+      while (!dut.mon.core[0].attempt_start) @(posedge clk);
+      repeat ($urandom_range(20, 3)) @(posedge clk);
+    end
+    default: begin
+      while (!(apb_req.psel && apb_req.paddr >= RegRecord)) @(posedge clk);
+      @(posedge clk);
+    end
+  endcase
+  $display("reset in %s at cycle %0d", phase, cycle);
+  reset_block($urandom_range(4, 1), $test$plusargs("APB_IN_FLIGHT"));
+endtask
+
+task automatic test_reset();
+  string phase;
+  tb_occasion plan[$];
+  tb_occasion late;
+  int unsigned first;
+  int unsigned base;
+  int unsigned records;
+  bit done;
+  if (!$value$plusargs("PHASE=%s", phase)) phase = "attempt";
+  source.stall_percent = 20;
+  read_mode = phase == "fifo" ? ReadRandom : ReadFast;
+  max_read_gap = 8;
+
+  for (int i = 0; i < 6; i++) begin
+    tb_occasion occ;
+    occ = new();
+    occ.noise(i < 2 ? 40 : 16);
+    occ.random_set(i < 2 ? 40 : 16, i < 2 ? 12 : 5, 0);
+    plan.push_back(occ);
+  end
+
+  // the source goes on through the reset; arms start again after it
+  fork
+    begin
+      foreach (plan[i]) source.send(plan[i]);
+    end
+    arm_all(plan, 0);
+  join_none
+  reset_when(phase);
+  while (apb.busy) @(posedge clk);
+  base  = scoreboard.records_read;
+  first = 0;
+  while (first < plan.size() && plan[first].begun) first++;
+  records = 0;
+  for (int i = int'(first); i < plan.size(); i++) records += hyp_count(plan[i].set);
+  $display("reset: occasions from %0d on must decode, %0d records", first, records);
+  arm_all(plan, first);
+  wait_records(base + records);
+  while (!plan[plan.size()-1].sent) @(posedge clk);
+
+  // an access and a first beat in the first cycle after another reset
+  late = new();
+  late.noise(12);
+  late.random_set(12, 6, 0);
+  repeat (100) @(posedge clk);
+  fork
+    begin
+      reset_block(3);
+      reg_check(RegStatus, 32'h0000_0007, 32'h0, "STATUS in the first cycle after reset");
+    end
+    begin
+      @(posedge clk);
+      source.send(late);
+    end
+  join
+  base = scoreboard.records_read;
+  arm(late, done);
+  wait_records(base + late.hyps());
+endtask
+
+// measured targets: N = 512 attempt length over K, and a 64-hypothesis occasion
+function automatic void plan_measure(inout tb_occasion plan[$]);
+  tb_occasion file[$];
+  need_vectors();
+  file = vectors;
+  foreach (file[i]) begin
+    file[i].must_find = 1'b1;
+    for (int c = 1; c < NumCand; c++) file[i].set.cand[c] = '0;
+    plan.push_back(file[i]);
+  end
+
+  // 64 hypotheses of the last codeword, T = 0
+  begin
+    tb_occasion occ;
+    occ = file[file.size()-1].copy();
+    occ.must_find = 1'b1;
+    for (int c = 0; c < NumCand; c++) begin
+      occ.set.cand[c] = occ.set.cand[0];
+      occ.word[c][0]  = occ.word[0][0];
+    end
+    occ.set.retries = 0;
+    plan.push_back(occ);
+  end
+endfunction
+
+function automatic void report_measure();
+  longint unsigned max_length;
+  longint unsigned max_ready;
+  int unsigned max_k;
+  max_length = 0;
+  max_ready = 0;
+  max_k = 0;
+  foreach (monitor.attempts[i]) begin
+    longint unsigned length;
+    int unsigned occ_index;
+    int unsigned level;
+    occ_index = monitor.attempts[i].occ_index;
+    level = scoreboard.started[occ_index].model.set.cand[0].level;
+    if (level < 4) continue;
+    length = monitor.attempts[i].stop - monitor.attempts[i].start + 1;
+    if (length > max_length) begin
+      max_length = length;
+      max_k = scoreboard.started[occ_index].model.set.size[0].a + CrcLen;
+    end
+    foreach (monitor.preps[p]) begin
+      if (monitor.preps[p].occ_index == occ_index && monitor.preps[p].hyp == monitor.attempts[i].hyp) begin
+        longint unsigned ready;
+        ready = monitor.attempts[i].stop + 1 -
+            (monitor.preps[p].cycle + prep_cycles(LevelWidth'(level)));
+        if (ready > max_ready) max_ready = ready;
+      end
+    end
+  end
+  $display(
+      "measured: N = 512 attempt length at most %0d cycles (K = %0d), at most %0d cycles from channel LLRs ready to attempt end (target 1,200)",
+      max_length, max_k, max_ready);
+  if (max_ready > 1200) fail($sformatf("N = 512 attempt took %0d cycles from its LLRs", max_ready));
+
+  begin
+    int unsigned last_occ;
+    longint unsigned last_write;
+    last_occ   = scoreboard.started.size() - 1;
+    last_write = 0;
+    foreach (monitor.writes[w]) begin
+      if (monitor.writes[w].occ_index == last_occ && monitor.writes[w].cycle > last_write) begin
+        last_write = monitor.writes[w].cycle;
+      end
+    end
+    $display(
+        "measured: 64-hypothesis N = 512 occasion with T = 0 and K = %0d takes %0d cycles from start to its last record written (target 78,000)",
+        scoreboard.started[last_occ].model.set.size[0].a + CrcLen, last_write + 1);
+    if (last_write + 1 > 78_000) fail("64-hypothesis occasion past 78,000 cycles");
+  end
+endfunction
+
+// QUIESCE holds an armed occasion back, then the interrupt sources
+task automatic test_quiesce_irq();
+  tb_occasion plan[$];
+  tb_occasion occ;
+  bit done;
+  logic [31:0] status;
+
+  reg_write(RegIrqEnable, 32'h7);
+  reg_check(RegIrqEnable, 32'hFFFF_FFFF, 32'h7, "IRQ_ENABLE");
+  reg_write(RegCtrl, 32'h2);
+  scoreboard.set_quiesce(1'b1);
+  reg_check(RegCtrl, 32'h3, 32'h2, "CTRL with QUIESCE");
+  reg_check(RegStatus, 32'h7, 32'h4, "STATUS idle under QUIESCE");
+
+  occ = new();
+  occ.noise(16);
+  occ.random_set(16, 5, 0);
+  plan.push_back(occ);
+  wait_disarmed();
+  program_set(occ.set);
+  reg_write(RegCtrl, 32'h3);
+  scoreboard.arm(occ);
+  source.send(occ);
+  repeat (300) @(posedge clk);
+  reg_check(RegStatus, 32'h3F_00F7, 32'h00_0025, "STATUS armed, bank 0 full, idle");
+  if (irq !== 1'b0) fail("interrupt before any record");
+
+  // an ERR event raises ERROR
+  reg_write(RegAbort, 32'h5);
+  err_caused[ErrAbortIgnored] = 1'b1;
+  repeat (3) @(posedge clk);
+  reg_check(RegIrqStatus, 32'h7, 32'h4, "IRQ_STATUS after an ERR event");
+  if (irq !== 1'b1) fail("no interrupt for ERROR");
+  reg_write(RegIrqStatus, 32'h4);
+  repeat (3) @(posedge clk);
+  if (irq !== 1'b0) fail("interrupt stays after clearing ERROR");
+
+  // release, decode, and the record and occasion-done sources
+  reader_on = 1'b0;
+  reg_write(RegCtrl, 32'h0);
+  scoreboard.set_quiesce(1'b0);
+  forever begin
+    reg_read(RegStatus, status);
+    if (status[21:16] == occ.hyps() && !status[1]) break;
+    repeat (20) @(posedge clk);
+  end
+  reg_check(RegIrqStatus, 32'h7, 32'h3, "IRQ_STATUS after the occasion");
+  if (irq !== 1'b1) fail("no interrupt for RECORD and OCC_DONE");
+  reg_write(RegIrqEnable, 32'h4);
+  repeat (3) @(posedge clk);
+  if (irq !== 1'b0) fail("interrupt with its sources disabled");
+  reg_write(RegIrqStatus, 32'h3);
+  reg_check(RegIrqStatus, 32'h7, 32'h0, "IRQ_STATUS cleared");
+  reader_on = 1'b1;
+  wait_records(plan_records(plan));
+endtask
+
+// occasion numbers and stamps past 256 occasions, most with no hypothesis
+function automatic void plan_wrap(inout tb_occasion plan[$]);
+  int unsigned count;
+  if (!$value$plusargs("OCCASIONS=%d", count)) count = 260;
+  for (int i = 0; i < int'(count); i++) begin
+    tb_occasion occ;
+    occ = new();
+    occ.noise(1);
+    occ.enable_rntis(1);
+    occ.set.rnti[0].rnti = 16'h4321;
+    occ.set.size[0] = '{valid: 1'b1, a: 8'd12};
+    if (i % 16 == 0 || i >= int'(count) - 4) begin
+      occ.set.cand[0] = '{level: 5'd1, start_cce: 7'd0, size_mask: 4'b0001};
+    end
+    plan.push_back(occ);
+  end
+endfunction
+
+// ARM written back to back across the start that clears ARMED
+task automatic test_arm_race();
+  tb_occasion first;
+  tb_occasion second;
+  logic [31:0] data;
+  logic error;
+  int unsigned waits;
+  int unsigned refused;
+  bit done;
+
+  first = new();
+  first.noise(8);
+  first.random_set(8, 3, 0);
+  second = new();
+  second.set = first.set;
+  second.noise(8);
+  arm(first, done);
+  fork
+    begin
+      source.send(first);
+      source.send(second);
+    end
+  join_none
+
+  refused = 0;
+  forever begin
+    int unsigned starts;
+    bit expect_refused;
+    starts = monitor.starts.size();
+    apb.access(1'b1, RegCtrl, 32'h1, 4'hF, data, error, waits);
+    expect_refused = monitor.starts.size() == starts || monitor.starts[$].cycle >= cycle;
+    if (error !== expect_refused) begin
+      fail($sformatf(
+           "ARM in cycle %0d: PSLVERR %0d, expected %0d (start in cycle %0d)",
+           cycle,
+           error,
+           expect_refused,
+           monitor.starts.size() ? monitor.starts[$].cycle : 0
+           ));
+    end
+    if (!error) break;
+    refused++;
+  end
+  scoreboard.arm(second);
+  err_caused[ErrArmRefused] = refused != 0;
+  $display("ARM refused %0d times before the start", refused);
+  wait_records(plan_records('{first, second}));
+endtask
+
+// an ERR event in the cycle of its clearing write keeps the bit set; the event's latency behind
+// the stray beat is measured first on the interrupt, which follows IRQ_STATUS one cycle later
+task automatic test_w1c();
+  longint unsigned accepted;
+  int latency;
+  reg_write(RegIrqEnable, 32'h4);
+  source.send_stray(1, 1'b0);
+  accepted = cycle;
+  while (irq !== 1'b1) @(posedge clk);
+  latency = int'(cycle - 2 - accepted);
+  $display("ERR event %0d cycles after the accepted beat", latency);
+  reg_write(RegErr, 32'h7F);
+  reg_write(RegIrqStatus, 32'h7);
+
+  for (int same = 0; same < 2; same++) begin
+    int offset;
+    offset = same ? 1 - latency : -latency;
+    fork
+      begin
+        if (offset < 0) repeat (-offset) @(posedge clk);
+        reg_write(RegErr, 32'(1 << ErrStray));
+      end
+      begin
+        if (offset > 0) repeat (offset) @(posedge clk);
+        source.send_stray(1, 1'b0);
+      end
+    join
+    repeat (4) @(posedge clk);
+    reg_check(RegErr, 32'h7F, 32'(same) << ErrStray,
+              same ? "ERR event in the clearing cycle" : "ERR event in the cycle before the clear");
+    reg_write(RegErr, 32'h7F);
+    reg_write(RegIrqStatus, 32'h7);
+  end
+  reg_write(RegIrqEnable, 32'h0);
+  scoreboard.err_expected = '0;
+endtask
+
+task automatic run_test(input string name);
+  tb_occasion plan[$];
+  case (name)
+    "vectors", "smoke": plan_vectors(plan);
+    "rnti": plan_rnti(plan);
+    "noise": plan_noise(plan);
+    "deadline": plan_deadline(plan);
+    "invalid": plan_invalid(plan);
+    "stream_errors": plan_stream_errors(plan);
+    "deadline_cut": plan_deadline_cut(plan);
+    "all_invalid": plan_all_invalid(plan);
+    "slow_reader": plan_slow_reader(plan);
+    "reader_stop": plan_reader_stop(plan);
+    "bank_hold": plan_bank_hold(plan);
+    "random": plan_random(plan);
+    "wrap": plan_wrap(plan);
+    "measure": plan_measure(plan);
+    "registers": test_registers();
+    "reset": test_reset();
+    "quiesce_irq": test_quiesce_irq();
+    "arm_race": test_arm_race();
+    "w1c": test_w1c();
+    default: $fatal(1, "unknown test %s", name);
+  endcase
+  if (plan.size() != 0) run_plan(plan, plan_records(plan));
+  if (name == "measure") report_measure();
+endtask

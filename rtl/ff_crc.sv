@@ -24,12 +24,25 @@ module ff_crc
   localparam int unsigned RntiTailBase = CrcLen - 1;
   localparam int unsigned RntiPosWidth = $clog2(RntiWidth);
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     CrcIdle,
     CrcPrime,
+    CrcFill,
     CrcRun,
     CrcStopped
   } crc_state_e;
+
+  // role of one information bit, decoded a cycle before its column lookup
+  typedef struct packed {
+    logic                      payload;
+    logic [RoleWidth-1:0]      role;
+    logic                      column_valid;
+    logic [ColumnIdxWidth-1:0] column_idx;
+    logic                      plain;
+    logic [CrcLen-1:0]         select;
+    logic [NumRnti-1:0]        rnti_bits;
+    logic                      last;
+  } bit_role_t;
 
   // role of one information bit, with everything the decision cycle needs
   typedef struct packed {
@@ -48,6 +61,7 @@ module ff_crc
   logic [KWidth-1:0] k_q;
   logic [KWidth:0] fetch_idx_q;
   logic [RoleWidth-1:0] role_next_q;
+  bit_role_t decode_q;
   bit_info_t info_q;
 
   logic [CrcLen-1:0] syndrome_q;
@@ -55,36 +69,49 @@ module ff_crc
   logic pass_q;
   logic [AMax-1:0] payload_q;
 
-  // bit info from a role
-  function automatic bit_info_t info_of(input logic [RoleWidth-1:0] role,
-                                        input logic [AWidth-1:0] a, input logic last,
-                                        input ff_rnti_t [NumRnti-1:0] rnti);
-    bit_info_t info;
+  // role decode and column index
+  function automatic bit_role_t decode_of(input logic [RoleWidth-1:0] role,
+                                          input logic [AWidth-1:0] a, input logic last,
+                                          input ff_rnti_t [NumRnti-1:0] rnti);
+    bit_role_t decode;
     logic [AWidth:0] column_idx;
     logic [RoleWidth-1:0] crc_idx;
     logic [CrcIdxWidth-1:0] crc_bit;
     logic [RntiPosWidth-1:0] rnti_pos;
 
-    info = '0;
-    info.role = role;
-    info.last = last;
-    info.payload = role < a;
+    decode = '0;
+    decode.role = role;
+    decode.last = last;
+    decode.payload = role < a;
 
     column_idx = {1'b0, a} + (AWidth + 1)'(CrcLen - 1) - (AWidth + 1)'(role);
-    if (info.payload && (column_idx < (AWidth + 1)'(ColumnCount))) begin
-      info.column = FF_CRC_COL[ColumnIdxWidth'(column_idx)];
-    end
+    decode.column_valid = decode.payload && (column_idx < (AWidth + 1)'(ColumnCount));
+    decode.column_idx = ColumnIdxWidth'(column_idx);
 
     crc_idx = role - a;
     crc_bit = CrcIdxWidth'(crc_idx);
-    if (!info.payload && (crc_idx < RoleWidth'(CrcLen))) begin
-      info.select = CrcLen'(1) << crc_bit;
-      info.plain = crc_idx < RoleWidth'(CrcPlainBits);
+    if (!decode.payload && (crc_idx < RoleWidth'(CrcLen))) begin
+      decode.select = CrcLen'(1) << crc_bit;
+      decode.plain = crc_idx < RoleWidth'(CrcPlainBits);
       rnti_pos = RntiPosWidth'(RntiTailBase - int'(crc_bit));
       for (int r = 0; r < NumRnti; r++) begin
-        info.rnti_bits[r] = rnti[r].rnti[rnti_pos];
+        decode.rnti_bits[r] = rnti[r].rnti[rnti_pos];
       end
     end
+    return decode;
+  endfunction
+
+  // column lookup
+  function automatic bit_info_t info_of(input bit_role_t decode);
+    bit_info_t info;
+
+    info.payload = decode.payload;
+    info.role = decode.role;
+    info.column = decode.column_valid ? FF_CRC_COL[decode.column_idx] : '0;
+    info.plain = decode.plain;
+    info.select = decode.select;
+    info.rnti_bits = decode.rnti_bits;
+    info.last = decode.last;
     return info;
   endfunction
 
@@ -113,7 +140,8 @@ module ff_crc
     state_d = state_q;
     unique case (state_q)
       CrcIdle: ;
-      CrcPrime: state_d = CrcRun;
+      CrcPrime: state_d = CrcFill;
+      CrcFill: state_d = CrcRun;
       CrcRun: if (decide && stop_now) state_d = CrcStopped;
       CrcStopped: ;
       default: state_d = CrcIdle;
@@ -129,8 +157,11 @@ module ff_crc
     end
   end
 
-  // role prefetch, two bits ahead
+  // role prefetch, three bits ahead
+  // index and table lookup take a cycle each, so the pipe fills in the prime and fill cycles
+  // and then moves one bit per decision
   logic [RoleWidth-1:0] role_fetch;
+  logic advance;
 
   always_comb begin
     role_fetch = '0;
@@ -139,23 +170,27 @@ module ff_crc
     end
   end
 
+  assign advance = (state_q == CrcFill) || decide;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       a_q <= '0;
       k_q <= '0;
       fetch_idx_q <= '0;
       role_next_q <= '0;
+      decode_q <= '0;
       info_q <= '0;
     end else if (state_q == CrcPrime) begin
       a_q <= a_i;
       k_q <= k_i;
       fetch_idx_q <= (KWidth + 1)'(2);
       role_next_q <= roles_i[1];
-      info_q <= info_of(roles_i[0], a_i, k_i == KWidth'(1), rnti_i);
-    end else if (decide) begin
+      decode_q <= decode_of(roles_i[0], a_i, k_i == KWidth'(1), rnti_i);
+    end else if (advance) begin
       fetch_idx_q <= fetch_idx_q + 1'b1;
       role_next_q <= role_fetch;
-      info_q <= info_of(role_next_q, a_q, fetch_idx_q == {1'b0, k_q}, rnti_i);
+      decode_q <= decode_of(role_next_q, a_q, fetch_idx_q == {1'b0, k_q}, rnti_i);
+      info_q <= info_of(decode_q);
     end
   end
 
@@ -202,14 +237,15 @@ module ff_crc
 
 `ifndef SYNTHESIS
   a_no_bit_early :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == CrcPrime |-> !bit_valid_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q inside {CrcPrime, CrcFill} |-> !bit_valid_i);
   a_pass_has_rnti :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pass_q |-> mask_q != '0);
   a_pass_only_stopped :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pass_q |-> state_q == CrcStopped);
   a_fetch_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      decide |-> fetch_idx_q <= (KWidth + 1)'(KMax) + 1'b1);
+      advance |-> fetch_idx_q <= (KWidth + 1)'(KMax + 2));
   a_k_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q == CrcPrime |-> k_i >= KWidth'(1) && k_i <= KWidth'(KMax));

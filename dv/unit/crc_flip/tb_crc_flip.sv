@@ -237,7 +237,7 @@ module tb_crc_flip;
     step();
     crc_start = 1'b0;
     if (crc_stop || crc_pass || crc_payload != '0) fail($sformatf("state not cleared at start"));
-    repeat (1 + $urandom_range(2)) step();
+    repeat (2 + $urandom_range(2)) step();
 
     cut_at = cut ? $urandom_range(k - 1) : k + 4;
     for (int kk = 0; kk < k + 4; kk++) begin

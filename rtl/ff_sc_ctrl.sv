@@ -63,8 +63,10 @@ module ff_sc_ctrl
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (start_i) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flags_q <= '0;
+    end else if (start_i) begin
       flags_q <= set_flags[set_i];
     end
   end

@@ -27,8 +27,8 @@ module ff_sc_dp
   localparam int unsigned ChunkWidth = $clog2(NumChunks);
   localparam int unsigned ChunkStage = $clog2(NumPe);
   localparam int unsigned MergeTop = 5;
-  localparam int unsigned MergeBase = NumPe / 2;
   localparam int unsigned MergeWidth = 1 << (MergeTop - 1);
+  localparam int unsigned MergeFirst = 1 << MergeTop;
   localparam int unsigned AlphaEntries = NMax - 2;
   localparam int unsigned SubBlocks = 32;
 
@@ -66,6 +66,7 @@ module ff_sc_dp
   logic [BitIdxWidth-1:0] step_leaf_index_q;
   logic [LogNMax-1:1][NumChunks-1:0] read_stage_q;
   logic [LogNMax:1][NumChunks-1:0] read_beta_q;
+  logic [MergeTop+1:2] read_merge_q;
   logic [MergeTop:1] read_second_q;
   logic [LogNMax-1:1][NumChunks-1:0] write_first_q;
   logic [MergeTop-1:1] write_second_q;
@@ -81,11 +82,39 @@ module ff_sc_dp
     if (!rst_ni) begin
       step_valid_q <= 1'b0;
       step_leaf_q <= 1'b0;
+      step_g_q <= 1'b0;
+      step_merge_q <= 1'b0;
+      step_merge_g_q <= 1'b0;
+      step_leaf_index_q <= '0;
+      read_stage_q <= '0;
+      read_beta_q <= '0;
+      read_merge_q <= '0;
+      read_second_q <= '0;
       write_first_q <= '0;
       write_second_q <= '0;
     end else begin
       step_valid_q <= next_valid_i;
-      step_leaf_q  <= next_valid_i && next_leaf_i;
+      step_leaf_q <= next_valid_i && next_leaf_i;
+      step_g_q <= next_g_i;
+      step_merge_q <= next_merge_i;
+      step_merge_g_q <= next_merge_g_i;
+      step_leaf_index_q <= next_leaf_index_i;
+      for (int unsigned s = 1; s < LogNMax; s++) begin
+        for (int unsigned c = 0; c < NumChunks; c++) begin
+          read_stage_q[s][c] <= !next_root_i && next_src_i[s] && next_chunk[c];
+        end
+      end
+      for (int unsigned s = 1; s <= LogNMax; s++) begin
+        for (int unsigned c = 0; c < NumChunks; c++) begin
+          read_beta_q[s][c] <= !next_beta_zero_i && next_src_i[s] && next_chunk[c];
+        end
+      end
+      for (int unsigned s = 2; s <= MergeTop + 1; s++) begin
+        read_merge_q[s] <= next_merge_i && next_src_i[s];
+      end
+      for (int unsigned x = 1; x <= MergeTop; x++) begin
+        read_second_q[x] <= next_src_i[x+1];
+      end
       for (int unsigned x = 1; x < LogNMax; x++) begin
         for (int unsigned c = 0; c < NumChunks; c++) begin
           write_first_q[x][c] <= next_valid_i && next_src_i[x+1] && !next_merge_i && next_chunk[c];
@@ -94,26 +123,6 @@ module ff_sc_dp
       for (int unsigned x = 1; x < MergeTop; x++) begin
         write_second_q[x] <= next_valid_i && next_src_i[x+2] && next_merge_i;
       end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    step_g_q <= next_g_i;
-    step_merge_q <= next_merge_i;
-    step_merge_g_q <= next_merge_g_i;
-    step_leaf_index_q <= next_leaf_index_i;
-    for (int unsigned s = 1; s < LogNMax; s++) begin
-      for (int unsigned c = 0; c < NumChunks; c++) begin
-        read_stage_q[s][c] <= !next_root_i && next_src_i[s] && next_chunk[c];
-      end
-    end
-    for (int unsigned s = 1; s <= LogNMax; s++) begin
-      for (int unsigned c = 0; c < NumChunks; c++) begin
-        read_beta_q[s][c] <= !next_beta_zero_i && next_src_i[s] && next_chunk[c];
-      end
-    end
-    for (int unsigned x = 1; x <= MergeTop; x++) begin
-      read_second_q[x] <= next_src_i[x+1];
     end
   end
 
@@ -184,47 +193,70 @@ module ff_sc_dp
     end
   end
 
-  // second operation of a merged cycle on elements 32 to 47, fed by the first
-  llr_t [NumPe-1:0] pe_a;
-  llr_t [NumPe-1:0] pe_b;
-  logic [NumPe-1:0] pe_g;
-  logic [NumPe-1:0] pe_beta;
+  // elements of the first operation
   llr_t [NumPe-1:0] pe_out;
+
+  for (genvar p = 0; p < NumPe; p++) begin : g_pe
+    ff_sc_pe u_pe (
+        .g_i   (step_g_q),
+        .beta_i(first_beta[p]),
+        .a_i   (first_a[p]),
+        .b_i   (first_b[p]),
+        .llr_o (pe_out[p])
+    );
+  end
+
+  // merged steps read stages 2 to 6 only and get elements of their own, so that the reads of
+  // the large stages never sit in front of a second operation
+  llr_t [MergeFirst-1:0] merge_a;
+  llr_t [MergeFirst-1:0] merge_b;
+  llr_t [MergeFirst-1:0] merge_out;
+
+  always_comb begin
+    for (int unsigned p = 0; p < MergeFirst; p++) begin
+      merge_a[p] = '0;
+      merge_b[p] = '0;
+      for (int unsigned s = 2; s <= MergeTop + 1; s++) begin
+        if (p < (1 << (s - 1))) begin
+          merge_a[p] |= {LlrWidth{read_merge_q[s]}} & alpha_q[alpha_offset(s)+p];
+          merge_b[p] |= {LlrWidth{read_merge_q[s]}} & alpha_q[alpha_offset(s)+(1<<(s-1))+p];
+        end
+      end
+    end
+  end
+
+  for (genvar p = 0; p < MergeFirst; p++) begin : g_merge_pe
+    ff_sc_pe u_pe (
+        .g_i   (step_g_q),
+        .beta_i(first_beta[p]),
+        .a_i   (merge_a[p]),
+        .b_i   (merge_b[p]),
+        .llr_o (merge_out[p])
+    );
+  end
+
+  // second operation of a merged step, on 16 elements
   llr_t [MergeWidth-1:0] second_b;
+  llr_t [MergeWidth-1:0] second_out;
 
   always_comb begin
     for (int unsigned i = 0; i < MergeWidth; i++) begin
       second_b[i] = '0;
       for (int unsigned x = 1; x <= MergeTop; x++) begin
         if (i < (1 << (x - 1))) begin
-          second_b[i] |= {LlrWidth{read_second_q[x]}} & pe_out[i+(1<<(x-1))];
+          second_b[i] |= {LlrWidth{read_second_q[x]}} & merge_out[i+(1<<(x-1))];
         end
       end
     end
   end
 
-  always_comb begin
-    for (int unsigned p = 0; p < NumPe; p++) begin
-      pe_a[p] = first_a[p];
-      pe_b[p] = first_b[p];
-      pe_g[p] = step_g_q;
-      pe_beta[p] = first_beta[p];
-      if (step_merge_q && (p >= MergeBase) && (p < MergeBase + MergeWidth)) begin
-        pe_a[p] = pe_out[p-MergeBase];
-        pe_b[p] = second_b[p-MergeBase];
-        pe_g[p] = step_merge_g_q;
-        pe_beta[p] = 1'b0;
-      end
-    end
-  end
-
-  for (genvar p = 0; p < NumPe; p++) begin : g_pe
+  for (genvar i = 0; i < MergeWidth; i++) begin : g_second_pe
     ff_sc_pe u_pe (
-        .g_i   (pe_g[p]),
-        .beta_i(pe_beta[p]),
-        .a_i   (pe_a[p]),
-        .b_i   (pe_b[p]),
-        .llr_o (pe_out[p])
+        .g_i   (step_merge_g_q),
+        .beta_i(1'b0),
+        .a_i   (merge_out[i]),
+        .b_i   (second_b[i]),
+        .llr_o (second_out[i])
     );
   end
 
@@ -248,7 +280,7 @@ module ff_sc_dp
     for (int unsigned x = 1; x < MergeTop; x++) begin
       if (write_second_q[x]) begin
         for (int unsigned i = 0; i < (1 << x); i++) begin
-          alpha_q[alpha_offset(x)+i] <= pe_out[MergeBase+i];
+          alpha_q[alpha_offset(x)+i] <= second_out[i];
         end
       end
     end
@@ -257,7 +289,7 @@ module ff_sc_dp
   // leaf
   assign leaf_valid_o = step_leaf_q;
   assign leaf_index_o = step_leaf_index_q;
-  assign leaf_llr_o   = step_merge_q ? pe_out[MergeBase] : pe_out[0];
+  assign leaf_llr_o   = step_merge_q ? second_out[0] : pe_out[0];
 
 `ifndef SYNTHESIS
   a_one_source :
@@ -272,6 +304,8 @@ module ff_sc_dp
   a_leaf_llr :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       leaf_valid_o |-> leaf_llr_o != llr_t'(8'h80));
+  a_merge_not_root :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) next_valid_i && next_merge_i |-> !next_root_i);
   a_leaf_in_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni) step_leaf_q |-> step_valid_q);
 `endif

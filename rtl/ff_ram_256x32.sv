@@ -16,4 +16,11 @@ module ff_ram_256x32 (
       .rd_out (rdata_o)
   );
 
+`ifndef SYNTHESIS
+  a_request_known :
+  assert property (@(posedge clk_i) !$isunknown(req_i));
+  a_access_known :
+  assert property (@(posedge clk_i) req_i |-> !$isunknown({we_i, addr_i}));
+`endif
+
 endmodule

@@ -61,6 +61,31 @@ module ff_hyp_iter
     return {next_group, lowest_in_group(bits[next_group*GroupBits+:GroupBits])};
   endfunction
 
+  // lowest set bit as a one-hot, by prefixes inside and across the groups of eight
+  function automatic logic [NumCand-1:0] lowest_hot(logic [NumCand-1:0] bits);
+    logic [NumGroups-1:0] group_any;
+    logic [  NumCand-1:0] hot;
+    for (int g = 0; g < NumGroups; g++) begin
+      group_any[g] = |bits[g*GroupBits+:GroupBits];
+    end
+    for (int g = 0; g < NumGroups; g++) begin
+      logic lower_group;
+      lower_group = 1'b0;
+      for (int h = 0; h < g; h++) begin
+        lower_group |= group_any[h];
+      end
+      for (int i = 0; i < GroupBits; i++) begin
+        logic lower_bit;
+        lower_bit = 1'b0;
+        for (int j = 0; j < i; j++) begin
+          lower_bit |= bits[g*GroupBits+j];
+        end
+        hot[g*GroupBits+i] = bits[g*GroupBits+i] && !lower_bit && !lower_group;
+      end
+    end
+    return hot;
+  endfunction
+
   function automatic logic more_than_one(logic [NumCand-1:0] bits);
     logic [NumGroups-1:0] group_any;
     logic [NumGroups-1:0] group_multi;
@@ -120,7 +145,58 @@ module ff_hyp_iter
 
   assign first_cand  = lowest_cand(cand_any);
   assign second_cand = second_cand_of(cand_any);
-  assign first_multi = cand_multi[first_cand];
+
+  // the first hypothesis selected one-hot beside the index search, since its candidate, size
+  // and validity feed the decision in the occasion's first cycle
+  logic [NumCand-1:0] first_hot;
+  logic [NumCand-1:0] cand_low_invalid;
+  ff_cand_t first_cand_value;
+  logic [SizeIdxWidth-1:0] first_size_idx;
+  logic first_invalid;
+
+  always_comb begin
+    first_hot = '0;
+    first_hot[0] = 1'b1;
+    if (|cand_any) begin
+      first_hot = lowest_hot(cand_any);
+    end
+    first_cand_value = '0;
+    first_size_idx = '0;
+    first_invalid = 1'b0;
+    for (int c = 0; c < NumCand; c++) begin
+      cand_low_invalid[c] = !cand_ok[c] || !size_ok[cand_low[c]]
+          || (cand_single[c] && size_long[cand_low[c]]);
+      first_cand_value |= {$bits(ff_cand_t) {first_hot[c]}} & cand_i[c];
+      first_size_idx |= {SizeIdxWidth{first_hot[c]}} & cand_low[c];
+      first_invalid |= first_hot[c] && cand_low_invalid[c];
+    end
+  end
+
+  assign first_multi = |(first_hot & cand_multi);
+
+  // the second set bit one-hot as well; with fewer than two bits it lands where the index
+  // search does, on the only bit when that lies in the first group and else on bit 0
+  logic [NumCand-1:0] first_rest;
+  logic [NumCand-1:0] second_hot;
+  logic [SizeIdxWidth-1:0] first_second_size;
+  logic [SizeIdxWidth-1:0] second_low_size;
+
+  always_comb begin
+    first_rest = cand_any & ~first_hot;
+    second_hot = '0;
+    second_hot[0] = 1'b1;
+    if (|first_rest) begin
+      second_hot = lowest_hot(first_rest);
+    end else if (|cand_any[GroupBits-1:0]) begin
+      second_hot = first_hot;
+    end
+    first_second_size = '0;
+    second_low_size   = '0;
+    for (int c = 0; c < NumCand; c++) begin
+      first_second_size |= {SizeIdxWidth{first_hot[c]}} & cand_second[c];
+      second_low_size |= {SizeIdxWidth{second_hot[c]}} & cand_low[c];
+    end
+  end
 
   // position of the current hypothesis
   logic                        seek_q;
@@ -156,13 +232,13 @@ module ff_hyp_iter
 
   assign cur_have = seek_q ? |cand_any : held_have;
   assign cur_cand_idx = seek_q ? first_cand : held_cand_idx;
-  assign cur_size_idx = seek_q ? cand_low[first_cand] : held_size_idx;
+  assign cur_size_idx = seek_q ? first_size_idx : held_size_idx;
 
-  assign cur_cand = cand_i[cur_cand_idx];
+  assign cur_cand = seek_q ? first_cand_value : cand_i[held_cand_idx];
 
   // second set bit of the whole set, for the first cycle
   assign first_next_have = first_multi || more_than_one(cand_any);
-  assign first_next_size = first_multi ? cand_second[first_cand] : cand_low[second_cand];
+  assign first_next_size = first_multi ? first_second_size : second_low_size;
 
   // next set bit after the current position, from the second cycle on
   logic [    NumSizes-1:0] same_rest;
@@ -178,7 +254,23 @@ module ff_hyp_iter
     end
   end
 
-  assign later_cand = lowest_cand(later_cands);
+  // lowest later candidate as a one-hot, whose index and first size are read by OR
+  logic [NumCand-1:0] later_hot;
+  logic [SizeIdxWidth-1:0] later_size_idx;
+
+  always_comb begin
+    later_hot = '0;
+    later_hot[0] = 1'b1;
+    if (|later_cands) begin
+      later_hot = lowest_hot(later_cands);
+    end
+    later_cand = '0;
+    later_size_idx = '0;
+    for (int c = 0; c < NumCand; c++) begin
+      later_cand |= {CandIdxWidth{later_hot[c]}} & CandIdxWidth'(c);
+      later_size_idx |= {SizeIdxWidth{later_hot[c]}} & cand_low[c];
+    end
+  end
 
   always_comb begin
     if (seek_q) begin
@@ -192,7 +284,7 @@ module ff_hyp_iter
     end else begin
       next_have     = held_have && (|later_cands);
       next_cand_idx = later_cand;
-      next_size_idx = cand_low[later_cand];
+      next_size_idx = later_size_idx;
     end
   end
 
@@ -247,10 +339,21 @@ module ff_hyp_iter
   assign size_idx_o = cur_size_idx;
   assign cand_o = cur_cand;
   assign size_o = size_i[cur_size_idx];
-  assign invalid_o   = !cand_ok[cur_cand_idx] || !size_ok[cur_size_idx]
-      || (cand_single[cur_cand_idx] && size_long[cur_size_idx]);
+  assign invalid_o = seek_q ? first_invalid : (!cand_ok[held_cand_idx] || !size_ok[held_size_idx]
+      || (cand_single[held_cand_idx] && size_long[held_size_idx]));
 
 `ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      seek_q |-> cur_size_idx == cand_low[first_cand] && cur_cand == cand_i[first_cand])
+  else $error("first hypothesis select disagrees with the index search");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) later_cand == lowest_cand(later_cands))
+  else $error("later candidate select disagrees with the index search");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      first_multi == cand_multi[first_cand] && second_low_size == cand_low[second_cand])
+  else $error("second hypothesis select disagrees with the index search");
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) advance_i |-> cur_have)
   else $error("advance without a hypothesis");
 

@@ -32,6 +32,7 @@ module ff_hyp_sched
   localparam logic [MaxCores-1:0] CoreMask = MaxCores'((1 << NumCores) - 1);
   localparam cycle_t CycleMax = '1;
   localparam int unsigned PrepCountWidth = 8;
+  localparam int unsigned NumLevels = 1 << LevelWidth;
   localparam int unsigned LatestWidth = CycleWidth + 1;
 
   typedef enum logic [1:0] {
@@ -177,6 +178,18 @@ module ff_hyp_sched
   logic                                        prep_last_cycle;
   logic                                        release_bank;
 
+  // prep cycles left after the first two, a table over the level to keep the product off the
+  // decision path
+  function automatic logic [NumLevels-1:0][PrepCountWidth-1:0] prep_counts();
+    logic [NumLevels-1:0][PrepCountWidth-1:0] counts;
+    for (int unsigned l = 0; l < NumLevels; l++) begin
+      counts[l] = PrepCountWidth'(prep_cycles(LevelWidth'(l)) - 2);
+    end
+    return counts;
+  endfunction
+
+  localparam logic [NumLevels-1:0][PrepCountWidth-1:0] PrepCounts = prep_counts();
+
   // the next prep goes to core 0 unless only core 1 has its next set free
   always_comb begin
     prep_core = 1'b0;
@@ -242,7 +255,7 @@ module ff_hyp_sched
       end
 
       if (decide_prep) begin
-        prep_left_q   <= PrepCountWidth'(prep_cycles(iter_cand.level) - 2);
+        prep_left_q   <= PrepCounts[iter_cand.level];
         prep_core_q   <= prep_core;
         prep_set_q    <= fill_set_q[prep_core];
         rate_seen_q   <= 1'b0;
@@ -259,20 +272,50 @@ module ff_hyp_sched
   logic     [LogNWidth-1:0] prep_log_n;
   logic     [   EWidth-1:0] prep_e;
   logic     [   KWidth-1:0] prep_k;
-  logic     [   EWidth-1:0] prep_n;
   rm_mode_e                 prep_mode;
 
-  localparam int unsigned RateWidth = EWidth + 3;
+  // rate-matching mode by level: repetition when E >= N, else puncturing while 16 K <= 7 E,
+  // with E and both bounds in tables over the level to keep the arithmetic off the request path
+  localparam int unsigned KLimit = (1 << KWidth) - 1;
+
+  function automatic logic [NumLevels-1:0] repetition_levels();
+    logic [NumLevels-1:0] levels;
+    for (int unsigned l = 0; l < NumLevels; l++) begin
+      levels[l] = e_of_level(LevelWidth'(l)) >= (EWidth'(1) << log_n_of_level(LevelWidth'(l)));
+    end
+    return levels;
+  endfunction
+
+  function automatic logic [NumLevels-1:0][KWidth-1:0] puncture_limits();
+    logic [NumLevels-1:0][KWidth-1:0] limits;
+    for (int unsigned l = 0; l < NumLevels; l++) begin
+      int unsigned limit;
+      limit = (7 * int'(e_of_level(LevelWidth'(l)))) >> 4;
+      limits[l] = KWidth'((limit > KLimit) ? KLimit : limit);
+    end
+    return limits;
+  endfunction
+
+  function automatic logic [NumLevels-1:0][EWidth-1:0] level_lengths();
+    logic [NumLevels-1:0][EWidth-1:0] lengths;
+    for (int unsigned l = 0; l < NumLevels; l++) begin
+      lengths[l] = e_of_level(LevelWidth'(l));
+    end
+    return lengths;
+  endfunction
+
+  localparam logic [NumLevels-1:0][EWidth-1:0] LevelLengths = level_lengths();
+  localparam logic [NumLevels-1:0] RepetitionLevels = repetition_levels();
+  localparam logic [NumLevels-1:0][KWidth-1:0] PunctureLimits = puncture_limits();
 
   assign prep_log_n = log_n_of_level(iter_cand.level);
-  assign prep_e     = e_of_level(iter_cand.level);
+  assign prep_e     = LevelLengths[iter_cand.level];
   assign prep_k     = KWidth'(iter_size.a) + KWidth'(CrcLen);
-  assign prep_n     = EWidth'(1) << prep_log_n;
 
   always_comb begin
-    if (prep_e >= prep_n) begin
+    if (RepetitionLevels[iter_cand.level]) begin
       prep_mode = RmRepetition;
-    end else if ((RateWidth'(prep_k) << 4) <= ((RateWidth'(prep_e) << 3) - RateWidth'(prep_e))) begin
+    end else if (prep_k <= PunctureLimits[iter_cand.level]) begin
       prep_mode = RmPuncturing;
     end else begin
       prep_mode = RmShortening;

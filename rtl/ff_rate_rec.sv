@@ -13,6 +13,7 @@ module ff_rate_rec
   localparam int unsigned ReadWidth = $clog2(CcePairs * 16 + 1);
   localparam int unsigned QuadCountWidth = QuadWidth + 1;
   localparam logic [QuadCountWidth-1:0] QuadStep = QuadCountWidth'(WriteQuads);
+  localparam int unsigned NumLevels = 1 << LevelWidth;
 
   typedef enum logic [2:0] {
     StIdle,
@@ -31,6 +32,8 @@ module ff_rate_rec
   logic set_q;
   logic bank_q;
   rm_mode_e mode_q;
+  logic [LogNWidth-1:0] log_n_q;
+  logic [EWidth-1:0] e_q;
   quad_count_t quad_limit_q;
   logic [QuadWidth-1:0] quad_mask_q;
 
@@ -41,8 +44,20 @@ module ff_rate_rec
 
   // write side
   quad_count_t quad_q, quad_d;
+  logic begin_q;
   ff_chan_wr_t chan_wr_q, chan_wr_d;
   logic done_q, done_d;
+
+  // nine reads per CCE, a table over the level to keep the product off the request path
+  function automatic logic [NumLevels-1:0][ReadWidth-1:0] read_counts();
+    logic [NumLevels-1:0][ReadWidth-1:0] counts;
+    for (int unsigned l = 0; l < NumLevels; l++) begin
+      counts[l] = (ReadWidth'(l) << 3) + ReadWidth'(l);
+    end
+    return counts;
+  endfunction
+
+  localparam logic [NumLevels-1:0][ReadWidth-1:0] ReadCounts = read_counts();
 
   // hypothesis decode
   logic unused_fields;
@@ -57,11 +72,14 @@ module ff_rate_rec
   assign log_n = prep_req_i.log_n;
   assign base_addr = (BankAddrWidth'(prep_req_i.start_cce) << 3) +
       BankAddrWidth'(prep_req_i.start_cce);
-  assign num_reads = (ReadWidth'(prep_req_i.level) << 3) + ReadWidth'(prep_req_i.level);
+  assign num_reads = ReadCounts[prep_req_i.level];
   assign code_len = EWidth'(1) << log_n;
   assign quad_limit = quad_count_t'(code_len >> 2);
-  assign quad_start = (prep_req_i.mode == RmPuncturing) ?
-      quad_count_t'((code_len - prep_req_i.e) >> 2) : '0;
+
+  // the first write quad is set in the cycle after the request, from the held fields, to keep
+  // the subtraction off the request path; the first data come two cycles later
+  assign quad_start = (mode_q == RmPuncturing) ?
+      quad_count_t'(((EWidth'(1) << log_n_q) - e_q) >> 2) : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -69,6 +87,8 @@ module ff_rate_rec
       set_q <= 1'b0;
       bank_q <= 1'b0;
       mode_q <= RmRepetition;
+      log_n_q <= '0;
+      e_q <= '0;
       quad_limit_q <= '0;
       quad_mask_q <= '0;
     end else if (state_q == StIdle && prep_req_i.valid) begin
@@ -76,6 +96,8 @@ module ff_rate_rec
       set_q <= prep_req_i.set;
       bank_q <= prep_req_i.bank;
       mode_q <= prep_req_i.mode;
+      log_n_q <= log_n;
+      e_q <= prep_req_i.e;
       quad_limit_q <= quad_limit;
       quad_mask_q <= QuadWidth'(quad_limit - 1'b1);
     end
@@ -143,8 +165,11 @@ module ff_rate_rec
     chan_wr_d = '0;
     chan_wr_d.core = core_q;
     chan_wr_d.set = set_q;
-    if (state_q == StIdle && prep_req_i.valid) begin
+    if (begin_q) begin
       quad_d = quad_start;
+    end
+    if (state_q == StIdle && prep_req_i.valid) begin
+      quad_d = '0;
       chan_wr_d.valid = 1'b1;
       chan_wr_d.core = prep_req_i.core;
       chan_wr_d.set = prep_req_i.set;
@@ -184,6 +209,7 @@ module ff_rate_rec
       rd_req_q <= '0;
       in_flight_q <= '0;
       quad_q <= '0;
+      begin_q <= 1'b0;
       chan_wr_q <= '0;
       done_q <= 1'b0;
     end else begin
@@ -192,6 +218,7 @@ module ff_rate_rec
       rd_req_q <= rd_req_d;
       in_flight_q <= {in_flight_q[BankReadLatency-2:0], rd_req_q.valid};
       quad_q <= quad_d;
+      begin_q <= state_q == StIdle && prep_req_i.valid;
       chan_wr_q <= chan_wr_d;
       done_q <= done_d;
     end
@@ -264,6 +291,10 @@ module ff_rate_rec
 
   done_in_time_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |-> elapsed_q <= budget_q);
+
+  quad_set_before_data_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      begin_q |-> state_q == StRead && !data_valid);
 
   writes_only_while_busy_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) chan_wr_o.valid |-> state_q != StIdle);

@@ -1,0 +1,452 @@
+#!/usr/bin/env python3
+"""One-line RTL mutants: draw them into dv/mutants.tsv, or run them.
+
+  mutants.py draw [--count 30]   add a new draw of lines to the table
+  mutants.py run --units "U .."  run the mutants of these units ("all" for every one)
+  mutants.py list                print the table
+"""
+
+import argparse
+import concurrent.futures
+import csv
+import hashlib
+import os
+import random
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+REPO = Path(__file__).resolve().parent.parent
+TABLE = REPO / "dv" / "mutants.tsv"
+TEST_LIST = REPO / "dv" / "tests.list"
+WORK = REPO / "build" / "mutants"
+RUNNER = REPO / "scripts" / "run_tests.sh"
+COLUMNS = ["id", "draw", "unit", "kind", "operator", "file", "line", "old", "new", "test", "waiver"]
+
+UNITS = [
+    "ff_csr",
+    "ff_llr_buf",
+    "ff_hyp_sched",
+    "ff_rate_rec",
+    "ff_frozen",
+    "ff_sc_core",
+    "ff_psum",
+    "ff_flip",
+    "ff_crc",
+    "ff_dci_out",
+]
+
+CONTROL_WORDS = re.compile(
+    r"state|valid|ready|enable|\ben_|_en\b|start|done|busy|count|cnt|ptr|pointer|req\b|_req|ack|"
+    r"grant|stall|last|first|full|empty|idle|abort|owner|phase|step|retry|attempt|release|"
+    r"arm|quiesce|push|pop|head|tail|seq|pending|stop|hold|load|issue|retire|wrap|beat|room|"
+    r"write|read\b|_we\b|\bwe_|grant|select|sel\b|flush|clear|kick|go\b|run\b",
+    re.IGNORECASE,
+)
+SKIPPED_LINE = re.compile(
+    r"^\s*(//|`|import\b|localparam\b|parameter\b|typedef\b|module\b|endmodule\b|input\b|"
+    r"output\b|inout\b|function\b|endfunction\b|generate\b|endgenerate\b|genvar\b|case\b|"
+    r"unique\b|priority\b|default\s*:|end\b|begin\b|for\b|\)|\.)"
+)
+DEFAULT_FILL = re.compile(r"^\s*[\w.\[\]:+]+\s*=\s*'[01]\s*;")
+RESET_BRANCH = re.compile(r"\bif\s*\(\s*!\s*rst_ni\s*\)")
+ASSERTION_START = re.compile(r"\b(assert|assume|cover|property|sequence)\b|`ifndef\s+SYNTHESIS")
+
+
+def operators():
+    """Fixed list of fault operators: name, pattern, replacement."""
+
+    def swap(old, new):
+        return (re.compile(old), new)
+
+    return [
+        ("eq_to_ne", *swap(r"(?<![=!<>])==(?!=)", "!=")),
+        ("ne_to_eq", *swap(r"!=(?!=)", "==")),
+        ("lt_to_le", *swap(r"(?<![<\-])<(?![<=])", "<=")),
+        ("gt_to_ge", *swap(r"(?<![->])>(?![>=])", ">=")),
+        ("ge_to_gt", *swap(r">=", ">")),
+        ("plus_one_to_minus_one", *swap(r"\+(\s*1(?:'b1|'d1)?)(?![\w'.])", r"-\1")),
+        ("minus_one_to_plus_one", *swap(r"(?<![\[\w])-(\s*1(?:'b1|'d1)?)(?![\w'.:])|(?<=\w)-(\s*1(?:'b1|'d1)?)(?![\w'.:])", r"+\1\2")),
+        ("and_to_or", *swap(r"&&", "||")),
+        ("or_to_and", *swap(r"\|\|", "&&")),
+        ("zero_to_one", *swap(r"1'b0", "1'b1")),
+        ("one_to_zero", *swap(r"1'b1", "1'b0")),
+        ("fill_zero_to_one", *swap(r"(?<![\w])'0\b", "'1")),
+        ("fill_one_to_zero", *swap(r"(?<![\w])'1\b", "'0")),
+        ("drop_negation", *swap(r"!(?!=)\s*(?=[\w(])", "")),
+        ("invert_condition", re.compile(r"\bif\s*\("), "if (!"),
+        ("drop_term", re.compile(r"(?<=[\w)\]])\s*[&|^+](?![&|=])\s*[\w.]+(?:\[[^\]]*\])?(?=\s*[;)])"), ""),
+    ]
+
+
+def mutate(text, rng):
+    """Pick one applicable operator and apply it at one place."""
+    choices = []
+    for name, pattern, replacement in operators():
+        for match in pattern.finditer(text):
+            choices.append((name, match, replacement))
+    if not choices:
+        return None
+    name, match, replacement = rng.choice(choices)
+    if name == "invert_condition":
+        close = matching_paren(text, match.end() - 1)
+        if close is None:
+            return None
+        condition = text[match.end() : close]
+        return name, text[: match.start()] + "if (!(" + condition + "))" + text[close + 1 :]
+    return name, text[: match.start()] + match.expand(replacement) + text[match.end() :]
+
+
+def matching_paren(text, open_index):
+    depth = 0
+    for index in range(open_index, len(text)):
+        if text[index] == "(":
+            depth += 1
+        elif text[index] == ")":
+            depth -= 1
+            if depth == 0:
+                return index
+    return None
+
+
+def read_table():
+    if not TABLE.exists():
+        return []
+    with TABLE.open() as handle:
+        return list(csv.DictReader(handle, delimiter="\t", quoting=csv.QUOTE_NONE, escapechar="\\"))
+
+
+def write_table(rows):
+    with TABLE.open("w", newline="") as handle:
+        writer = csv.DictWriter(
+            handle, COLUMNS, delimiter="\t", quoting=csv.QUOTE_NONE, escapechar="\\", lineterminator="\n"
+        )
+        writer.writeheader()
+        for row in rows:
+            writer.writerow(row)
+
+
+def rtl_files():
+    files = []
+    for path in sorted((REPO / "rtl").glob("*.sv")):
+        first = path.read_text().split("\n", 1)[0].lower()
+        if path.stem.endswith("_pkg") or "generated" in first:
+            continue
+        files.append(path)
+    return files
+
+
+def unit_of_files(files):
+    """Each file's unit: itself if it is a unit, else the unit that instantiates it."""
+    names = {path.stem for path in files}
+    parents = {}
+    for path in files:
+        for child in re.findall(r"^\s*(ff_\w+)\s*(?:#\s*\(|\w+\s*\()", path.read_text(), re.MULTILINE):
+            if child in names and child != path.stem:
+                parents.setdefault(child, path.stem)
+    units = {}
+    for name in names:
+        current, seen = name, set()
+        while current not in UNITS and current in parents and current not in seen:
+            seen.add(current)
+            current = parents[current]
+        units[name] = current if current in UNITS else "ff_scf_ue"
+    return units
+
+
+def candidate_lines(path):
+    """Lines of logic, leaving out declarations, loop headers, reset values and assertions."""
+    in_assertions = False
+    in_reset = False
+    for number, text in enumerate(path.read_text().split("\n"), start=1):
+        if ASSERTION_START.search(text):
+            in_assertions = True
+        if re.match(r"\s*endmodule\b", text):
+            in_assertions = False
+        if RESET_BRANCH.search(text):
+            in_reset = True
+            continue
+        if in_reset and re.search(r"\belse\b", text):
+            in_reset = False
+        if in_assertions or in_reset or SKIPPED_LINE.match(text) or DEFAULT_FILL.match(text) or not text.strip():
+            continue
+        code = text.split("//", 1)[0]
+        if any(pattern.search(code) for _, pattern, _ in operators()):
+            yield number, text
+
+
+def test_lines(list_path, seen=None):
+    """Lines of the test list, with include lines expanded."""
+    seen = seen or set()
+    if list_path in seen or not list_path.exists():
+        return []
+    seen.add(list_path)
+    lines = []
+    for raw in list_path.read_text().split("\n"):
+        line = raw.split("#", 1)[0].strip()
+        if not line:
+            continue
+        words = line.split()
+        if words[0] == "include":
+            lines.extend(test_lines(REPO / words[1], seen))
+        else:
+            lines.append(line)
+    return lines
+
+
+def list_sources(list_path, seen=None):
+    seen = seen or set()
+    sources = []
+    if not list_path.exists() or list_path in seen:
+        return sources
+    seen.add(list_path)
+    words = list_path.read_text().split()
+    index = 0
+    while index < len(words):
+        word = words[index]
+        if word in ("-f", "-F"):
+            index += 1
+            sources.extend(list_sources(REPO / words[index], seen))
+        elif not word.startswith(("-", "+", "//", "#")):
+            sources.append(os.path.normpath(word))
+        index += 1
+    return sources
+
+
+def catching_test(file_name):
+    """The test with the fewest sources that compiles this file and is not an expected failure."""
+    best = None
+    for line in test_lines(TEST_LIST):
+        words = line.split()
+        if "xfail" in words:
+            continue
+        sources = list_sources(REPO / words[1])
+        if file_name in sources and (best is None or len(sources) < best[0]):
+            best = (len(sources), words[0])
+    return best[1] if best else "none"
+
+
+def random_source(seed_word, path):
+    """A byte stream for shuf, fixed by the seed word."""
+    path.parent.mkdir(parents=True, exist_ok=True)
+    with path.open("wb") as handle:
+        for block in range(1 << 14):
+            handle.write(hashlib.sha256(f"{seed_word}/{block}".encode()).digest())
+    return path
+
+
+def shuffle(items, count, source):
+    if not items:
+        return []
+    result = subprocess.run(
+        ["shuf", "-n", str(count), f"--random-source={source}"],
+        input="\n".join(items) + "\n",
+        capture_output=True,
+        text=True,
+        check=True,
+    )
+    return result.stdout.split("\n")[:-1]
+
+
+def draw(arguments):
+    rows = read_table()
+    draw_number = 1 + max((int(row["draw"]) for row in rows), default=0)
+    taken = {(row["file"], row["old"]) for row in rows}
+    files = rtl_files()
+    units = unit_of_files(files)
+
+    pools = {"control": [], "datapath": []}
+    for path in files:
+        name = str(path.relative_to(REPO))
+        for number, text in candidate_lines(path):
+            if (name, text) in taken:
+                continue
+            kind = "control" if CONTROL_WORDS.search(text.split("//", 1)[0]) else "datapath"
+            pools[kind].append(f"{name}:{number}")
+
+    source = random_source(f"flatfish-mutants-{draw_number}", WORK / f"random-{draw_number}.bin")
+    next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
+    added = []
+    for kind in ("control", "datapath"):
+        picked = shuffle(pools[kind], arguments.count // 2, source)
+        for entry in picked:
+            name, number = entry.rsplit(":", 1)
+            text = (REPO / name).read_text().split("\n")[int(number) - 1]
+            rng = random.Random(f"flatfish-mutants-{draw_number}-{entry}")
+            result = mutate(text, rng)
+            if result is None:
+                continue
+            operator, new_text = result
+            row = {
+                "id": f"m{next_id:03d}",
+                "draw": str(draw_number),
+                "unit": units[Path(name).stem],
+                "kind": kind,
+                "operator": operator,
+                "file": name,
+                "line": number,
+                "old": text,
+                "new": new_text,
+                "test": catching_test(name),
+                "waiver": "",
+            }
+            next_id += 1
+            added.append(row)
+    write_table(rows + added)
+    for row in added:
+        print(f"{row['id']} {row['unit']:<13} {row['kind']:<8} {row['file']}:{row['line']} -> {row['test']}")
+    print(f"{len(added)} mutants added to {TABLE.relative_to(REPO)}")
+
+
+def test_line(name):
+    for line in test_lines(TEST_LIST):
+        if line.split()[0] == name:
+            return line
+    return None
+
+
+def run_test(root, line, out, simulator, timeout):
+    """Run one test line under root; returns (status, reason, seconds)."""
+    out.mkdir(parents=True, exist_ok=True)
+    list_path = out / "test.list"
+    list_path.write_text(line + "\n")
+    environment = dict(os.environ, ROOT=str(root), TEST_SIM=simulator, JOBS="1", TEST_TIMEOUT=str(timeout))
+    environment.pop("TEST_BUILD", None)
+    environment.pop("TEST_FILTER", None)
+    subprocess.run([str(RUNNER), str(list_path), str(out)], env=environment, capture_output=True, text=True)
+    name = line.split()[0]
+    folder = out / name
+
+    def field(file_name, default):
+        path = folder / file_name
+        return path.read_text().strip() if path.exists() else default
+
+    return field("status", "fail"), field("reason", "not run"), int(field("seconds", "0"))
+
+
+def mirror(root, row):
+    """A copy of the repository's rtl/ beside links to everything else, with the mutant applied."""
+    if root.exists():
+        shutil.rmtree(root)
+    root.mkdir(parents=True)
+    for entry in REPO.iterdir():
+        if entry.name in ("build", ".git", "rtl"):
+            continue
+        (root / entry.name).symlink_to(entry)
+    shutil.copytree(REPO / "rtl", root / "rtl", symlinks=False)
+
+    path = root / row["file"]
+    lines = path.read_text().split("\n")
+    number = int(row["line"]) - 1
+    if not (0 <= number < len(lines) and lines[number] == row["old"]):
+        matches = [index for index, text in enumerate(lines) if text == row["old"]]
+        if len(matches) != 1:
+            return False
+        number = matches[0]
+    lines[number] = row["new"]
+    path.write_text("\n".join(lines))
+    return True
+
+
+def run_mutant(row, simulator, compile_only, timeouts):
+    root = WORK / row["id"]
+    line = test_line(row["test"])
+    if line is None:
+        return row, "no test", f"test {row['test']} is not in the list"
+    if not mirror(root / "tree", row):
+        return row, "line gone", f"{row['file']} no longer holds the line"
+    status, reason, _ = run_test(root / "tree", line, root / "compile", compile_only + " && echo 'TEST PASSED'", 600)
+    if status != "pass":
+        return row, "no build", reason
+    status, reason, _ = run_test(root / "tree", line, root / "run", simulator, timeouts[row["test"]])
+    if status == "pass":
+        return row, "survived", ""
+    if reason.startswith("time-out"):
+        return row, "time-out", reason
+    if reason.startswith(("exit", "no pass line")):
+        return row, "killed", reason.split(",")[0]
+    return row, "no run", reason
+
+
+def run(arguments):
+    simulator = os.environ.get("TEST_SIM")
+    compile_only = os.environ.get("SIM_COMPILE_ONLY")
+    if not simulator or not compile_only:
+        sys.exit("TEST_SIM and SIM_COMPILE_ONLY name the simulator commands")
+    rows = read_table()
+    if not rows:
+        sys.exit(f"no mutants in {TABLE.relative_to(REPO)}")
+    wanted = arguments.units.split()
+    if not wanted:
+        print("no units named, no mutants run")
+        print("0 killed, 0 survived")
+        return 0
+    if wanted != ["all"]:
+        unknown = set(wanted) - {row["unit"] for row in rows}
+        if unknown:
+            sys.exit(f"no mutants of {' '.join(sorted(unknown))}")
+        rows = [row for row in rows if row["unit"] in wanted]
+    limit = int(os.environ.get("TEST_TIMEOUT", "300"))
+    jobs = int(os.environ.get("JOBS", "2"))
+
+    # every catching test must pass on the unchanged design first
+    timeouts, baseline = {}, {}
+    for name in sorted({row["test"] for row in rows}):
+        line = test_line(name)
+        if line is None:
+            continue
+        status, reason, seconds = run_test(REPO, line, WORK / "baseline", simulator, limit)
+        baseline[name] = (status, reason)
+        timeouts[name] = min(limit, max(60, 4 * seconds))
+        print(f"baseline {name}: {status} {reason}".rstrip())
+
+    results = []
+    runnable = [row for row in rows if baseline.get(row["test"], ("pass",))[0] == "pass"]
+    for row in rows:
+        if row not in runnable:
+            results.append((row, "no baseline", baseline.get(row["test"], ("", "no test"))[1]))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        futures = [pool.submit(run_mutant, row, simulator, compile_only, timeouts) for row in runnable]
+        results.extend(future.result() for future in futures)
+
+    results.sort(key=lambda result: result[0]["id"])
+    counts = {}
+    failed = 0
+    for row, outcome, detail in results:
+        counts[outcome] = counts.get(outcome, 0) + 1
+        waived = outcome != "killed" and row.get("waiver")
+        if outcome != "killed" and not waived:
+            failed += 1
+        note = f"waived: {row['waiver']}" if waived else detail
+        print(f"{row['id']} {outcome:<11} {row['unit']:<13} {row['file']}:{row['line']} {row['test']} {note}".rstrip())
+    others = ", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items()) if outcome not in ("killed", "survived"))
+    print(f"{counts.get('killed', 0)} killed, {counts.get('survived', 0)} survived" + (f", {others}" if others else ""))
+    return 1 if failed else 0
+
+
+def show(_arguments):
+    for row in read_table():
+        print(f"{row['id']} {row['unit']:<13} {row['kind']:<8} {row['operator']:<22} {row['file']}:{row['line']} {row['test']}")
+        print(f"    - {row['old'].strip()}")
+        print(f"    + {row['new'].strip()}")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__, formatter_class=argparse.RawDescriptionHelpFormatter)
+    commands = parser.add_subparsers(dest="command", required=True)
+    draw_parser = commands.add_parser("draw")
+    draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.set_defaults(action=draw)
+    run_parser = commands.add_parser("run")
+    run_parser.add_argument("--units", default="")
+    run_parser.set_defaults(action=run)
+    list_parser = commands.add_parser("list")
+    list_parser.set_defaults(action=show)
+    arguments = parser.parse_args()
+    return arguments.action(arguments) or 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

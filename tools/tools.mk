@@ -1,0 +1,30 @@
+# command lines of the simulator, synthesis, layout and equivalence tools
+
+# simulation: compile and run in one step, assertions on
+SIM := poppy sim
+TEST_SIM := $(SIM) -f @FILES@ --top @TOP@ --seed @SEED@ @PLUSARGS@
+
+# a mutant that does not compile is no kill, so compile it alone first
+SIM_COMPILE_ONLY = $(SIM) -f $(1) --top $(2) --lint-only
+
+# elab: latches, loops, undriven and multiply driven nets are refused
+ELAB = gatesyn lint --top $(1) --rules chip --no-latches $(foreach model,$(3),--ours $(model)) -f $(2)
+
+# synthesis at the slow corner with the macros' Liberty last
+SYNTH_THREADS ?= 2
+SYNTH = SYNTH_LIBS="$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" \
+  SYNTH_LEFS="$(SYNTH_LEFS)" \
+  SYNTH_DONT_USE="$(SYNTH_DONT_USE)" \
+  SYNTH_BLACKBOXES="$(SYNTH_BLACKBOXES)" \
+  SYNTH_THREADS=$(SYNTH_THREADS) \
+  gatesyn tools/synth.tcl $(1) $(2) $(SYNTH_SDC) $(3)
+
+# layout and equivalence, for the release flow
+LAYPNR := $(shell command -v laypnr)
+EQCHECK := eqcheck
+
+TOOL_VERSIONS := \
+  gatesyn --version; \
+  poppy --version; \
+  eqcheck --version; \
+  laypnr -version

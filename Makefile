@@ -1,0 +1,143 @@
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := help
+MAKEFLAGS += --no-builtin-rules
+
+include syn/synth.mk
+include tools/tools.mk
+
+BUILD := build
+JOBS ?= $(shell nproc)
+VENV := $(BUILD)/venv
+PYTHON := $(abspath $(VENV))/bin/python
+
+# shipped builds: top and file list
+BUILDS := ue
+TOP_ue := ff_scf_ue
+FILES_ue := rtl/ff_scf_ue.f
+
+# simulation models of the macros, which lint and elab read beside the RTL
+MACRO_MODELS := $(foreach macro,$(SYNTH_MACROS),dv/models/$(macro).sv)
+
+TEST_LIST := dv/tests.list
+TEST_TIMEOUT ?= 300
+
+# units whose tests pass; their mutants run in CI
+MUTANT_UNITS := ff_csr ff_llr_buf ff_hyp_sched ff_rate_rec ff_frozen ff_sc_core ff_psum ff_flip ff_crc
+UNITS ?= $(MUTANT_UNITS)
+
+RTL_SOURCES := $(wildcard rtl/*.sv rtl/*/*.sv)
+DV_SOURCES := $(shell find dv -name '*.sv' | sort)
+
+.PHONY: help venv lint lint-verilator lint-slang elab test regs-check coverage synth \
+  mutants mutants-draw format-check tables tool-versions clean
+
+help:
+	@echo "make lint          Verilator -Wall and slang on each shipped build"
+	@echo "make elab          synthesis lint: latches, loops, undriven and multiply driven nets"
+	@echo "make test          every test of $(TEST_LIST)"
+	@echo "make synth         synthesis and timing at the slow corner"
+	@echo "make coverage      line and branch coverage under Verilator"
+	@echo "make mutants       mutants of UNITS against their catching tests"
+	@echo "make format-check  Verible format check of rtl/ and dv/"
+	@echo "make tables        regenerate the constant tables"
+
+# python environment of the test generators
+$(VENV)/ready:
+	python3 -m venv $(VENV)
+	$(VENV)/bin/pip install --quiet py3gpp==0.6.0 numpy
+	touch $@
+
+venv: $(VENV)/ready
+
+# lint
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	$(foreach b,$(BUILDS),verilator --lint-only -Wall --top-module $(TOP_$(b)) lint/verilator.vlt $(MACRO_MODELS) -f $(FILES_$(b)) &&) true
+
+lint-slang:
+	$(foreach b,$(BUILDS),slang --quiet -Werror --top $(TOP_$(b)) $(MACRO_MODELS) -f $(FILES_$(b)) &&) true
+
+# synthesis lint of the whole design, where a warning counts as a finding too
+elab:
+	@mkdir -p $(BUILD)/elab
+	@for b in $(BUILDS); do echo "elab $$b"; done
+	$(foreach b,$(BUILDS),$(call ELAB,$(TOP_$(b)),$(FILES_$(b)),$(MACRO_MODELS)) > $(BUILD)/elab/$(b).log 2>&1 \
+	  || { cat $(BUILD)/elab/$(b).log; exit 1; }; \
+	  if grep -E '^(Warning|ERROR)' $(BUILD)/elab/$(b).log; then exit 1; fi;)
+
+# tests
+# the register header check fails the target but does not stop the tests
+test: venv
+	@mkdir -p $(BUILD)/test
+	@header=0; $(MAKE) -s regs-check || header=1; \
+	TEST_SIM='$(TEST_SIM)' JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) PYTHON=$(PYTHON) \
+	  scripts/run_tests.sh $(TEST_LIST) $(BUILD)/test && [[ $$header -eq 0 ]]
+
+regs-check:
+	printf '%s\n' '#include "ff_scf_regs.h"' \
+	  '_Static_assert(FF_SCF_RECORD(7) == 0x21Cu, "record window");' \
+	  '_Static_assert(FF_SCF_FIELD_SET(FF_SCF_CAND_SIZE_MASK, 0xFu) == 0x000F0000u, "size mask");' \
+	  '_Static_assert(FF_SCF_FIELD_GET(0x80000000u, FF_SCF_RNTI_ENABLE) == 1u, "rnti enable");' |\
+	  gcc -fsyntax-only -std=c11 -Wall -Wextra -Werror -Isw -x c -
+	@echo "register header compiles"
+
+# coverage: the same testbench under Verilator
+COVERAGE_DIR := $(BUILD)/coverage
+COVERAGE_SOURCES := rtl
+# tests are short, so a build without optimisation saves more time than the runs lose
+VERILATOR_COVERAGE_BUILD := verilator --binary --coverage --timing --assert \
+  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -j 2 \
+  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+  --top-module @TOP@ -f @FILES@ --Mdir @MODEL@/obj -o sim
+VERILATOR_COVERAGE_RUN := @MODEL@/obj/sim +verilator+rand+reset+2 +verilator+seed+@SEED@ @PLUSARGS@
+
+coverage: venv
+	@rm -rf $(COVERAGE_DIR) && mkdir -p $(COVERAGE_DIR)
+	TEST_BUILD='$(VERILATOR_COVERAGE_BUILD)' TEST_SIM='$(VERILATOR_COVERAGE_RUN)' \
+	  JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) PYTHON=$(PYTHON) \
+	  scripts/run_tests.sh $(TEST_LIST) $(COVERAGE_DIR) || true
+	scripts/coverage_summary.sh $(COVERAGE_DIR) $(COVERAGE_SOURCES)
+
+# synthesis
+synth: $(foreach top,$(SYNTH_TOPS),$(BUILD)/synth/$(top)/report.txt)
+	@for top in $(SYNTH_TOPS); do \
+	  report=$(BUILD)/synth/$$top/report.txt; \
+	  echo "$$top: $$(grep -E '^(cells|registers|area|worst slack) [-0-9.]+$$' $$report | paste -sd ','), $$(grep -m1 '^Endpoint' $$report)"; \
+	done
+
+$(BUILD)/synth/%/report.txt: $(RTL_SOURCES) $(SYNTH_SDC) syn/synth.mk tools/synth.tcl
+	@[[ -d "$(PLATFORM_DIR)" ]] || { echo "no ASAP7 platform at $(PLATFORM_DIR); set FLOW_HOME"; exit 1; }
+	@[[ -f "$(SYNTH_FILES_$*)" ]] || { echo "no file list for $*"; exit 1; }
+	@rm -rf $(@D) && mkdir -p $(@D)
+	@echo "synthesis of $*"
+	@$(call SYNTH,$*,$(SYNTH_FILES_$*),$(@D)) > $(@D)/synth.log 2>&1 || { tail -20 $(@D)/synth.log; exit 1; }
+	@grep -E 'FLOW-04[012]' $(@D)/synth.log | tee -a $@ || true
+
+# mutants
+mutants: venv
+	TEST_SIM='$(TEST_SIM)' SIM_COMPILE_ONLY='$(call SIM_COMPILE_ONLY,@FILES@,@TOP@)' \
+	  TEST_TIMEOUT=$(TEST_TIMEOUT) PYTHON=$(PYTHON) JOBS=$(JOBS) \
+	  python3 scripts/mutants.py run --units "$(UNITS)"
+
+mutants-draw:
+	python3 scripts/mutants.py draw
+
+# format
+format-check:
+	@failed=0; for file in $(RTL_SOURCES) $(DV_SOURCES); do \
+	  verible-verilog-format --verify $$file > /dev/null 2>&1 || { echo "not formatted: $$file"; failed=1; }; \
+	done; [[ $$failed -eq 0 ]] && echo "$(words $(RTL_SOURCES) $(DV_SOURCES)) files formatted"
+
+tables: venv
+	$(PYTHON) scripts/gen_tables.py
+
+tool-versions:
+	@$(TOOL_VERSIONS)
+
+clean:
+	rm -rf $(BUILD)
+
+print-%:
+	@echo $($*)

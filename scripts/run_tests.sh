@@ -1,0 +1,239 @@
+#!/usr/bin/env bash
+# Usage: run_tests.sh LIST OUT_DIR
+#
+# TEST_SIM is the command that runs one test, with @FILES@, @TOP@, @SEED@,
+# @PLUSARGS@, @DIR@ and @MODEL@ filled in. TEST_BUILD, if set, runs once for
+# each file list and top before the tests. JOBS, TEST_TIMEOUT, TEST_FILTER,
+# PYTHON (of the pre-commands) and ROOT (the tree the lists name) are optional.
+set -euo pipefail
+
+self=$(readlink -f "$0")
+repo=$(cd "$(dirname "$self")/.." && pwd)
+root=$(readlink -f "${ROOT:-$repo}")
+python=${PYTHON:-python3}
+timeout_s=${TEST_TIMEOUT:-300}
+
+# file list with absolute paths
+absolute_list() {
+  local list=$1 word
+  [[ -f $list ]] || { echo "missing file list $list" >&2; return 1; }
+  while read -r -a words || [[ ${#words[@]} -gt 0 ]]; do
+    local i=0
+    while [[ $i -lt ${#words[@]} ]]; do
+      word=${words[$i]}
+      case $word in
+        //* | \#*) break ;;
+        -f | -F) i=$((i + 1)); absolute_list "$(resolve "${words[$i]}")" ;;
+        -y | -v) i=$((i + 1)); echo "$word $(resolve "${words[$i]}")" ;;
+        +incdir+*) echo "+incdir+$(resolve "${word#+incdir+}")" ;;
+        -* | +*) echo "$word" ;;
+        *) resolve "$word" ;;
+      esac
+      i=$((i + 1))
+    done
+  done <"$list"
+}
+
+resolve() {
+  case $1 in
+    /*) echo "$1" ;;
+    *) echo "$root/$1" ;;
+  esac
+}
+
+model_name() {
+  local list=${1%.f}
+  echo "${list//\//_}-$2"
+}
+
+fill() {
+  local text=$1
+  text=${text//@FILES@/$2}
+  text=${text//@TOP@/$3}
+  text=${text//@SEED@/$4}
+  text=${text//@PLUSARGS@/$5}
+  text=${text//@DIR@/$6}
+  text=${text//@MODEL@/$7}
+  echo "$text"
+}
+
+# one test: name files top seed [+plusargs] [xfail] [pre: command]
+run_one() {
+  local line=$1 out=$2
+  local name files top seed plusargs="" xfail=0 pre=""
+  read -r name files top seed rest <<<"$line"
+  local dir=$out/$name
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  local -a rest_words
+  read -r -a rest_words <<<"${rest:-}"
+  local i
+  for i in "${!rest_words[@]}"; do
+    case ${rest_words[$i]} in
+      xfail) xfail=1 ;;
+      pre:) pre="${rest_words[*]:$((i + 1))}"; break ;;
+      +*) plusargs="$plusargs ${rest_words[$i]}" ;;
+      *)
+        echo "bad field ${rest_words[$i]}" >"$dir/reason"
+        return 1
+        ;;
+    esac
+  done
+
+  echo "$xfail" >"$dir/xfail"
+  local status=fail reason=""
+  local start=$SECONDS
+
+  if ! absolute_list "$root/$files" >"$dir/files.f" 2>"$dir/sim.log"; then
+    reason="file list, log $dir/sim.log"
+  elif [[ -n $pre ]] && ! run_pre "$dir" "$pre" >"$dir/pre.log" 2>&1; then
+    reason="pre-command, log $dir/pre.log"
+  else
+    local model="${MODEL_DIR:-$out/models}/$(model_name "$files" "$top")"
+    local command
+    command=$(fill "$TEST_SIM" "$dir/files.f" "$top" "$seed" "$plusargs" "$dir" "$model")
+    echo "$command" >"$dir/command"
+    local rc=0
+    (cd "$dir" && timeout "$timeout_s" bash -c "$command") >"$dir/sim.log" 2>&1 || rc=$?
+    if [[ $rc -eq 124 ]]; then
+      reason="time-out after ${timeout_s} s, log $dir/sim.log"
+    elif [[ $rc -ne 0 ]]; then
+      reason="exit $rc, log $dir/sim.log"
+    elif ! grep -qx 'TEST PASSED' "$dir/sim.log"; then
+      reason="no pass line, log $dir/sim.log"
+    else
+      status=pass
+    fi
+  fi
+  echo "$status" >"$dir/status"
+  echo "$reason" >"$dir/reason"
+  echo $((SECONDS - start)) >"$dir/seconds"
+}
+
+run_pre() {
+  local dir=$1 pre=$2
+  local -a words
+  read -r -a words <<<"$pre"
+  if [[ ${words[0]} == *.py && -f $root/${words[0]} ]]; then
+    (cd "$dir" && "$python" "$root/${words[0]}" "${words[@]:1}")
+  else
+    (cd "$dir" && ROOT=$root bash -c "$pre")
+  fi
+}
+
+build_model() {
+  local files=$1 top=$2 out=$3
+  local model="${MODEL_DIR:-$out/models}/$(model_name "$files" "$top")"
+  mkdir -p "$model"
+  absolute_list "$root/$files" >"$model/files.f"
+  local command
+  command=$(fill "$TEST_BUILD" "$model/files.f" "$top" "" "" "" "$model")
+  if (cd "$model" && bash -c "$command") >"$model/build.log" 2>&1; then
+    echo "built $top from $files"
+  else
+    echo "BUILD FAILED $top from $files (see $model/build.log)"
+    return 1
+  fi
+}
+
+if [[ ${1:-} == --one ]]; then
+  run_one "$2" "$3" || true
+  exit 0
+fi
+if [[ ${1:-} == --build ]]; then
+  build_model "$3" "$4" "$2"
+  exit
+fi
+
+list=${1:?test list}
+out=${2:?output folder}
+jobs=${JOBS:-$(nproc)}
+if [[ $jobs -gt $(nproc) ]]; then
+  jobs=$(nproc)
+fi
+: "${TEST_SIM:?TEST_SIM names the simulator command}"
+[[ -f $list ]] || { echo "missing test list $list"; exit 1; }
+mkdir -p "$out"
+out=$(readlink -f "$out")
+
+# test lines, with "include LIST" lines expanded
+list_lines() {
+  local name rest
+  while read -r name rest; do
+    if [[ $name == include ]]; then
+      if [[ -f $root/$rest ]]; then
+        list_lines "$root/$rest"
+      else
+        echo "@missing $rest"
+      fi
+    else
+      echo "$name $rest"
+    fi
+  done < <(sed -e 's/[[:space:]]*#.*//' -e '/^[[:space:]]*$/d' "$1")
+}
+
+mapfile -t lines < <(list_lines "$list")
+if [[ -n ${TEST_FILTER:-} ]]; then
+  mapfile -t lines < <(printf '%s\n' "${lines[@]}" | awk -v re="$TEST_FILTER" '$1 ~ re')
+fi
+if [[ ${#lines[@]} -eq 0 || -z ${lines[0]} ]]; then
+  echo "no tests in $list"
+  echo "0 passed, 0 failed"
+  exit 1
+fi
+
+missing=$(printf '%s\n' "${lines[@]}" | awk '$1 == "@missing" {print $2}')
+if [[ -n $missing ]]; then
+  echo "missing test lists: $missing"
+  exit 1
+fi
+
+duplicates=$(printf '%s\n' "${lines[@]}" | awk '{print $1}' | sort | uniq -d)
+if [[ -n $duplicates ]]; then
+  echo "duplicate test names: $duplicates"
+  exit 1
+fi
+
+if [[ -n ${TEST_BUILD:-} ]]; then
+  printf '%s\n' "${lines[@]}" | awk '{print $2, $3}' | sort -u |
+    xargs -P "$jobs" -L 1 "$self" --build "$out" 2>&1 | sed 's/^/  /' || true
+fi
+
+printf '%s\0' "${lines[@]}" | xargs -0 -P "$jobs" -I{} "$self" --one {} "$out"
+
+passed=0
+failed=0
+expected=()
+unexpected=()
+for line in "${lines[@]}"; do
+  read -r name _ <<<"$line"
+  dir=$out/$name
+  status=$(cat "$dir/status" 2>/dev/null || echo fail)
+  reason=$(cat "$dir/reason" 2>/dev/null || echo "not run")
+  seconds=$(cat "$dir/seconds" 2>/dev/null || echo 0)
+  xfail=$(cat "$dir/xfail" 2>/dev/null || echo 0)
+  if [[ $xfail == 1 ]]; then
+    if [[ $status == pass ]]; then
+      printf 'XPASS %-32s %4ss  expected to fail, passed\n' "$name" "$seconds"
+      unexpected+=("$name")
+    else
+      printf 'XFAIL %-32s %4ss  %s\n' "$name" "$seconds" "${reason//"$PWD"\//}"
+      expected+=("$name")
+    fi
+  elif [[ $status == pass ]]; then
+    printf 'PASS  %-32s %4ss\n' "$name" "$seconds"
+    passed=$((passed + 1))
+  else
+    printf 'FAIL  %-32s %4ss  %s\n' "$name" "$seconds" "${reason//"$PWD"\//}"
+    failed=$((failed + 1))
+  fi
+done
+
+if [[ ${#expected[@]} -gt 0 ]]; then
+  echo "${#expected[@]} expected failures: ${expected[*]}"
+fi
+if [[ ${#unexpected[@]} -gt 0 ]]; then
+  echo "${#unexpected[@]} expected failures passed: ${unexpected[*]}"
+fi
+echo "$passed passed, $failed failed"
+[[ $failed -eq 0 ]]

@@ -3,6 +3,7 @@
 # simulation: compile and run in one step, assertions on
 SIM := poppy sim
 TEST_SIM := $(SIM) -f @FILES@ --top @TOP@ --seed @SEED@ @PLUSARGS@
+TEST_RANDOM_START := --two-state=random:@SEED@ --two-state-module @MODULE@
 
 # a mutant that does not compile is no kill, so compile it alone first
 SIM_COMPILE_ONLY = $(SIM) -f $(1) --top $(2) --lint-only

@@ -72,7 +72,8 @@ elab:
 test: venv
 	@mkdir -p $(BUILD)/test
 	@header=0; $(MAKE) -s regs-check || header=1; \
-	TEST_SIM='$(TEST_SIM)' JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) PYTHON=$(PYTHON) \
+	TEST_SIM='$(TEST_SIM)' TEST_RANDOM_START='$(TEST_RANDOM_START)' JOBS=$(JOBS) \
+	  TEST_TIMEOUT=$(TEST_TIMEOUT) PYTHON=$(PYTHON) \
 	  scripts/run_tests.sh $(TEST_LIST) $(BUILD)/test && [[ $$header -eq 0 ]]
 
 regs-check:

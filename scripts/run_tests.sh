@@ -5,6 +5,8 @@
 # @PLUSARGS@, @DIR@ and @MODEL@ filled in. TEST_BUILD, if set, runs once for
 # each file list and top before the tests. JOBS, TEST_TIMEOUT, TEST_FILTER,
 # PYTHON (of the pre-commands) and ROOT (the tree the lists name) are optional.
+# TEST_RANDOM_START holds the options of a run from a random initial state, with
+# @SEED@ and @MODULE@, for a test marked random_start=MODULE.
 set -euo pipefail
 
 self=$(readlink -f "$0")
@@ -71,6 +73,11 @@ run_one() {
   for i in "${!rest_words[@]}"; do
     case ${rest_words[$i]} in
       xfail) xfail=1 ;;
+      random_start=*)
+        local start_option=${TEST_RANDOM_START:-}
+        start_option=${start_option//@SEED@/$seed}
+        plusargs="$plusargs ${start_option//@MODULE@/${rest_words[$i]#random_start=}}"
+        ;;
       pre:) pre="${rest_words[*]:$((i + 1))}"; break ;;
       +*) plusargs="$plusargs ${rest_words[$i]}" ;;
       *)

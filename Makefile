@@ -29,13 +29,14 @@ UNITS ?= $(MUTANT_UNITS)
 RTL_SOURCES := $(wildcard rtl/*.sv rtl/*/*.sv)
 DV_SOURCES := $(shell find dv -name '*.sv' | sort)
 
-.PHONY: help venv lint lint-verilator lint-slang elab test regs-check coverage synth \
+.PHONY: help venv lint lint-verilator lint-slang elab test py-check bler regs-check coverage synth \
   mutants mutants-draw format-check tables tool-versions clean
 
 help:
 	@echo "make lint          Verilator -Wall and slang on each shipped build"
 	@echo "make elab          synthesis lint: latches, loops, undriven and multiply driven nets"
 	@echo "make test          every test of $(TEST_LIST)"
+	@echo "make bler          full BLER sweep of the fixed-point against the double-precision model"
 	@echo "make synth         synthesis and timing at the slow corner"
 	@echo "make coverage      line and branch coverage under Verilator"
 	@echo "make mutants       mutants of UNITS against their catching tests"
@@ -71,10 +72,19 @@ elab:
 # the register header check fails the target but does not stop the tests
 test: venv
 	@mkdir -p $(BUILD)/test
-	@header=0; $(MAKE) -s regs-check || header=1; \
+	@header=0; $(MAKE) -s regs-check py-check || header=1; \
 	TEST_SIM='$(TEST_SIM)' TEST_RANDOM_START='$(TEST_RANDOM_START)' JOBS=$(JOBS) \
 	  TEST_TIMEOUT=$(TEST_TIMEOUT) PYTHON=$(PYTHON) \
 	  scripts/run_tests.sh $(TEST_LIST) $(BUILD)/test && [[ $$header -eq 0 ]]
+
+# the vector generator's own checks, the floating-point peer and a short BLER run
+py-check: venv
+	cd dv/py && $(PYTHON) -m unittest -q test_nr_polar
+	$(PYTHON) dv/py/bler.py
+
+# the full BLER sweep of the measured targets, about ten minutes
+bler: venv
+	$(PYTHON) dv/py/bler.py --full
 
 regs-check:
 	printf '%s\n' '#include "ff_scf_regs.h"' \

@@ -29,7 +29,7 @@ UNITS ?= $(MUTANT_UNITS)
 RTL_SOURCES := $(wildcard rtl/*.sv rtl/*/*.sv)
 DV_SOURCES := $(shell find dv -name '*.sv' | sort)
 
-.PHONY: help venv lint lint-verilator lint-slang elab test py-check bler regs-check coverage synth \
+.PHONY: help venv lint lint-verilator lint-slang elab test py-check bler mutant-proofs regs-check coverage synth \
   mutants mutants-draw format-check tables tool-versions clean
 
 help:
@@ -81,6 +81,10 @@ test: venv
 py-check: venv
 	cd dv/py && $(PYTHON) -m unittest -q test_nr_polar
 	$(PYTHON) dv/py/bler.py
+
+# surviving mutants proved equal to the design
+mutant-proofs:
+	scripts/mutant_proof.sh m029 ff_crc rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_crc.sv
 
 # the full BLER sweep of the measured targets, about ten minutes
 bler: venv

@@ -75,7 +75,8 @@ if {[info exists ::env(SYNTH_BLACKBOXES)]} {
 read_rtl -top $top {*}$blackboxes {*}[rtl_arguments $file_list]
 read_sdc $sdc
 
-synthesize
+# speed keeps working past the clock, which leaves margin for the layout's wires
+synthesize -goal speed
 write_netlist $out_dir/netlist.v
 
 report_results > $out_dir/results.txt

@@ -85,8 +85,9 @@ flip list sorted, one filling bank at a time and no read and write on one bank i
 Tests
 -----
 
-``dv/tests.list`` includes the lists of the model and of the unit testbenches. The top-level tests are
-in ``dv/tb/tests.list`` and the register tests in ``dv/tb_regs/tests.list``. Every test of
+``dv/tests.list`` includes the lists of the model, of the unit testbenches, of the top-level tests
+(``dv/tb/tests.list``) and of the register tests (``dv/tb_regs/tests.list``). A test marked
+``random_start=MODULE`` runs with that module started from a random two-state value. Every test of
 ``ff_scf_ue_tb`` runs the model comparison and the invariants, and a test with vector files also
 compares each record with the file's ``model`` lines.
 
@@ -167,12 +168,23 @@ Target              What it does
 ``make coverage``   the same tests under Verilator with random initial state, then line and branch
                     figures per file; test failures and low figures do not fail the target
 ``make mutants``    the mutants of ``UNITS`` from ``dv/mutants.tsv`` against their catching tests
+``make bler``       the full BLER sweep of the fixed-point against the double-precision decoder
 ==================  ==================================================================================
 
 ``make test TEST_LIST=dv/tb/tests.list TEST_FILTER=tb_smoke`` runs one top-level test. A test passes
 when the simulator exits with 0 and prints ``TEST PASSED``, and a time-out fails it. A test marked
 ``xfail`` is reported as an expected failure. Test folders are under ``build/test``. The first
 ``make test`` builds ``build/venv`` with py3gpp and NumPy for the generators.
+
+Mutants
+-------
+
+Thirty one-line faults were drawn once across the units, half in control logic, and stand in
+``dv/mutants.tsv`` with the test that must catch each. ``make mutants`` applies each to a copy of the
+RTL and runs that test, and CI runs all of them. 27 are killed. ``m029`` (a cast width in ``ff_crc``)
+is proved equal to the design by ``make mutant-proofs``. Two are waived with the reason in the table:
+``m025`` rewrites a flip enable that the core overwrites before any use, and ``m022`` sits on a branch
+that only a dual-core configuration reaches.
 
 Not yet covered
 ---------------
@@ -185,8 +197,10 @@ Not yet covered
 - Formal proofs: there is no SymbiYosys target.
 - Coverage gate: ``make coverage`` reports figures without a 90% gate, and the test plan has no cover
   points.
-- Mutants: ``dv/mutants.tsv`` has not been drawn and ``MUTANT_UNITS`` is empty, so ``make mutants``
-  stops with no table.
-- The BLER targets are measured by ``bler.py`` outside ``make test``, and the Python self-checks are
-  in no test list.
+- The BLER figures come from the Python fixed-point decoder in ``bler.py``, which mirrors the
+  specification. ``make test`` runs the generator's self-checks and a short BLER run with limits
+  widened by 0.3 dB, and ``make bler`` runs the full sweep. The RTL itself is tied to that decoder only
+  through the per-record comparison of the vector tests.
+- ``tb_regs`` does not run under Verilator: its register reads return zero there, for a reason not yet
+  found. The coverage figures therefore come from the other testbenches.
 

@@ -27,7 +27,7 @@ MUTANT_UNITS := ff_csr ff_llr_buf ff_hyp_sched ff_rate_rec ff_frozen ff_sc_core 
 UNITS ?= $(MUTANT_UNITS)
 
 RTL_SOURCES := $(wildcard rtl/*.sv rtl/*/*.sv)
-DV_SOURCES := $(shell find dv -name '*.sv' | sort)
+DV_SOURCES := $(shell find dv -name '*.sv' -o -name '*.svh' | sort)
 
 .PHONY: help venv lint lint-verilator lint-slang elab test py-check bler mutant-proofs regs-check coverage synth \
   mutants mutants-draw format-check tables tool-versions clean

@@ -230,11 +230,11 @@ package ff_pkg;
 
   // llr banks to scheduler
   typedef struct packed {
-    logic                 valid;
-    logic                 bank;
-    logic [OccWidth-1:0]  occasion;
-    logic [CceWidth-1:0]  num_cce;
-    ff_stamp_t            stamp;
+    logic                valid;
+    logic                bank;
+    logic [OccWidth-1:0] occasion;
+    logic [CceWidth-1:0] num_cce;
+    ff_stamp_t           stamp;
   } ff_bank_info_t;
 
   typedef struct packed {
@@ -253,29 +253,29 @@ package ff_pkg;
 
   // hypothesis prep
   typedef struct packed {
-    logic                   valid;
-    logic                   core;
-    logic                   set;
-    logic                   bank;
-    logic [CceWidth-1:0]    start_cce;
-    logic [LevelWidth-1:0]  level;
-    logic [LogNWidth-1:0]   log_n;
-    logic [EWidth-1:0]      e;
-    logic [KWidth-1:0]      k;
-    logic [AWidth-1:0]      a;
-    rm_mode_e               mode;
+    logic                  valid;
+    logic                  core;
+    logic                  set;
+    logic                  bank;
+    logic [CceWidth-1:0]   start_cce;
+    logic [LevelWidth-1:0] level;
+    logic [LogNWidth-1:0]  log_n;
+    logic [EWidth-1:0]     e;
+    logic [KWidth-1:0]     k;
+    logic [AWidth-1:0]     a;
+    rm_mode_e              mode;
   } ff_prep_req_t;
 
   // channel LLR writes, by rate-matching index n in quads of four
   typedef struct packed {
-    logic                               valid;
-    logic                               core;
-    logic                               set;
-    logic                               init;
-    logic                               accumulate;
-    logic [WriteQuads-1:0]              quad_en;
+    logic                                 valid;
+    logic                                 core;
+    logic                                 set;
+    logic                                 init;
+    logic                                 accumulate;
+    logic [WriteQuads-1:0]                quad_en;
     logic [WriteQuads-1:0][QuadWidth-1:0] quad;
-    llr_t [PairLlrs-1:0]                llr;
+    llr_t [PairLlrs-1:0]                  llr;
   } ff_chan_wr_t;
 
   typedef enum logic [1:0] {
@@ -375,8 +375,8 @@ package ff_pkg;
   } ff_sched_mon_t;
 
   typedef struct packed {
-    ff_sched_mon_t                     sched;
-    ff_core_mon_t [MaxCores-1:0]       core;
+    ff_sched_mon_t               sched;
+    ff_core_mon_t [MaxCores-1:0] core;
   } ff_mon_t;
 
   // code parameters of one hypothesis

@@ -70,7 +70,7 @@ package ff_model_pkg;
   function automatic int ff_model_jn(int n, int index);
     int part;
     part = n / 32;
-    return int'(FF_SUBBLOCK_PATTERN[(32 * index) / n]) * part + index % part;
+    return int'(FF_SUBBLOCK_PATTERN[(32*index)/n]) * part + index % part;
   endfunction
 
   // pre-frozen and frozen sets, TS 38.212 clause 5.3.1.2 with n_PC = 0
@@ -91,7 +91,7 @@ package ff_model_pkg;
       for (int i = e; i < n; i++) prefrozen[ff_model_jn(n, i)] = 1'b1;
     end
     frozen = '1;
-    count = 0;
+    count  = 0;
     for (int i = 1023; i >= 0 && count < k; i--) begin
       int q;
       q = int'(FF_REL_SEQ[i]);
@@ -107,7 +107,7 @@ package ff_model_pkg;
   function automatic void ff_model_roles(input int k, output int pi[$]);
     pi.delete();
     for (int m = 0; m < KMax; m++)
-      if (int'(FF_DCI_ILV[m]) >= KMax - k) pi.push_back(int'(FF_DCI_ILV[m]) - (KMax - k));
+    if (int'(FF_DCI_ILV[m]) >= KMax - k) pi.push_back(int'(FF_DCI_ILV[m]) - (KMax - k));
   endfunction
 
   function automatic bit ff_model_rate0(ff_model_mask_t sched, int stage, int node);
@@ -118,7 +118,11 @@ package ff_model_pkg;
   // a merge node sits at stage 1 to 5 and has exactly one child that is not Rate-0
   function automatic bit ff_model_merge(ff_model_mask_t sched, int stage, int node);
     if (stage < 1 || stage > 5) return 1'b0;
-    return ff_model_rate0(sched, stage - 1, 2 * node) != ff_model_rate0(sched, stage - 1, 2 * node + 1);
+    return ff_model_rate0(
+        sched, stage - 1, 2 * node
+    ) != ff_model_rate0(
+        sched, stage - 1, 2 * node + 1
+    );
   endfunction
 
   // step cycle number of every decided bit, by walking the schedule leaf by leaf
@@ -149,7 +153,7 @@ package ff_model_pkg;
         if (!absorbed) cycles += ((1 << s) + NumPe - 1) / NumPe;
         parent_absorbed = absorbed;
       end
-      step[i] = cycles;
+      step[i]  = cycles;
       previous = i;
     end
     num_steps = cycles;
@@ -246,11 +250,11 @@ package ff_model_pkg;
       RmRepetition: begin
         int sum[NMax];
         foreach (sum[i]) sum[i] = 0;
-        for (int i = 0; i < e; i++) sum[i % n] = ff_model_sat(sum[i % n] + int'(e_llrs[i]));
+        for (int i = 0; i < e; i++) sum[i%n] = ff_model_sat(sum[i%n] + int'(e_llrs[i]));
         for (int i = 0; i < n; i++) y[i] = byte'(sum[i]);
       end
       RmPuncturing: begin
-        for (int i = n - e; i < n; i++) y[i] = e_llrs[i - n + e];
+        for (int i = n - e; i < n; i++) y[i] = e_llrs[i-n+e];
       end
       default: begin
         for (int i = 0; i < n; i++) y[i] = i < e ? e_llrs[i] : byte'(LlrMax);
@@ -306,10 +310,9 @@ package ff_model_pkg;
   endclass
 
   // one attempt of order-1 sc-flip with the distributed crc
-  function automatic ff_model_attempt ff_model_decode(input ff_model_code code,
-                                                      input ff_model_llrs_t y,
-                                                      input ff_rnti_t [NumRnti-1:0] rnti,
-                                                      input int flip_bit, input int depth);
+  function automatic ff_model_attempt ff_model_decode(
+      input ff_model_code code, input ff_model_llrs_t y, input ff_rnti_t [NumRnti-1:0] rnti,
+      input int flip_bit, input int depth);
     ff_model_attempt at;
     int alpha[LogNMax+1][NMax];
     bit left_sums[LogNMax+1][NMax];
@@ -329,7 +332,7 @@ package ff_model_pkg;
     ff_model_root(code, y, root);
     for (int i = 0; i < n; i++) alpha[log_n][i] = int'(root[i]);
     for (int r = 0; r < NumRnti; r++) at.rnti_mask[r] = rnti[r].enable;
-    syndrome = code.crc_ones;
+    syndrome   = code.crc_ones;
     info_count = 0;
 
     for (int i = 0; i < n; i++) begin
@@ -413,7 +416,8 @@ package ff_model_pkg;
             stop = parity;
           end else begin
             for (int r = 0; r < NumRnti; r++)
-              if (at.rnti_mask[r] && rnti[r].rnti[15-(c-CrcPlainBits)] != parity) at.rnti_mask[r] = 1'b0;
+            if (at.rnti_mask[r] && rnti[r].rnti[15-(c-CrcPlainBits)] != parity)
+              at.rnti_mask[r] = 1'b0;
             stop = at.rnti_mask == '0;
           end
         end
@@ -491,7 +495,7 @@ package ff_model_pkg;
       int count;
       count = 0;
       for (int c = 0; c < NumCand; c++)
-        for (int z = 0; z < NumSizes; z++) if (set.cand[c].size_mask[z]) count++;
+      for (int z = 0; z < NumSizes; z++) if (set.cand[c].size_mask[z]) count++;
       return count;
     endfunction
 
@@ -515,10 +519,10 @@ package ff_model_pkg;
           foreach (h.y[i]) h.y[i] = 0;
           if (h.valid) begin
             byte e_llrs[$];
-            int depth;
+            int  depth;
             for (int i = 0; i < h.code.e; i++) e_llrs.push_back(llr[CceLlrs*h.start_cce+i]);
             ff_model_rate_recover(h.code, e_llrs, h.y);
-            depth = ff_model_min(int'(set.retries), MaxRetries);
+            depth   = ff_model_min(int'(set.retries), MaxRetries);
             h.first = ff_model_decode(h.code, h.y, set.rnti, -1, depth);
           end
           hyps.push_back(h);
@@ -648,7 +652,8 @@ package ff_model_pkg;
     endfunction
 
     function void start(ff_model_occasion o);
-      if (!can_start()) $error("model: occasion %0d started before the previous one finished", o.number);
+      if (!can_start())
+        $error("model: occasion %0d started before the previous one finished", o.number);
       occ = o;
       occ.expand();
       hyps = occ.hyps;
@@ -697,8 +702,8 @@ package ff_model_pkg;
         ev.cycle = counter;
         ev.running = !finished_at(x);
         if (!ev.running && !finish_seen) begin
-          ev.finished = 1'b1;
-          finish_seen = 1'b1;
+          ev.finished  = 1'b1;
+          finish_seen  = 1'b1;
           finish_cycle = x;
         end
       end
@@ -706,8 +711,8 @@ package ff_model_pkg;
       if (active && ev.running) begin
         // attempt end
         if (core_busy && x == current.attempt_last + 1) begin
-          write(current, current.first.pass ? StatusFound : StatusFailed, x,
-                ff_model_min(current.attempt_last, ModelCycleMax));
+          write(current, current.first.pass ? StatusFound : StatusFailed, x, ff_model_min(
+                current.attempt_last, ModelCycleMax));
           set_free[current.set] = x;
           core_busy = 1'b0;
         end
@@ -753,7 +758,7 @@ package ff_model_pkg;
             ready.push_back(h);
             prep_earliest = h.ready;
             ev.prep_start = 1'b1;
-            ev.prep_hyp = h.index;
+            ev.prep_hyp   = h.index;
           end else begin
             taken = 1'b0;
           end
@@ -804,7 +809,8 @@ package ff_model_pkg;
 
     // the sink takes a record at most every ff_model_retire_gap cycles
     function bit auto_retire();
-      if (rob.size() == 0 || !rob[0].written || rob[0].write_time >= now || now < next_auto) return 1'b0;
+      if (rob.size() == 0 || !rob[0].written || rob[0].write_time >= now || now < next_auto)
+        return 1'b0;
       next_auto = now + longint'(ff_model_retire_gap);
       return 1'b1;
     endfunction
@@ -815,8 +821,8 @@ package ff_model_pkg;
   endclass
 
   // one occasion from an empty reorder buffer; retire cycles are occasion cycles
-  function automatic int ff_model_run_occasion(input ff_model_occasion occ, input int retire_cycles[$],
-                                               input int max_cycles = 2000000);
+  function automatic int ff_model_run_occasion(
+      input ff_model_occasion occ, input int retire_cycles[$], input int max_cycles = 2000000);
     ff_model_sched sched;
     bit automatic_sink;
     int next;
@@ -921,9 +927,8 @@ package ff_model_pkg;
     endfunction
   endclass
 
-  function automatic void ff_model_intake_run(input ff_model_beat_t beats[$],
-                                              output ff_model_occasion occs[$],
-                                              output bit [3:0] errs[$]);
+  function automatic void ff_model_intake_run(
+      input ff_model_beat_t beats[$], output ff_model_occasion occs[$], output bit [3:0] errs[$]);
     ff_model_intake intake;
     intake = new();
     errs.delete();

@@ -6,8 +6,38 @@ module tb_model_selftest;
 
   localparam bit [23:0] Crc24cPoly = 24'hB2B117;
   localparam int SubblockPattern[32] = '{
-    0, 1, 2, 4, 3, 5, 6, 7, 8, 16, 9, 17, 10, 18, 11, 19,
-    12, 20, 13, 21, 14, 22, 15, 23, 24, 25, 26, 28, 27, 29, 30, 31
+      0,
+      1,
+      2,
+      4,
+      3,
+      5,
+      6,
+      7,
+      8,
+      16,
+      9,
+      17,
+      10,
+      18,
+      11,
+      19,
+      12,
+      20,
+      13,
+      21,
+      14,
+      22,
+      15,
+      23,
+      24,
+      25,
+      26,
+      28,
+      27,
+      29,
+      30,
+      31
   };
 
   int errors = 0;
@@ -43,7 +73,7 @@ module tb_model_selftest;
     for (int s = 0; s < m; s++) begin
       bit top;
       top = r[23];
-      r = r << 1;
+      r   = r << 1;
       if (top) r ^= Crc24cPoly;
     end
     for (int i = 0; i < 24; i++) out[i] = r[23-i];
@@ -69,8 +99,7 @@ module tb_model_selftest;
     foreach (code.info_bits[k]) u[code.info_bits[k]] = c[pi[k]];
     foreach (x[i]) x[i] = u[i];
     for (int h = 1; h < n; h = 2 * h)
-      for (int b = 0; b < n; b += 2 * h)
-        for (int j = b; j < b + h; j++) x[j] ^= x[j+h];
+    for (int b = 0; b < n; b += 2 * h) for (int j = b; j < b + h; j++) x[j] ^= x[j+h];
     e_llrs.delete();
     for (int k = 0; k < code.e; k++) begin
       int index;
@@ -80,7 +109,7 @@ module tb_model_selftest;
         RmPuncturing: index = k + n - code.e;
         default:      index = k;
       endcase
-      jn = SubblockPattern[(32 * index) / n] * (n / 32) + index % (n / 32);
+      jn = SubblockPattern[(32*index)/n] * (n / 32) + index % (n / 32);
       e_llrs.push_back(byte'(x[jn] ? -magnitude : magnitude));
     end
   endfunction
@@ -88,9 +117,9 @@ module tb_model_selftest;
   // literal visit of "Steps" with an explicit stack, for comparison with ff_model_walk
   function automatic void visit_steps(input int log_n, input ff_model_mask_t sched,
                                       output int step[NMax], output int total);
-    int stack_stage[$];
-    int stack_node[$];
-    int stack_phase[$];
+    int stack_stage [$];
+    int stack_node  [$];
+    int stack_phase [$];
     bit stack_paired[$];
     int cycles;
     cycles = 0;
@@ -104,8 +133,8 @@ module tb_model_selftest;
       int s;
       int j;
       top = stack_stage.size() - 1;
-      s = stack_stage[top];
-      j = stack_node[top];
+      s   = stack_stage[top];
+      j   = stack_node[top];
       if (s == 0 || stack_phase[top] == 2) begin
         void'(stack_stage.pop_back());
         void'(stack_node.pop_back());
@@ -122,7 +151,8 @@ module tb_model_selftest;
         stack_phase[top]++;
         live = !ff_model_rate0(sched, s - 1, child);
         if (!live) continue;
-        merge = s <= 5 && (ff_model_rate0(sched, s - 1, 2 * j) != ff_model_rate0(sched, s - 1, 2 * j + 1));
+        merge = s <= 5 &&
+            (ff_model_rate0(sched, s - 1, 2 * j) != ff_model_rate0(sched, s - 1, 2 * j + 1));
         paired = merge && !stack_paired[top];
         if (!paired) cycles += ((1 << (s - 1)) + 63) / 64;
         if (s - 1 == 0) step[child] = cycles;
@@ -141,17 +171,21 @@ module tb_model_selftest;
   endfunction
 
   task automatic test_tables();
-    for (int m = 0; m < 188; m++) check(FF_CRC_COL[m] == column_of(m), $sformatf("crc column %0d", m));
-    for (int a = AMin; a <= AMax; a++) check(FF_CRC_ONES[a] == crc_of(a, '0), $sformatf("crc ones A = %0d", a));
-    for (int i = 0; i < 32; i++) check(int'(FF_SUBBLOCK_PATTERN[i]) == SubblockPattern[i], "sub-block pattern");
+    for (int m = 0; m < 188; m++)
+      check(FF_CRC_COL[m] == column_of(m), $sformatf("crc column %0d", m));
+    for (int a = AMin; a <= AMax; a++)
+      check(FF_CRC_ONES[a] == crc_of(a, '0), $sformatf("crc ones A = %0d", a));
+    for (int i = 0; i < 32; i++)
+      check(int'(FF_SUBBLOCK_PATTERN[i]) == SubblockPattern[i], "sub-block pattern");
     check(int'(FF_REL_SEQ[0]) == 0 && int'(FF_REL_SEQ[1023]) == 1023, "reliability sequence ends");
   endtask
 
   task automatic test_codes();
-    int step[NMax];
+    int step  [NMax];
     int total;
     ff_model_walk(9, '0, step, total);
-    check(total == 1032, $sformatf("N = 512 without frozen bits takes %0d step cycles, not 1032", total));
+    check(total == 1032, $sformatf(
+          "N = 512 without frozen bits takes %0d step cycles, not 1032", total));
     check(ModelSetup + total + ModelDrain == 4 + 1032, "full length without frozen bits");
 
     for (int a = AMin; a <= AMax; a++) begin
@@ -179,16 +213,20 @@ module tb_model_selftest;
         end
         check(frozen_count == code.n - code.k, {tag, " frozen count"});
         check(code.info_bits.size() == code.k, {tag, " information bit count"});
-        if (code.mode == RmRepetition) check(prefrozen_count == 0, {tag, " pre-frozen under repetition"});
+        if (code.mode == RmRepetition)
+          check(prefrozen_count == 0, {tag, " pre-frozen under repetition"});
         else check(prefrozen_count >= code.n - code.e, {tag, " pre-frozen count"});
         if (code.n < NMax) check(code.sched == code.frozen, {tag, " schedule mask"});
         visit_steps(code.log_n, code.sched, visit, visit_total);
         check(visit_total == code.num_steps, {tag, " total step cycles"});
         for (int i = 0; i < code.n; i++)
-          if (!code.sched[i]) check(visit[i] == code.step[i], $sformatf("%s step of bit %0d", tag, i));
-        check(code.l_full == ModelSetup + code.num_steps + ModelDrain, {tag, " last information bit ends the schedule"});
+        if (!code.sched[i])
+          check(visit[i] == code.step[i], $sformatf("%s step of bit %0d", tag, i));
+        check(code.l_full == ModelSetup + code.num_steps + ModelDrain, {
+              tag, " last information bit ends the schedule"});
         for (int i = 1; i < code.info_bits.size(); i++)
-          check(code.step[code.info_bits[i]] > code.step[code.info_bits[i-1]], {tag, " one decision per cycle"});
+        check(code.step[code.info_bits[i]] > code.step[code.info_bits[i-1]], {
+              tag, " one decision per cycle"});
       end
     end
   endtask
@@ -202,7 +240,7 @@ module tb_model_selftest;
     e_llrs.delete();
     for (int k = 0; k < code.e; k++) e_llrs.push_back(-32);
     ff_model_rate_recover(code, e_llrs, y);
-    check(y[0] == -127 && y[1727 % 512] == -127, "repetition saturates at -127");
+    check(y[0] == -127 && y[1727%512] == -127, "repetition saturates at -127");
     check(y[511] == -96, "three repetitions sum");
 
     code = new(4, 40);
@@ -249,17 +287,18 @@ module tb_model_selftest;
       code = new(level, a);
       random_payload(a, payload);
       for (int r = 0; r < NumRnti; r++) begin
-        rnti[r].rnti = 16'(1000 * r + trial + 1);
+        rnti[r].rnti   = 16'(1000 * r + trial + 1);
         rnti[r].enable = 1'($urandom_range(0, 1));
       end
       target = $urandom_range(0, NumRnti - 1);
       rnti[target].enable = 1'b1;
       encode(code, payload, rnti[target].rnti, u, e_llrs, 20);
       ff_model_rate_recover(code, e_llrs, y);
-      at = ff_model_decode(code, y, rnti, -1, 8);
+      at  = ff_model_decode(code, y, rnti, -1, 8);
       tag = $sformatf("noiseless L = %0d A = %0d", level, a);
       check(at.pass, {tag, " passes"});
-      check(at.rnti_idx == target, $sformatf("%s rnti %0d, expected %0d", tag, at.rnti_idx, target));
+      check(at.rnti_idx == target, $sformatf("%s rnti %0d, expected %0d", tag, at.rnti_idx, target
+            ));
       check(at.payload == payload, {tag, " payload"});
       check(at.stop_bit == code.info_bits[code.k-1], {tag, " stop bit"});
       check(at.length == code.l_full, {tag, " length"});
@@ -277,7 +316,8 @@ module tb_model_selftest;
 
       // a wrong rnti must not pass
       rnti[target].enable = 1'b0;
-      for (int r = 0; r < NumRnti; r++) if (rnti[r].rnti == rnti[target].rnti) rnti[r].enable = 1'b0;
+      for (int r = 0; r < NumRnti; r++)
+      if (rnti[r].rnti == rnti[target].rnti) rnti[r].enable = 1'b0;
       if (rnti != '0) begin
         at = ff_model_decode(code, y, rnti, -1, 0);
         check(!at.pass, {tag, " passes under a wrong rnti"});
@@ -341,13 +381,15 @@ module tb_model_selftest;
         foreach (retry.decisions[d]) begin
           if (int'(retry.decisions[d].bit_index) >= first.flip_idx[r]) begin
             if (int'(retry.decisions[d].bit_index) == first.flip_idx[r])
-              check(retry.decisions[d].bit_value != first.decisions[d].bit_value, "flipped decision");
+              check(retry.decisions[d].bit_value != first.decisions[d].bit_value,
+                    "flipped decision");
             break;
           end
           check(retry.decisions[d] == first.decisions[d], "decisions before the flip");
         end
         if (retry.pass) begin
-          check(retry.payload == payload && retry.rnti_idx == 3, "a passing retry decodes the sent dci");
+          check(retry.payload == payload && retry.rnti_idx == 3,
+                "a passing retry decodes the sent dci");
           rescued++;
           break;
         end
@@ -364,12 +406,13 @@ module tb_model_selftest;
     occ.number = 8'd5;
     occ.num_cce = num_cce;
     occ.stamp = '{slot: 8'd17, symbol: 4'd3};
-    for (int i = 0; i < CceLlrs * num_cce; i++) occ.llr[i] = byte'(int'($urandom_range(0, 63)) - 32);
+    for (int i = 0; i < CceLlrs * num_cce; i++)
+    occ.llr[i] = byte'(int'($urandom_range(0, 63)) - 32);
     occ.set.deadline = cycle_t'(deadline);
-    occ.set.size[0] = '{valid: 1'b1, a: 8'd40};
-    occ.set.size[1] = '{valid: 1'b1, a: 8'd64};
-    occ.set.size[2] = '{valid: 1'b0, a: 8'd50};
-    occ.set.rnti[0] = '{enable: 1'b1, rnti: 16'h1234};
+    occ.set.size[0]  = '{valid: 1'b1, a: 8'd40};
+    occ.set.size[1]  = '{valid: 1'b1, a: 8'd64};
+    occ.set.size[2]  = '{valid: 1'b0, a: 8'd50};
+    occ.set.rnti[0]  = '{enable: 1'b1, rnti: 16'h1234};
     return occ;
   endfunction
 
@@ -394,10 +437,12 @@ module tb_model_selftest;
     check(finish == 74 + len, "occasion finish");
     check(occ.hyps[0].record.status inside {StatusFound, StatusFailed}, "attempt record status");
     check(int'(occ.hyps[0].record.cycle) == 72 + len, "completion cycle");
-    check(occ.hyps[0].record.attempts == 1 && occ.hyps[0].record.slot == 17 &&
+    check(
+        occ.hyps[0].record.attempts == 1 && occ.hyps[0].record.slot == 17 &&
           occ.hyps[0].record.symbol == 3 && occ.hyps[0].record.occasion == 5 &&
           occ.hyps[0].record.level == 4 && occ.hyps[0].record.start_cce == 2 &&
-          occ.hyps[0].record.a == 40, "record fields");
+          occ.hyps[0].record.a == 40,
+        "record fields");
 
     // the same hypothesis one cycle short of fitting
     code = new(4, 40);
@@ -405,13 +450,16 @@ module tb_model_selftest;
     occ = occasion(8, 73 + lfull - 1);
     occ.set.cand[0] = '{level: 5'd4, start_cce: 7'd2, size_mask: 4'b0001};
     void'(ff_model_run_occasion(occ, retire_none));
-    check(occ.hyps[0].record.status == StatusSkipped && occ.hyps[0].write_cycle == 73 &&
-          occ.hyps[0].record.cycle == 73 && occ.hyps[0].record.attempts == 0, "skipped at dispatch");
+    check(
+        occ.hyps[0].record.status == StatusSkipped && occ.hyps[0].write_cycle == 73 &&
+          occ.hyps[0].record.cycle == 73 && occ.hyps[0].record.attempts == 0,
+        "skipped at dispatch");
     occ = occasion(8, 73 + lfull);
     occ.set.cand[0] = '{level: 5'd4, start_cce: 7'd2, size_mask: 4'b0001};
     void'(ff_model_run_occasion(occ, retire_none));
     check(occ.hyps[0].attempt_start == 73, "fits with the deadline on its last cycle");
-    check(occ.hyps[0].attempt_last + 1 - occ.hyps[0].attempt_start <= lfull, "attempt within L_full");
+    check(occ.hyps[0].attempt_last + 1 - occ.hyps[0].attempt_start <= lfull,
+          "attempt within L_full");
 
     // skipped in the prep stage, invalid hypotheses
     occ = occasion(8, 0);
@@ -421,9 +469,12 @@ module tb_model_selftest;
     occ.set.cand[3] = '{level: 5'd1, start_cce: 7'd7, size_mask: 4'b0001};
     finish = ff_model_run_occasion(occ, retire_none);
     check(occ.hyps.size() == 6, "expansion");
-    check(occ.hyps[0].record.status == StatusSkipped && occ.hyps[0].write_cycle == 1, "deadline 0 skips");
-    check(occ.hyps[1].record.status == StatusSkipped && occ.hyps[1].write_cycle == 2, "second skip");
-    check(occ.hyps[2].record.status == StatusInvalid && occ.hyps[2].record.size_idx == 2, "size not valid");
+    check(occ.hyps[0].record.status == StatusSkipped && occ.hyps[0].write_cycle == 1,
+          "deadline 0 skips");
+    check(occ.hyps[1].record.status == StatusSkipped && occ.hyps[1].write_cycle == 2,
+          "second skip");
+    check(occ.hyps[2].record.status == StatusInvalid && occ.hyps[2].record.size_idx == 2,
+          "size not valid");
     check(occ.hyps[3].record.status == StatusInvalid, "level 3");
     check(occ.hyps[4].record.status == StatusInvalid, "CCE range past C");
     check(occ.hyps[5].record.status == StatusSkipped && occ.hyps[5].record.hyp == 5, "last CCE");
@@ -431,14 +482,21 @@ module tb_model_selftest;
 
     // reorder buffer full with a silent sink
     occ = occasion(8, ModelCycleMax);
-    for (int c = 0; c < 10; c++) occ.set.cand[c] = '{level: 5'd3, start_cce: 7'd0, size_mask: 4'b0001};
+    for (int c = 0; c < 10; c++)
+      occ.set.cand[c] = '{level: 5'd3, start_cce: 7'd0, size_mask: 4'b0001};
     sched = new();
     sched.start(occ);
     for (int x = 0; x < 40; x++) sched.step(x == 20 || x == 30);
-    check(occ.hyps[7].write_cycle == 8 && occ.hyps[8].write_cycle == 21 && occ.hyps[9].write_cycle == 31,
-          $sformatf("reorder buffer holds 8 records (%0d %0d %0d)", occ.hyps[7].write_cycle,
-                    occ.hyps[8].write_cycle, occ.hyps[9].write_cycle));
-    check(sched.bank_release_cycle == 1, "an occasion without a valid hypothesis releases in cycle 1");
+    check(
+        occ.hyps[7].write_cycle == 8 && occ.hyps[8].write_cycle == 21 && occ.hyps[9].write_cycle == 31,
+        $sformatf(
+        "reorder buffer holds 8 records (%0d %0d %0d)",
+        occ.hyps[7].write_cycle,
+        occ.hyps[8].write_cycle,
+        occ.hyps[9].write_cycle
+        ));
+    check(sched.bank_release_cycle == 1,
+          "an occasion without a valid hypothesis releases in cycle 1");
 
     // three L = 4 hypotheses share two input sets
     occ = occasion(8, ModelCycleMax);
@@ -451,12 +509,12 @@ module tb_model_selftest;
       check(occ.hyps[1].prep_start == 73, "second prep in the other set");
       check(occ.hyps[2].prep_start == ff_model_max(145, end0 + 1), "third prep waits for set 0");
       check(occ.hyps[1].attempt_start == ff_model_max(145, end0 + 1), "second attempt");
-      check(occ.hyps[2].attempt_start == ff_model_max(occ.hyps[2].prep_start + 72, occ.hyps[1].attempt_last + 1),
-            "third attempt");
+      check(occ.hyps[2].attempt_start == ff_model_max(
+            occ.hyps[2].prep_start + 72, occ.hyps[1].attempt_last + 1), "third attempt");
     end
 
     // empty occasion
-    occ = occasion(8, ModelCycleMax);
+    occ   = occasion(8, ModelCycleMax);
     sched = new();
     sched.start(occ);
     sched.step(0);
@@ -464,7 +522,8 @@ module tb_model_selftest;
     sched.step(0);
     check(sched.ev.bank_release && sched.ev.running, "empty occasion releases in cycle 1");
     sched.step(0);
-    check(sched.ev.finished && !sched.ev.running && sched.can_start(), "empty occasion finishes in cycle 2");
+    check(sched.ev.finished && !sched.ev.running && sched.can_start(),
+          "empty occasion finishes in cycle 2");
   endtask
 
   task automatic test_stepped();
@@ -476,7 +535,8 @@ module tb_model_selftest;
     int writes;
     int retired;
     occ = occasion(16, 3000);
-    for (int c = 0; c < 12; c++) occ.set.cand[c] = '{level: 5'(1 << (c % 5)), start_cce: 7'(c), size_mask: 4'b0011};
+    for (int c = 0; c < 12; c++)
+      occ.set.cand[c] = '{level: 5'(1 << (c % 5)), start_cce: 7'(c), size_mask: 4'b0011};
     sched = new();
     sched.start(occ);
     starts = 0;
@@ -494,7 +554,8 @@ module tb_model_selftest;
         check(int'(sched.ev.retired.hyp) == retired, "records retire in hypothesis order");
         retired++;
       end
-      if (sched.ev.attempt_stop) check(sched.ev.cycle <= 3000, "no attempt ends after the deadline");
+      if (sched.ev.attempt_stop)
+        check(sched.ev.cycle <= 3000, "no attempt ends after the deadline");
     end
     check(writes == 24 && retired == 24, "every hypothesis gets one record");
     check(starts == stops, "attempts start and stop");
@@ -502,7 +563,7 @@ module tb_model_selftest;
       if (occ.hyps[h].attempt_start >= 0) begin
         ff_model_attempt at;
         int seen;
-        at = occ.hyps[h].first;
+        at   = occ.hyps[h].first;
         seen = 0;
         foreach (at.decisions[d]) if (at.decisions[d].step <= at.steps) seen++;
         decisions -= seen;
@@ -513,7 +574,8 @@ module tb_model_selftest;
 
   function automatic logic [TdataWidth-1:0] beat_data(int base);
     logic [TdataWidth-1:0] data;
-    for (int i = 0; i < BeatLlrs; i++) data[LlrInWidth*i+:LlrInWidth] = LlrInWidth'((base + i) % 61 - 30);
+    for (int i = 0; i < BeatLlrs; i++)
+    data[LlrInWidth*i+:LlrInWidth] = LlrInWidth'((base + i) % 61 - 30);
     return data;
   endfunction
 
@@ -522,16 +584,19 @@ module tb_model_selftest;
     ff_stamp_t stamp;
     bit [3:0] seen;
     intake = new();
-    stamp = '{slot: 8'd1, symbol: 4'd2};
+    stamp  = '{slot: 8'd1, symbol: 4'd2};
 
     // two whole CCEs
     for (int b = 0; b < 27; b++) intake.push(beat_data(8 * b), b == 0, b == 26, stamp);
-    check(intake.closed.size() == 1 && intake.closed[0].num_cce == 2 && intake.closed[0].err == 0, "two CCEs");
-    check(intake.closed[0].llr[215] == byte'(215 % 61 - 30) && intake.closed[0].number == 0, "LLR placement");
+    check(intake.closed.size() == 1 && intake.closed[0].num_cce == 2 && intake.closed[0].err == 0,
+          "two CCEs");
+    check(intake.closed[0].llr[215] == byte'(215 % 61 - 30) && intake.closed[0].number == 0,
+          "LLR placement");
 
     // partial last CCE
     for (int b = 0; b < 28; b++) intake.push(beat_data(0), b == 0, b == 27, stamp);
-    check(intake.closed[1].num_cce == 2 && intake.err[0] && intake.closed[1].number == 1, "partial CCE");
+    check(intake.closed[1].num_cce == 2 && intake.err[0] && intake.closed[1].number == 1,
+          "partial CCE");
 
     // fewer than eight LLRs past the last CCE are no error
     for (int b = 0; b < 14; b++) intake.push(beat_data(0), b == 0, b == 13, stamp);
@@ -542,8 +607,9 @@ module tb_model_selftest;
     check(intake.err == 4'b1000 && intake.closed.size() == 3, "stray beat");
     for (int b = 0; b < 30; b++) intake.push(beat_data(0), b == 0, 1'b0, stamp);
     intake.push(beat_data(0), 1'b1, 1'b0, stamp);
-    check(intake.err[2] && intake.closed.size() == 4 && intake.closed[3].num_cce == 2 && intake.closed[3].err[2],
-          "marker closes the occasion");
+    check(
+        intake.err[2] && intake.closed.size() == 4 && intake.closed[3].num_cce == 2 && intake.closed[3].err[2],
+        "marker closes the occasion");
     check(intake.filling && intake.current.number == 4, "held beat opens the next occasion");
     for (int b = 1; b < 27; b++) intake.push(beat_data(0), 1'b0, b == 26, stamp);
     check(intake.closed[4].num_cce == 2, "occasion after a marker");

@@ -32,7 +32,7 @@ module tb_model_stats;
   function automatic real noise_ratio(int a, int level, int draws);
     ff_model_code code;
     longint total;
-    code = new(level, a);
+    code  = new(level, a);
     total = 0;
     for (int d = 0; d < draws; d++) begin
       ff_rnti_t [NumRnti-1:0] rnti;
@@ -56,12 +56,16 @@ module tb_model_stats;
     occ.num_cce = NumCce;
     foreach (occ.llr[i]) occ.llr[i] = byte'(int'($urandom_range(0, 62)) - 31);
     occ.set.deadline = cycle_t'(ModelCycleMax);
-    occ.set.size[0] = '{valid: 1'b1, a: 8'(AMax)};
+    occ.set.size[0]  = '{valid: 1'b1, a: 8'(AMax)};
     for (int r = 0; r < NumRnti; r++) occ.set.rnti[r] = '{enable: 1'b1, rnti: 16'($urandom())};
     for (int c = 0; c < MaxHyp; c++) begin
       int level;
       level = c % 3 == 0 ? 4 : c % 3 == 1 ? 8 : 16;
-      occ.set.cand[c] = '{level: 5'(level), start_cce: 7'((c * level) % (NumCce - level + 1)), size_mask: 4'b0001};
+      occ.set.cand[c] = '{
+          level: 5'(level),
+          start_cce: 7'((c * level) % (NumCce - level + 1)),
+          size_mask: 4'b0001
+      };
     end
     return ff_model_run_occasion(occ, retire_none);
   endfunction
@@ -77,24 +81,31 @@ module tb_model_stats;
     if (!$value$plusargs("draws=%d", draws)) draws = 4000;
     print_full_lengths();
 
-    $display("noise-only mean attempt length over L_full, T = 0, %0d draws, 8 enabled RNTIs", draws);
+    $display("noise-only mean attempt length over L_full, T = 0, %0d draws, 8 enabled RNTIs",
+             draws);
     for (int i = 0; i < 4; i++) begin
-      int a;
-      int level;
+      int  a;
+      int  level;
       real ratio;
       a = i < 2 ? 40 : 64;
       level = (i % 2) != 0 ? 8 : 2;
       ratio = noise_ratio(a, level, draws);
       $display("  A = %3d  L = %0d  ratio %.3f  target %.2f", a, level, ratio, RatioTarget);
       if (ratio > RatioTarget)
-        misses.push_back($sformatf("noise-only mean attempt length %.3f of L_full at A = %0d, L = %0d misses the %.2f target",
-                                   ratio, a, level, RatioTarget));
+        misses.push_back($sformatf(
+                         "noise-only mean attempt length %.3f of L_full at A = %0d, L = %0d misses the %.2f target",
+                         ratio,
+                         a,
+                         level,
+                         RatioTarget
+                         ));
     end
 
     cycles = occasion_cycles();
-    $display("64 hypotheses at N = 512, A = 140, T = 0: occasion finished in cycle %0d, target %0d", cycles,
-             OccasionTarget);
-    if (cycles < 0 || cycles > OccasionTarget) misses.push_back($sformatf("the occasion takes %0d cycles", cycles));
+    $display("64 hypotheses at N = 512, A = 140, T = 0: occasion finished in cycle %0d, target %0d",
+             cycles, OccasionTarget);
+    if (cycles < 0 || cycles > OccasionTarget)
+      misses.push_back($sformatf("the occasion takes %0d cycles", cycles));
 
     foreach (misses[i]) $error("%s", misses[i]);
     if (misses.size() == 0) $display("TEST PASSED");

@@ -13,6 +13,9 @@ ELAB = gatesyn lint --top $(1) --rules chip --no-latches $(foreach model,$(3),--
 
 # synthesis at the slow corner with the macros' Liberty last
 SYNTH_THREADS ?= 2
+# the tool's notes on its layout estimate and latest path, copied into the report
+SYNTH_ESTIMATE = grep -E 'FLOW-04[012]' $(1)
+
 SYNTH = SYNTH_LIBS="$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" \
   SYNTH_LEFS="$(SYNTH_LEFS)" \
   SYNTH_DONT_USE="$(SYNTH_DONT_USE)" \

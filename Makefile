@@ -128,7 +128,7 @@ $(BUILD)/synth/%/report.txt: $(RTL_SOURCES) $(SYNTH_SDC) syn/synth.mk tools/synt
 	@rm -rf $(@D) && mkdir -p $(@D)
 	@echo "synthesis of $*"
 	@$(call SYNTH,$*,$(SYNTH_FILES_$*),$(@D)) > $(@D)/synth.log 2>&1 || { tail -20 $(@D)/synth.log; exit 1; }
-	@grep -E 'FLOW-04[012]' $(@D)/synth.log | tee -a $@ || true
+	@$(call SYNTH_ESTIMATE,$(@D)/synth.log) | tee -a $@ || true
 
 # mutants
 mutants: venv

@@ -73,7 +73,7 @@ First review
      - high
      - Two macros per bank give 12 LLRs a cycle, the reliability scan takes 16 entries a cycle and
        L_full comes from population counts.
-     - ``tb_measure`` (occasion time of the single-core build only; prep and core idle cycles are not reported yet)
+     - ``tb_measure`` (occasion time and core and prep idle cycles, single-core build only)
    * - DR-10
      - The step loop with textbook min-sum came to 2.1 to 2.4 ns against 2.08 ns.
      - medium

@@ -631,6 +631,27 @@ function automatic void report_measure();
         "measured: 64-hypothesis N = 512 occasion with T = 0 and K = %0d takes %0d cycles from start to its last record written (target 78,000)",
         scoreboard.started[last_occ].model.set.size[0].a + CrcLen, last_write + 1);
     if (last_write + 1 > 78_000) fail("64-hypothesis occasion past 78,000 cycles");
+
+    // idle cycles of the core and of the prep stage over that occasion
+    begin
+      longint unsigned core_busy;
+      longint unsigned prep_busy;
+      int unsigned level;
+      core_busy = 0;
+      prep_busy = 0;
+      level = scoreboard.started[last_occ].model.set.cand[0].level;
+      foreach (monitor.attempts[i]) begin
+        if (monitor.attempts[i].occ_index == last_occ) begin
+          core_busy += monitor.attempts[i].stop - monitor.attempts[i].start + 1;
+        end
+      end
+      foreach (monitor.preps[p]) begin
+        if (monitor.preps[p].occ_index == last_occ) prep_busy += prep_cycles(LevelWidth'(level));
+      end
+      $display(
+          "measured: in that occasion the core is idle %0d cycles and the prep stage %0d cycles of %0d",
+          last_write + 1 - core_busy, last_write + 1 - prep_busy, last_write + 1);
+    end
   end
 endfunction
 

@@ -42,6 +42,7 @@ duplicate suppression, and the dual-core build `ff_scf_ue2` with its AXI4 ring w
 |---|---|---|---|
 | N = 512 attempt, from its channel LLRs being ready to its end | at most 1,200 cycles | 648 cycles at most; the attempt itself takes at most 364 (K = 164) | `make test` (`tb_measure`) |
 | 64-hypothesis N = 512 occasion at T = 0, K = 164 | at most 78,000 cycles | 23,378 cycles | `make test` (`tb_measure`) |
+| idle cycles in that occasion (prep overlapping decoding) | none set | core idle 82 cycles, prep stage idle 18,258 cycles of 23,378 | `make test` (`tb_measure`) |
 | noise-only mean attempt length over L_full, T = 0 | at most 0.60 | 0.532 (A = 40, L = 2), 0.577 (40, 8), 0.574 (64, 2), 0.608 (64, 8) | `make test` (`model_stats`) |
 | fixed-point against double-precision decoder at 1% BLER, T = 0 | within 0.2 dB | -0.01 to +0.01 dB for A = 40, 64 at L = 2, 8 | `make bler` |
 | fixed-point against double-precision decoder at 1% BLER, T = 8 | within 0.2 dB | -0.02 to +0.02 dB, same cases | `make bler` |
@@ -69,7 +70,6 @@ not this RTL. Synthesis slacks are with ideal clocks before layout; no layout ha
 | `make coverage` reports line and branch figures but has no 90% gate and no cover points. | The gate comes with the remaining units. |
 | The register testbench `tb_regs` fails under Verilator: its register reads return zero there. It passes on the project's simulator. | Not yet found. Coverage figures come from the other testbenches. |
 | py3gpp's decoder serves as the floating-point peer only for L = 8 and 16. | py3gpp 0.6.0 has no pre-frozen bits, so its encoder and decoder do not follow TS 38.212 for puncturing and shortening. The generator builds those cases itself. |
-| The occasion-time test reports no prep or core idle cycles. | Not yet written. |
 | Two mutants are waived, `m022` and `m025` (see `dv/mutants.tsv`). | `m022` is on a branch that only a dual-core configuration reaches, and `m025` rewrites a value that is overwritten before use. |
 
 ## Build and test

@@ -190,7 +190,7 @@ module ff_csr
   logic working_reg;
   logic arm_request;
   logic arm_refused;
-  logic [4:0] pwdata_level;
+  logic [LevelWidth-1:0] pwdata_level;
   logic [AWidth-1:0] pwdata_a;
   logic any_rnti_enabled;
 
@@ -343,7 +343,7 @@ module ff_csr
     end else begin
       if (occ_start_i) begin
         armed_q <= 1'b0;
-      end else if (write_ok && reg_sel == RegCtrl && apb_req_i.pwdata[0]) begin
+      end else if (arm_request && !arm_refused) begin
         armed_q <= 1'b1;
       end
       if (write_ok && reg_sel == RegCtrl) begin

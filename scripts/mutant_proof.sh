@@ -10,35 +10,16 @@ shift 2
 repo=$(cd "$(dirname "$(readlink -f "$0")")/.." && pwd)
 work=$repo/build/proofs/$id
 rm -rf "$work"
-mkdir -p "$work/gate"
+mkdir -p "$work"
 
-# the mutated copy of the one file the row names
-python3 - "$repo" "$id" "$work/gate" <<'PY'
-import csv, pathlib, sys
-repo, mutant, gate = pathlib.Path(sys.argv[1]), sys.argv[2], pathlib.Path(sys.argv[3])
-rows = [row for row in csv.DictReader(open(repo / "dv/mutants.tsv"), delimiter="\t") if row["id"] == mutant]
-if not rows:
-    sys.exit(f"no mutant {mutant}")
-row = rows[0]
-lines = (repo / row["file"]).read_text().split("\n")
-index = int(row["line"]) - 1
-if lines[index] != row["old"]:
-    sys.exit(f"line {row['line']} of {row['file']} has changed")
-lines[index] = row["new"]
-(gate / pathlib.Path(row["file"]).name).write_text("\n".join(lines))
-(gate / "file").write_text(row["file"])
-PY
+# the mutated copy of rtl/, made as the mutant runs make it
+python3 "$repo/scripts/mutants.py" mirror "$id" "$work/tree"
 
-mutated=$(cat "$work/gate/file")
 gold=()
 gate=()
 for file in "$@"; do
   gold+=("$repo/$file")
-  if [[ $file == "$mutated" ]]; then
-    gate+=("$work/gate/$(basename "$file")")
-  else
-    gate+=("$repo/$file")
-  fi
+  gate+=("$work/tree/$file")
 done
 
 cat >"$work/$id.eqy" <<CONFIG

@@ -426,6 +426,14 @@ def run(arguments):
     return 1 if failed else 0
 
 
+def mirror_one(arguments):
+    rows = [row for row in read_table() if row["id"] == arguments.id]
+    if not rows:
+        sys.exit(f"no mutant {arguments.id}")
+    if not mirror(Path(arguments.out).resolve(), rows[0]):
+        sys.exit(f"{rows[0]['file']} no longer holds the line of {arguments.id}")
+
+
 def show(_arguments):
     for row in read_table():
         print(f"{row['id']} {row['unit']:<13} {row['kind']:<8} {row['operator']:<22} {row['file']}:{row['line']} {row['test']}")
@@ -442,6 +450,10 @@ def main():
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--units", default="")
     run_parser.set_defaults(action=run)
+    mirror_parser = commands.add_parser("mirror")
+    mirror_parser.add_argument("id")
+    mirror_parser.add_argument("out")
+    mirror_parser.set_defaults(action=mirror_one)
     list_parser = commands.add_parser("list")
     list_parser.set_defaults(action=show)
     arguments = parser.parse_args()

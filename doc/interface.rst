@@ -6,11 +6,13 @@ AXI4-Stream port and are stored in one of two LLR banks. Software programs a wor
 over APB4 and arms it. When an armed set and a full bank are both present, an occasion starts: the
 working set is copied to a shadow set, every candidate and DCI size pair becomes a hypothesis, and each
 hypothesis is rate-recovered and decoded by order-1 SC-flip with a distributed CRC. Every hypothesis
-gets exactly one 32-byte record, and records leave in hypothesis order through a FIFO read over APB.
+gets exactly one 32-byte record, and records leave in hypothesis order, through a FIFO read over APB in
+the single-core build (top ``ff_scf_ue``) and through an AXI4 manager that writes a ring in memory in
+the dual-core build (top ``ff_scf_ue2``).
 
 This document fixes everything that is visible at the ports and registers, and every timing rule
-needed to predict the start and stop cycle of every decoding attempt. It describes the single-core
-build (top ``ff_scf_ue``). The dual-core build is summarized at the end.
+needed to predict the start and stop cycle of every decoding attempt. Both builds follow every rule,
+and the section Dual-core build gives what differs in ``ff_scf_ue2``.
 
 .. code-block:: text
 
@@ -36,6 +38,8 @@ Port              Dir    Type             Description
 ``apb_rsp_o``     out    ff_apb_rsp_t     PREADY, PRDATA, PSLVERR
 ``stamp_i``       in     ff_stamp_t       Frame timer: slot (8 bits) and symbol (4 bits)
 ``irq_o``         out    logic            Interrupt, level, active high
+``axi_req_o``     out    ff_axi_req_t     ``ff_scf_ue2`` only: AW and W channels, BREADY
+``axi_rsp_i``     in     ff_axi_rsp_t     ``ff_scf_ue2`` only: AWREADY, WREADY, B channel
 ================  =====  ===============  =================================================
 
 Clock and reset
@@ -84,9 +88,9 @@ owned    3      holds the LLRs of the running occasion
 
 A bank becomes filling when the first beat of its occasion is written, full when its occasion closes,
 owned at occasion start, and free when the running occasion releases it. The running occasion
-releases its bank exactly once, in the cycle in which its last hypothesis leaves the prep stage (see
-Scheduling), whatever that hypothesis's outcome. An occasion with no valid hypothesis releases its bank
-in occasion cycle 1 instead. The slot and symbol on ``stamp_i`` are latched in the cycle the first beat of an
+releases its bank exactly once, in the first of these cycles: the cycle in which its last hypothesis
+leaves the prep stage (see Scheduling), whatever that hypothesis's outcome, occasion cycle 1 when it has
+no valid hypothesis, and the cycle in which an abort of the occasion takes effect (see Abort). The slot and symbol on ``stamp_i`` are latched in the cycle the first beat of an
 occasion is accepted (for a held beat, the cycle it enters the holding register) and become the stamp of every record of that occasion.
 
 Intake rules
@@ -123,35 +127,42 @@ PSLVERR high changes no register, except the error flag that it sets, and reads 
 
 PSLVERR is returned for a write with another PSTRB, a write to a read-only register, an access to an
 unmapped address, a write to the working set while ARMED is set, a refused ARM, a write of RETRIES
-above 8, a write of a SIZE entry with VALID set and A outside 12 to 140, and a read of the record
-window while the FIFO is empty.
+above 8, a write of a SIZE entry with VALID set and A outside 12 to 140, a read of the record
+window while the FIFO is empty, and the refused ring register writes of Ring writer. The record window
+is unmapped in ``ff_scf_ue2``, and the ring registers are unmapped in ``ff_scf_ue``.
 
 The working set is RETRIES, DEADLINE, SIZE, RNTI and CAND. Reads always return the working set.
 
-=======  ==============  ======  =====================================================  =============
-Offset   Name            Access  Fields                                                  Reset
-=======  ==============  ======  =====================================================  =============
-0x000    ID              RO      31:0 identifier 0x4646_0100                             0x46460100
-0x004    BUILD           RO      1:0 cores, 2 sink (0 FIFO, 1 ring), 15:8 FIFO records,  build value
-                                 23:16 reorder slots
-0x008    CTRL            RW      0 ARM (write 1 arms, reads ARMED), 1 QUIESCE             0
-0x00C    STATUS          RO      0 ARMED, 1 RUNNING, 2 IDLE, 5:4 bank 0 state,           0
-                                 7:6 bank 1 state, 15:8 last started occasion,
-                                 21:16 FIFO level, 31:24 next stream occasion
-0x010    ABORT           WO      7:0 occasion number                                      0
-0x014    ERR             W1C     see below                                                0
-0x018    IRQ_STATUS      W1C     0 RECORD, 1 OCC_DONE, 2 ERROR                            0
-0x01C    IRQ_ENABLE      RW      0 RECORD, 1 OCC_DONE, 2 ERROR                            0
-0x020    RETRIES         RW      3:0 T, flip retries per hypothesis (0 to 8)              0
-0x024    DEADLINE        RW      19:0 deadline in occasion cycles                         0xFFFFF
-0x028    HYP_COUNT       RO      8:0 hypotheses in the working set                        0
-0x040+4i SIZE i (i<4)    RW      7:0 A, 31 VALID                                          0
-0x060+4i RNTI i (i<8)    RW      15:0 RNTI, 31 ENABLE                                     0
-0x100+4i CAND i (i<64)   RW      4:0 L, 14:8 start CCE, 19:16 size mask                   0
-0x200+4w RECORD w (w<8)  RO      word w of the record at the FIFO head                    0
-=======  ==============  ======  =====================================================  =============
+========  ==============  ======  =============================================================  =============
+Offset    Name            Access  Fields                                                         Reset
+========  ==============  ======  =============================================================  =============
+0x000     ID              RO      31:0 identifier 0x4646_0100                                    0x46460100
+0x004     BUILD           RO      1:0 cores, 2 sink (0 FIFO, 1 ring), 15:8 FIFO records,         build value
+                                  23:16 reorder slots, 27:24 outstanding bursts
+0x008     CTRL            RW      0 ARM (write 1 arms, reads ARMED), 1 QUIESCE                   0
+0x00C     STATUS          RO      0 ARMED, 1 RUNNING, 2 IDLE, 5:4 bank 0 state,                  0
+                                  7:6 bank 1 state, 15:8 last started occasion,
+                                  21:16 FIFO level, 31:24 next stream occasion
+0x010     ABORT           WO      7:0 occasion number                                            0
+0x014     ERR             W1C     see below                                                      0
+0x018     IRQ_STATUS      W1C     0 RECORD, 1 OCC_DONE, 2 ERROR                                  0
+0x01C     IRQ_ENABLE      RW      0 RECORD, 1 OCC_DONE, 2 ERROR                                  0
+0x020     RETRIES         RW      3:0 T, flip retries per hypothesis (0 to 8)                    0
+0x024     DEADLINE        RW      19:0 deadline in occasion cycles                               0xFFFFF
+0x028     HYP_COUNT       RO      8:0 hypotheses in the working set                              0
+0x030     RING_BASE       RW      31:5 ring base address (``ff_scf_ue2``)                        0
+0x034     RING_SIZE       RW      3:0 log2 of the ring's records, 2 to 12 (``ff_scf_ue2``)       2
+0x038     RING_RD         RW      15:0 read pointer (``ff_scf_ue2``)                             0
+0x03C     RING_WR         RO      15:0 write pointer (``ff_scf_ue2``)                            0
+0x040+4i  SIZE i (i<4)    RW      7:0 A, 31 VALID                                                0
+0x060+4i  RNTI i (i<8)    RW      15:0 RNTI, 31 ENABLE                                           0
+0x100+4i  CAND i (i<64)   RW      4:0 L, 14:8 start CCE, 19:16 size mask                         0
+0x200+4w  RECORD w (w<8)  RO      word w of the record at the FIFO head                          0
+========  ==============  ======  =============================================================  =============
 
-Unlisted bits read as zero and ignore writes. Reads of ABORT return zero.
+Unlisted bits read as zero and ignore writes. Reads of ABORT return zero. BUILD reads 0x0008_2001 in
+``ff_scf_ue`` (one core, FIFO of 32 records, 8 reorder slots) and 0x0208_0006 in ``ff_scf_ue2`` (two
+cores, ring, 8 reorder slots, 2 outstanding bursts).
 
 ERR bits are set by events and cleared by writing one. An event in the cycle of a clearing write keeps
 the bit set. A stream error is an event in the cycle after the beat that causes it (for a partial CCE,
@@ -168,17 +179,21 @@ Bit  Name               Event
 4    ARM_REFUSED        an ARM write was refused
 5    ABORT_IGNORED      an ABORT write named no running occasion
 6    FIFO_EMPTY         the record window was read while the FIFO was empty
+7    RING_ERROR         an AXI4 write response was SLVERR or DECERR (``ff_scf_ue2``)
 ===  =================  =========================================================================
 
 IRQ_STATUS bits are set by events and cleared by writing one, with the same rule for an event in the
-clearing cycle. RECORD is set when a record enters the FIFO. OCC_DONE is set when the last record of an
-occasion enters the FIFO, or in occasion cycle 1 of an occasion with no hypotheses. ERROR is set in
+clearing cycle. RECORD is set when a record enters the FIFO (in ``ff_scf_ue2``, when RING_WR advances
+over it). OCC_DONE is set when the last record of an occasion enters the FIFO (advances RING_WR), or in
+occasion cycle 1 of an occasion with no hypotheses. ERROR is set in
 every cycle in which any ERR event occurs. ``irq_o`` is registered and equals the OR of IRQ_STATUS AND
 IRQ_ENABLE of the previous cycle.
 
 STATUS.RUNNING is high from the start of an occasion until it has finished (see Scheduling).
-STATUS.IDLE is high while QUIESCE is set, no occasion runs, the reorder buffer is empty and no record
-is being written into the FIFO.
+STATUS.IDLE is high while QUIESCE is set, no occasion runs, the reorder buffer is empty, the duplicate
+check holds no record and the sink holds none (in ``ff_scf_ue``, no record is being written into the
+FIFO; in ``ff_scf_ue2``, no record is staged and no burst is outstanding). STATUS.FIFO_LEVEL reads zero
+in ``ff_scf_ue2``.
 
 Arming
 ~~~~~~
@@ -190,8 +205,7 @@ cleared in the cycle after the occasion start that takes the set. The n-th accep
 n-th occasion on the stream. QUIESCE stops occasions from starting while it is set, and an occasion that
 is running finishes normally.
 
-ABORT is decoded, but aborting an occasion is not built in this release. Every ABORT write sets
-ERR.ABORT_IGNORED and has no other effect.
+An ABORT write names an occasion by its number, and its effect is given in Abort.
 
 Record window
 ~~~~~~~~~~~~~
@@ -321,9 +335,16 @@ Flip list
 During the first attempt of a hypothesis every information or CRC decision up to and including the stop
 bit is offered to the flip list. The list keeps the T smallest reliabilities in ascending order. A new
 decision whose reliability equals one already in the list goes after it. Retry r (1 to T) decodes
-again from bit 0 with the decision of list entry r inverted and stops by the same rules. Flip retries
-are not built in this release: every hypothesis makes one attempt, and RETRIES is stored but has no
-effect.
+again from bit 0 with the decision of list entry r inverted, that is, the leaf of that bit index is
+decided as the opposite of its LLR's sign, and the partial sums and the CRC take the inverted bit. A
+retry stops by the same rules as a first attempt, including the RNTI mask emptying, and leaves the list
+unchanged. T is RETRIES of the shadow set.
+
+Attempt j of a hypothesis (attempt 1 is the first attempt, attempt r + 1 is retry r) that fails leads
+to retry j when j <= T and the list has an entry j. Otherwise the hypothesis ends as FAILED. The list
+has fewer than T entries when the first attempt decided fewer than T information or CRC bits up to its
+stop bit. A hypothesis ends as FOUND at the first attempt that passes. The list of a hypothesis is kept
+with its input set (see Dispatch and deadline), so the core keeps two lists, one for each set.
 
 Scheduling
 ----------
@@ -341,6 +362,15 @@ has finished (from the cycle after its last record was written into the reorder 
 is clear. In that cycle the shadow set is latched, the bank becomes owned and the record stamp and
 occasion number are taken from the bank.
 
+Input sets
+~~~~~~~~~~
+
+Each core has two input sets (0 and 1). A set holds one hypothesis from the cycle its prep starts until
+the hypothesis ends at that core, and it is free otherwise. Every set is free at occasion start. A set
+becomes free again from the cycle after its hypothesis ends, which is the cycle after the last cycle of
+its last attempt, the cycle after the cycle in which its hypothesis was skipped or cut at dispatch, or
+the cycle after an abort took effect.
+
 Prep stage
 ~~~~~~~~~~
 
@@ -349,81 +379,152 @@ from the cycle after it finished with h-1 otherwise. It decides in the first suc
 reorder buffer holds fewer than 8 records (counting a record from the cycle its hypothesis is decided
 until the cycle it retires, inclusive) and one of these holds, checked in this order:
 
+- the occasion is being aborted (from the cycle the abort takes effect): an ABORTED record is written in
+  that cycle, and the stage is finished with h;
 - h is invalid: an INVALID record is written in that cycle, and the stage is finished with h;
 - the counter is greater than DEADLINE: a DEADLINE_SKIPPED record is written in that cycle, and the
   stage is finished with h;
-- an input set of the core is free: prep of h starts in that cycle, takes
+- some core has a free input set: prep of h starts in that cycle, takes
   ``P(L) = max(9 L, 64) + 8`` cycles, and the stage is finished with h in its last cycle.
 
-The core has two input sets, used alternately. A set is free from the start of the occasion, and again
-from the cycle after the attempt that used it stops or after its hypothesis was skipped at dispatch.
-The last hypothesis leaving the prep stage releases the bank in the cycle the stage finishes with it.
+The prep goes to the core with more free sets, and to core 0 when both cores have the same number, and
+within that core into set 0 if it is free and set 1 otherwise. The last hypothesis leaving the prep
+stage releases the bank in the cycle the stage finishes with it, unless an abort released it before.
 
 Dispatch and deadline
 ~~~~~~~~~~~~~~~~~~~~~
 
-A prepped set is ready from the cycle after its prep's last cycle. The core takes ready sets in prep
-order. It considers a ready set in the first cycle t in which the set is ready and the core is not
-running an attempt (the core is free again in the cycle after an attempt's last cycle). If
-``t + L_full <= DEADLINE``, computed without wrap-around, the attempt starts in cycle t. Otherwise the hypothesis gets a
-DEADLINE_SKIPPED record in cycle t, and the core may consider the next ready set in cycle t + 1. No
-attempt therefore ends after the deadline.
+A set is ready when it holds an attempt that may start:
+
+- the first attempt of its hypothesis, from the cycle after its prep's last cycle;
+- retry j, from the cycle after the last cycle of the failed attempt j that leads to it (Flip list).
+
+A core is free from the occasion start and again from the cycle after an attempt's last cycle. A free
+core considers a ready set in the first cycle t in which one of its sets is ready. When both sets are
+ready it takes the one that became ready first, and when both became ready in the same cycle, the one
+whose hypothesis comes first. So a core alternates between its sets whenever both hold an attempt, and
+an attempt never waits for more than one attempt of the other set. If ``t + L_full <= DEADLINE``,
+computed without wrap-around, the attempt starts in cycle t. Otherwise the hypothesis ends in cycle t,
+with a DEADLINE_SKIPPED record for a first attempt and a RETRIES_CUT record for a retry, both written in
+cycle t, and the core may consider its other set in cycle t + 1. L_full is that of the set's hypothesis,
+and every attempt, first or retry, obeys this rule, so no attempt ends after the deadline.
 
 Results and the reorder buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-An attempt whose last cycle is ``t_e`` writes its record into the reorder buffer in cycle ``t_e + 1``,
-FOUND if it passed and FAILED otherwise. Records retire from the reorder buffer into the FIFO writer in
-hypothesis order, one per cycle at most, from the cycle after they were written, whenever the FIFO
-writer accepts one. The FIFO writer accepts a record when it is not already holding one, writes it to
-the FIFO memory in eight word cycles once the FIFO has room, and is ready for the next record in the
-cycle after the last word. An occasion has finished from the cycle after its last record was written
-into the reorder buffer, and an occasion with no hypotheses has finished from occasion cycle 2.
+An attempt whose last cycle is ``t_e`` and that ends its hypothesis writes its record into the reorder
+buffer in cycle ``t_e + 1``: FOUND if it passed, FAILED if it failed and leads to no retry. Verdicts of
+both cores may write records in the same cycle. Records retire from the reorder buffer into the
+duplicate check in hypothesis order, one per cycle at most, from the cycle after they were written,
+whenever the duplicate check accepts one. An occasion has finished from the cycle after its last record
+was written into the reorder buffer, and an occasion with no hypotheses has finished from occasion
+cycle 2.
+
+Abort
+~~~~~
+
+An ABORT write whose access cycle is w names occasion o (ABORT bits 7:0). It is accepted when o started
+in a cycle before w and has not finished in cycle w. Otherwise it is ignored, and ERR.ABORT_IGNORED is
+set in cycle w. An accepted abort takes effect in cycle ``ta = w + 2`` if o has not finished by then,
+and has no effect otherwise. An abort of an occasion that is already being aborted is accepted and has
+no further effect.
+
+A hypothesis whose record was written before ta keeps it, and so does a hypothesis whose attempt had its
+last cycle in ta - 1 and ends it, whose FOUND or FAILED record is written in ta as usual. In cycle ta:
+
+- each core that runs an attempt ends it without a verdict, including an attempt whose last cycle would
+  have been ta, and is free from ta + 1;
+- every hypothesis of o that holds an input set gets an ABORTED record, written in ta, including a
+  hypothesis whose prep is in flight (its prep ends in ta) and one whose failed attempt ended in ta - 1
+  and would lead to a retry;
+- the bank of o is released if o has not released it yet;
+- every input set is free from ta + 1, and no attempt of o starts in ta or later.
+
+From ta the prep stage writes an ABORTED record for each hypothesis that it has not finished with, by
+the prep stage rules above, so one record a cycle at most while the reorder buffer has room. The
+occasion then finishes as usual, and the next occasion, whose bank may be filling or full, starts by
+the occasion start rule. The prep units and the cores leave nothing of o that a later prep or attempt
+reads.
+
+Duplicate check
+~~~~~~~~~~~~~~~
+
+Between the reorder buffer and the sink, every record passes the duplicate check. It keeps a table of
+up to 16 found DCIs, each with the hypothesis index, size index, RNTI index, payload, L and start CCE of
+a FOUND record. The table is emptied at reset and when a record's occasion number differs from that of
+the record before it. A FOUND record is handled in this order:
+
+- when the table holds 16 entries, the record passes as FOUND with the unchecked flag set and is not
+  entered;
+- when an entry has the same size index, the same RNTI index, the same payload (bits 0 to 139), a
+  different L and a CCE range that overlaps the record's (the range of a hypothesis is s to s + L - 1),
+  the record becomes DUPLICATE, with kept hypothesis set to the hypothesis index of the first such entry
+  in table order, and is not entered;
+- otherwise the record is entered at the end of the table and passes unchanged.
+
+Every other record passes unchanged. A DUPLICATE record keeps every other field of the FOUND record.
+Since records arrive in hypothesis order, the kept hypothesis always comes before the duplicate.
+
+The check holds one record at a time. It takes a record from the reorder buffer when it holds none,
+offers it to the sink from the second cycle after it took it, and holds none again from the cycle after
+the sink accepts it.
+
+FIFO sink
+~~~~~~~~~
+
+In ``ff_scf_ue`` the FIFO writer accepts a record from the duplicate check when it is not already
+holding one, writes it to the FIFO memory in eight word cycles once the FIFO has room, and is ready for
+the next record in the cycle after the last word. Software reads it through the record window.
 
 Records
 -------
 
-Every hypothesis gets exactly one record of eight 32-bit words. Word w is read at RECORD w.
+Every hypothesis gets exactly one record of eight 32-bit words. Word w is read at RECORD w in
+``ff_scf_ue``, and is at byte ``4 w`` of the record's slot in the ring in ``ff_scf_ue2``.
 
 ====  =======  ================  ===========================================================
 Word  Bits     Field             Content
 ====  =======  ================  ===========================================================
 0     3:0      status            see the status table
-0     7:4      attempts          attempts made (0 without an attempt)
+0     7:4      attempts          attempts made, first attempt and retries (see below)
 0     15:8     occasion          stream occasion number
 0     21:16    hypothesis        hypothesis index within the occasion
 0     23:22    size index        SIZE entry of the hypothesis
-0     26:24    RNTI index        matched RNTI entry (FOUND), else 0
+0     26:24    RNTI index        matched RNTI entry (FOUND, DUPLICATE), else 0
 0     31:27    L                 aggregation level as programmed
 1     6:0      start CCE         as programmed
-1     7        unchecked         reserved for duplicate suppression, 0
+1     7        unchecked         FOUND record not checked for duplicates, table full
 1     15:8     A                 A of the SIZE entry as programmed
 1     24:16    stop bit          bit index of the stop bit of the last attempt, else 0
-2     8:0      flipped bit       bit flipped by the last attempt, else 0
-2     15:10    kept hypothesis   reserved for duplicate suppression, 0
+2     8:0      flipped bit       bit inverted by the last attempt, 0 for a first attempt
+2     15:10    kept hypothesis   DUPLICATE: hypothesis index of the record kept, else 0
 2     23:16    slot              stamp of the occasion
 2     27:24    symbol            stamp of the occasion
 3-7   ...      payload           bit ``a_j`` at word ``3 + j / 32``, bit ``j mod 32``, for
-                                 j < A on FOUND; every other payload bit is 0
+                                 j < A on FOUND and DUPLICATE; every other payload bit is 0
 7     31:12    completion cycle  see below
 ====  =======  ================  ===========================================================
 
-Reserved bits are zero. The completion cycle is the last cycle of the last attempt, or, for a record
-without an attempt, the cycle in which its outcome was decided.
+Reserved bits are zero. Bit 0 is always frozen, so a flipped bit of 0 means no flip.
 
-=====  ================  =================================================================
-Code   Status            Meaning
-=====  ================  =================================================================
-1      FOUND             an attempt passed under the RNTI index given
-2      FAILED            every attempt failed
-3      DEADLINE_SKIPPED  the first attempt could not fit before the deadline
-4      RETRIES_CUT       a retry could not fit before the deadline (with flip retries)
-5      ABORTED           the occasion was aborted (with abort)
-6      INVALID           the hypothesis is invalid
-7      DUPLICATE         the same DCI was found at another level (with duplicate suppression)
-=====  ================  =================================================================
+=====  ================  =====================  =====================================================
+Code   Status            Attempts, stop bit,    Completion cycle
+                         flipped bit
+=====  ================  =====================  =====================================================
+1      FOUND             of the attempts made   last cycle of the passing attempt
+2      FAILED            of the attempts made   last cycle of the last attempt
+3      DEADLINE_SKIPPED  0                      cycle in which the record is written
+4      RETRIES_CUT       of the attempts made   cycle in which the record is written
+5      ABORTED           0                      cycle in which the record is written
+6      INVALID           0                      cycle in which the record is written
+7      DUPLICATE         as FOUND               as FOUND
+=====  ================  =====================  =====================================================
 
-Codes 4, 5 and 7 are not produced in this release.
+FOUND means an attempt passed under the RNTI index given, and FAILED that every attempt failed.
+DEADLINE_SKIPPED means that the first attempt could not fit before the deadline, or that the counter
+had passed the deadline when the prep stage reached the hypothesis, and RETRIES_CUT that a retry could
+not fit. ABORTED records come from an abort, INVALID from the rules of Hypotheses, and DUPLICATE from the
+duplicate check. An ABORTED record has RNTI index, stop bit, flipped bit and payload zero.
 
 Where requests meet
 -------------------
@@ -433,11 +534,24 @@ Case                                                Outcome
 ==================================================  ===================================================
 working-set write in the cycle of occasion start    refused with PSLVERR, since ARMED is still set
 ARM write in the cycle of occasion start            refused with PSLVERR, since ARMED is still set
-W1C write in the cycle of a new event                the bit stays set
+W1C write in the cycle of a new event               the bit stays set
 record window read and record write to the FIFO     the read is served first, the writer waits a cycle
 pop and record completion in one cycle              FIFO level unchanged
-bank release and a waiting first beat                the beat is taken from the cycle after release
+bank release and a waiting first beat               the beat is taken from the cycle after release
 first beat while filling and the other bank owned   beat held, occasion closed, TREADY low until free
+both input sets of a core ready in one cycle        the set that became ready first, else the earlier
+                                                    hypothesis
+both cores with the same number of free sets        the prep goes to core 0
+verdicts of both cores in one cycle                 both records written in the next cycle
+ABORT of o in the start cycle of o                  ignored with ABORT_IGNORED, since o did not start
+                                                    before the write
+ABORT of o in the cycle o's last record is written  accepted, no effect, since o finished before ta
+verdict in ta - 1 that ends its hypothesis          the record is kept
+verdict in ta - 1 that leads to a retry             ABORTED
+attempt whose last cycle is ta or later             ended without a verdict, ABORTED
+abort of o after its bank was released              no release, the other bank's occasion is untouched
+RING_RD write in the cycle a burst is issued        the issue sees RING_RD before the write
+SLVERR or DECERR and a W1C of RING_ERROR together   RING_ERROR stays set, the writer stays halted
 ==================================================  ===================================================
 
 Observation points
@@ -455,22 +569,93 @@ sched.cycle              occasion counter
 sched.prep_start         high in the first cycle of a prep, with sched.prep_hyp
 sched.record_write       high when a record is written into the reorder buffer, with
                          sched.record_hyp; of several records written in one cycle it
-                         shows an attempt's record first, then a skip at dispatch, then
-                         the prep stage's record
-sched.retire             high when a record retires into the FIFO writer
-core[c].attempt_start    high in the first cycle of an attempt, with hyp and retry
+                         shows an attempt's record first (core 0 before core 1), then a
+                         skip or cut at dispatch (core 0 before core 1), then the prep
+                         stage's record; the ABORTED records of hypotheses that hold a set
+                         are not shown (see sched.occ_abort)
+sched.retire             high when a record retires into the duplicate check
+sched.occ_abort          high in the cycle ta in which an abort takes effect
+core[c].attempt_start    high in the first cycle of an attempt, with hyp and retry (0 for a
+                         first attempt, j for retry j)
 core[c].decision         high when a leaf bit is decided, with bit_index, bit_value, bit_info
                          (1 for an information or CRC bit) and magnitude (reliability, also for
-                         a forced frozen bit)
+                         a forced frozen bit); bit_value is the decided bit after a flip
 core[c].attempt_stop     high in the last cycle of an attempt, with pass and stop_bit
+core[c].attempt_abort    high in cycle ta when the core's attempt is ended by an abort; the
+                         attempt then shows no attempt_stop
 =======================  ==================================================================
 
-Decisions reported after the stop bit's cycle belong to no attempt.
+Decisions reported after the stop bit's cycle belong to no attempt, nor do those reported in cycle ta
+of an attempt ended by an abort. Core 1 reads zero in ``ff_scf_ue``.
 
 Dual-core build
 ---------------
 
-The dual-core build ``ff_scf_ue2`` is not built in this release. It will share every rule above, with
-two cores fed by the one prep stage (the next hypothesis going to the core that frees a set first,
-core 0 on a tie) and an AXI4 manager writing each record as one 32-byte burst to a ring in memory in
-place of the FIFO.
+``ff_scf_ue2`` has two cores, fed by the one prep stage by the rules of Prep stage, and each running
+its own attempts, retries and aborts by the rules of Dispatch and deadline and Abort. The reorder
+buffer takes verdicts from both cores, out of hypothesis order, and retires records in hypothesis order.
+Its ports are those of ``ff_scf_ue`` with the AXI4 manager in place of the record window.
+
+Ring writer
+~~~~~~~~~~~
+
+The ring writer writes each record as one burst into a ring of ``2^RING_SIZE`` records at RING_BASE in
+memory. RING_RD and RING_WR are record pointers that count modulo 65,536, and the record with pointer p
+is at address ``RING_BASE + 32 (p mod 2^RING_SIZE)``. The ring holds ``(RING_WR - RING_RD) mod 65536``
+records that software has not read. Software reads records from RING_RD up to RING_WR and then writes
+RING_RD.
+
+The writer stages up to two records, taken in order from the duplicate check whenever a staging entry
+is free. It keeps an issue pointer I, equal to RING_WR at reset. It issues the burst of the oldest
+staged record that has not been issued, with pointer I, when all of these hold:
+
+- ERR.RING_ERROR is clear;
+- fewer than two bursts are outstanding (a burst is outstanding from its issue until its write
+  response);
+- ``(I - RING_RD) mod 65536 < 2^RING_SIZE``, so a record counts against the ring from the cycle its
+  burst is issued and outstanding bursts never overwrite a record that software has not read;
+- the W beats of the previous burst have all been accepted.
+
+A burst is issued in the cycle in which AWVALID rises for it, and I advances by one in that cycle. A
+full ring therefore holds records in staging, then in the duplicate check and the reorder buffer,
+which delays later attempt starts but never stretches a running attempt.
+
+===========  ===============================================================================
+Signal       Value
+===========  ===============================================================================
+AWID         0
+AWADDR       ``RING_BASE + 32 (I mod 2^RING_SIZE)``
+AWLEN        3 (four beats)
+AWSIZE       3 (eight bytes a beat)
+AWBURST      INCR
+AWCACHE      0b0010 (normal, non-cacheable, non-bufferable)
+AWPROT       0
+WDATA        beat b carries record words 2b (bits 31:0) and 2b + 1 (bits 63:32)
+WSTRB        all ones
+WLAST        on beat 3
+BREADY       high whenever the block is out of reset
+===========  ===============================================================================
+
+AWVALID stays high until AWREADY. The W beats of a burst are presented from the cycle after its AW
+handshake, in order, each held until WREADY. Responses come back in order, since every burst has ID 0.
+An OKAY (or EXOKAY) response for the oldest outstanding burst advances RING_WR by one and frees that
+record's staging entry. A SLVERR or DECERR response sets ERR.RING_ERROR, leaves RING_WR where it is and
+sets I back to RING_WR. The responses of the bursts that are still outstanding at that point are taken
+and change nothing, whenever they arrive. The writer issues nothing while ERR.RING_ERROR is set or such
+a response is awaited. Once both are over, the staged records are issued again, the failed one first,
+so every record reaches the ring exactly once with an OKAY response and RING_WR passes it only then.
+
+A write of RING_RD with value v is accepted when ``(v - RING_RD) mod 65536 <= (RING_WR - RING_RD) mod
+65536``, and refused with PSLVERR otherwise. Writes of RING_BASE and RING_SIZE are refused with PSLVERR
+unless nothing is staged, no burst is outstanding and RING_WR equals RING_RD, and a RING_SIZE write
+outside 2 to 12 is refused too. The duplicate check and the reorder buffer may hold records during
+such a write, and those records go to the new ring.
+
+Reset in the dual-core build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Reset drops every staged record and every outstanding burst, and sets RING_WR, RING_RD and I to zero.
+AWVALID and WVALID are low while ``rst_ni`` is low and in the first cycle after it rises. The AXI4
+subordinate must be reset together with the block, as AXI4 requires. A reset of the block alone, with
+the subordinate live, is allowed only after STATUS.IDLE has been read as one with QUIESCE set, so that no
+burst is outstanding.

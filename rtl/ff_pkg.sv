@@ -11,10 +11,26 @@ package ff_pkg;
     sink_e       sink;
     int unsigned fifo_records;
     int unsigned rob_depth;
+    int unsigned ring_outstanding;
+    int unsigned dup_entries;
   } ff_cfg_t;
 
-  localparam ff_cfg_t CfgUe = '{num_cores: 1, sink: SinkFifo, fifo_records: 32, rob_depth: 8};
-  localparam ff_cfg_t CfgUe2 = '{num_cores: 2, sink: SinkRing, fifo_records: 32, rob_depth: 8};
+  localparam ff_cfg_t CfgUe = '{
+      num_cores: 1,
+      sink: SinkFifo,
+      fifo_records: 32,
+      rob_depth: 8,
+      ring_outstanding: 0,
+      dup_entries: 16
+  };
+  localparam ff_cfg_t CfgUe2 = '{
+      num_cores: 2,
+      sink: SinkRing,
+      fifo_records: 0,
+      rob_depth: 8,
+      ring_outstanding: 2,
+      dup_entries: 16
+  };
 
   localparam int unsigned MaxCores = 2;
 
@@ -81,6 +97,15 @@ package ff_pkg;
   localparam int unsigned LenWidth = 11;
 
   typedef logic [CycleWidth-1:0] cycle_t;
+
+  // an abort takes effect this many cycles after the access cycle of its write
+  localparam int unsigned AbortLatency = 2;
+
+  // a reference to one occasion: an abort request, or the occasion that an abort may name
+  typedef struct packed {
+    logic                valid;
+    logic [OccWidth-1:0] occasion;
+  } ff_occ_ref_t;
 
   // core
   localparam int unsigned NumPe = 64;
@@ -178,6 +203,27 @@ package ff_pkg;
   localparam int unsigned AxiAddrWidth = 32;
   localparam int unsigned AxiDataWidth = 64;
   localparam int unsigned AxiIdWidth = 4;
+  localparam int unsigned RecordBeats = RecordBits / AxiDataWidth;
+  localparam int unsigned RecordBytesLog = $clog2(RecordBits / 8);
+
+  // ring of records in memory
+  localparam int unsigned RingPtrWidth = 16;
+  localparam int unsigned RingLogSizeWidth = 4;
+  localparam int unsigned RingLogSizeMin = 2;
+  localparam int unsigned RingLogSizeMax = 12;
+
+  typedef struct packed {
+    logic [AxiAddrWidth-1:RecordBytesLog] base;
+    logic [RingLogSizeWidth-1:0]          log_size;
+    logic [RingPtrWidth-1:0]              rd_ptr;
+    logic                                 halt;
+  } ff_ring_cfg_t;
+
+  typedef struct packed {
+    logic [RingPtrWidth-1:0] wr_ptr;
+    logic                    error;
+    logic                    empty;
+  } ff_ring_status_t;
 
   typedef struct packed {
     logic                      aw_valid;
@@ -361,6 +407,7 @@ package ff_pkg;
     logic                   attempt_stop;
     logic                   pass;
     logic [BitIdxWidth-1:0] stop_bit;
+    logic                   attempt_abort;
   } ff_core_mon_t;
 
   typedef struct packed {
@@ -372,6 +419,7 @@ package ff_pkg;
     logic                record_write;
     logic [HypWidth-1:0] record_hyp;
     logic                retire;
+    logic                occ_abort;
   } ff_sched_mon_t;
 
   typedef struct packed {

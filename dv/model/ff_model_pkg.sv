@@ -282,6 +282,14 @@ package ff_model_pkg;
     int flip_idx[$];
     int flip_mag[$];
 
+    // filled by the scheduler
+    int retry;
+    int core;
+    int ready_cycle;
+    int start_cycle;
+    int last_cycle;
+    bit aborted;
+
     function new();
       foreach (llr[i]) llr[i] = 0;
       stop_bit = 0;
@@ -292,6 +300,12 @@ package ff_model_pkg;
       rnti_idx = 0;
       payload = '0;
       flip_bit = -1;
+      retry = 0;
+      core = 0;
+      ready_cycle = -1;
+      start_cycle = -1;
+      last_cycle = -1;
+      aborted = 1'b0;
     endfunction
 
     function void offer(int index, int magnitude, int depth);
@@ -449,27 +463,55 @@ package ff_model_pkg;
     ff_model_code code;
     ff_model_llrs_t y;
     ff_model_attempt first;
+    ff_model_attempt attempts[$];
+    status_e outcome;
 
+    int made;
+    int core;
     int set;
     int prep_start;
     int ready;
+    int pending_ready;
     int attempt_start;
     int attempt_last;
     int write_cycle;
     longint write_time;
     bit written;
     ff_record_t record;
+    ff_record_t sink_record;
 
     function new();
+      outcome = StatusNone;
+      made = 0;
+      core = 0;
       set = 0;
       prep_start = -1;
       ready = -1;
+      pending_ready = -1;
       attempt_start = -1;
       attempt_last = -1;
       write_cycle = -1;
       write_time = -1;
       written = 1'b0;
       record = '0;
+      sink_record = '0;
+    endfunction
+
+    // first attempt, then retry j with list entry j up to a pass, T retries or the end of the list
+    function void plan(ff_rnti_t [NumRnti-1:0] rnti, int depth);
+      attempts.delete();
+      first = ff_model_decode(code, y, rnti, -1, depth);
+      attempts.push_back(first);
+      outcome = first.pass ? StatusFound : StatusFailed;
+
+      // the list never holds more than T entries
+      for (int j = 1; j <= first.flip_idx.size() && outcome == StatusFailed; j++) begin
+        ff_model_attempt at;
+        at = ff_model_decode(code, y, rnti, first.flip_idx[j-1], 0);
+        at.retry = j;
+        attempts.push_back(at);
+        if (at.pass) outcome = StatusFound;
+      end
     endfunction
   endclass
 
@@ -499,6 +541,10 @@ package ff_model_pkg;
       return count;
     endfunction
 
+    function int retries();
+      return ff_model_min(int'(set.retries), MaxRetries);
+    endfunction
+
     // hypotheses in candidate order, then by size index
     function void expand();
       hyps.delete();
@@ -519,11 +565,9 @@ package ff_model_pkg;
           foreach (h.y[i]) h.y[i] = 0;
           if (h.valid) begin
             byte e_llrs[$];
-            int  depth;
             for (int i = 0; i < h.code.e; i++) e_llrs.push_back(llr[CceLlrs*h.start_cce+i]);
             ff_model_rate_recover(h.code, e_llrs, h.y);
-            depth   = ff_model_min(int'(set.retries), MaxRetries);
-            h.first = ff_model_decode(h.code, h.y, set.rnti, -1, depth);
+            h.plan(set.rnti, retries());
           end
           hyps.push_back(h);
         end
@@ -543,63 +587,174 @@ package ff_model_pkg;
       r.slot = stamp.slot;
       r.symbol = stamp.symbol;
       r.cycle = CycleWidth'(completion);
-      if (status inside {StatusFound, StatusFailed}) begin
-        r.attempts = 4'd1;
-        r.stop_bit = BitIdxWidth'(h.first.stop_bit);
-      end
-      if (status == StatusFound) begin
-        r.rnti_idx = RntiIdxWidth'(h.first.rnti_idx);
-        for (int j = 0; j < h.a; j++) r.payload[j] = h.first.payload[j];
+      if (status inside {StatusFound, StatusFailed, StatusRetriesCut} && h.attempts.size() != 0)
+      begin
+        ff_model_attempt last;
+        int count;
+
+        // a caller outside the scheduler gets the first attempt
+        count = h.made == 0 ? 1 : ff_model_min(h.made, h.attempts.size());
+        last = h.attempts[count-1];
+        r.attempts = 4'(count);
+        r.stop_bit = BitIdxWidth'(last.stop_bit);
+        if (last.flip_bit > 0) r.flip_bit = BitIdxWidth'(last.flip_bit);
+        if (status == StatusFound) begin
+          r.rnti_idx = RntiIdxWidth'(last.rnti_idx);
+          for (int j = 0; j < h.a; j++) r.payload[j] = last.payload[j];
+        end
       end
       return r;
     endfunction
   endclass
 
-  class ff_model_events;
-    bit running;
-    int cycle;
-    logic [OccWidth-1:0] occasion;
-    bit occ_start;
-    bit prep_start;
-    int prep_hyp;
-    ff_record_t writes[$];
-    bit attempt_start;
+  // duplicate check between the reorder buffer and the sink
+  class ff_model_dup;
+    int entries;
+    ff_record_t kept[$];
+    bit have_previous;
+    logic [OccWidth-1:0] previous;
+
+    function new(int entries = 16);
+      this.entries = entries;
+      reset();
+    endfunction
+
+    function void reset();
+      kept.delete();
+      have_previous = 1'b0;
+      previous = '0;
+    endfunction
+
+    function bit overlaps(ff_record_t x, ff_record_t y);
+      int x_first;
+      int y_first;
+      x_first = int'(x.start_cce);
+      y_first = int'(y.start_cce);
+      return x_first <= y_first + int'(y.level) - 1 && y_first <= x_first + int'(x.level) - 1;
+    endfunction
+
+    function ff_record_t apply(ff_record_t r);
+      if (have_previous && r.occasion != previous) kept.delete();
+      have_previous = 1'b1;
+      previous = r.occasion;
+      if (r.status != StatusFound) return r;
+
+      if (kept.size() >= entries) begin
+        r.unchecked = 1'b1;
+        return r;
+      end
+      foreach (kept[i]) begin
+        if (kept[i].size_idx == r.size_idx && kept[i].rnti_idx == r.rnti_idx &&
+            kept[i].payload == r.payload && kept[i].level != r.level && overlaps(
+                kept[i], r
+            )) begin
+          r.status   = StatusDuplicate;
+          r.kept_hyp = kept[i].hyp;
+          return r;
+        end
+      end
+      kept.push_back(r);
+      return r;
+    endfunction
+  endclass
+
+  typedef struct {
+    bit busy;
     int hyp;
+    int retry;
+    bit attempt_start;
     bit decision;
     ff_model_decision_t dec;
     bit decision_free;
     bit attempt_stop;
     bit pass;
     int stop_bit;
+    bit attempt_abort;
+  } ff_model_core_events_t;
+
+  class ff_model_events;
+    bit running;
+    int cycle;
+    logic [OccWidth-1:0] occasion;
+    bit occ_start;
+    bit occ_abort;
+    bit prep_start;
+    int prep_hyp;
+    int prep_core;
+    int prep_set;
+    ff_record_t writes[$];
+    bit record_write;
+    int record_hyp;
+    ff_model_core_events_t core[MaxCores];
     bit bank_release;
     bit finished;
     bit retire;
     ff_record_t retired;
+    ff_record_t retired_rob;
+
+    // core 0
+    bit attempt_start;
+    int hyp;
+    int retry;
+    bit decision;
+    ff_model_decision_t dec;
+    bit decision_free;
+    bit attempt_stop;
+    bit pass;
+    int stop_bit;
+    bit attempt_abort;
 
     function void clear();
       running = 1'b0;
       cycle = 0;
       occ_start = 1'b0;
+      occ_abort = 1'b0;
       prep_start = 1'b0;
       prep_hyp = 0;
+      prep_core = 0;
+      prep_set = 0;
       writes.delete();
-      attempt_start = 1'b0;
-      hyp = 0;
-      decision = 1'b0;
-      dec = '0;
-      decision_free = 1'b0;
-      attempt_stop = 1'b0;
-      pass = 1'b0;
-      stop_bit = 0;
+      record_write = 1'b0;
+      record_hyp   = 0;
+      foreach (core[c]) begin
+        core[c].busy = 1'b0;
+        core[c].hyp = 0;
+        core[c].retry = 0;
+        core[c].attempt_start = 1'b0;
+        core[c].decision = 1'b0;
+        core[c].dec = '0;
+        core[c].decision_free = 1'b0;
+        core[c].attempt_stop = 1'b0;
+        core[c].pass = 1'b0;
+        core[c].stop_bit = 0;
+        core[c].attempt_abort = 1'b0;
+      end
       bank_release = 1'b0;
       finished = 1'b0;
       retire = 1'b0;
       retired = '0;
+      retired_rob = '0;
+      mirror();
+    endfunction
+
+    function void mirror();
+      attempt_start = core[0].attempt_start;
+      hyp = core[0].hyp;
+      retry = core[0].retry;
+      decision = core[0].decision;
+      dec = core[0].dec;
+      decision_free = core[0].decision_free;
+      attempt_stop = core[0].attempt_stop;
+      pass = core[0].pass;
+      stop_bit = core[0].stop_bit;
+      attempt_abort = core[0].attempt_abort;
     endfunction
   endclass
 
   class ff_model_sched;
+    int num_cores;
     ff_model_events ev;
+    ff_model_dup dup;
     ff_model_hyp rob[$];
     longint now;
 
@@ -610,16 +765,27 @@ package ff_model_pkg;
     int deadline;
     int prep_next;
     int prep_earliest;
-    int set_free[NumSets];
-    int next_set;
-    ff_model_hyp ready[$];
-    bit core_busy;
-    ff_model_hyp current;
-    int decision_next;
-    int core_next;
+    int release_plan;
+    bit released;
+    bit any_valid;
     int written_count;
     int last_write;
-    bit any_valid;
+
+    // input sets and cores
+    ff_model_hyp holder[MaxCores][NumSets];
+    int set_free[MaxCores][NumSets];
+    bit core_busy[MaxCores];
+    int core_next[MaxCores];
+    ff_model_hyp current[MaxCores];
+    ff_model_attempt running[MaxCores];
+    int decision_next[MaxCores];
+
+    // abort
+    bit aborting;
+    longint abort_time;
+    ff_model_occasion abort_target;
+
+    int abort_cycle;
     int bank_release_cycle;
     int finish_cycle;
     int last_retire_cycle;
@@ -627,14 +793,44 @@ package ff_model_pkg;
     bit start_pending;
     longint next_auto;
 
-    function new();
+    // records of this cycle in the monitor's order, and the unshown ABORTED ones of ta
+    ff_record_t attempt_writes[$];
+    ff_record_t dispatch_writes[$];
+    ff_record_t prep_writes[$];
+    ff_record_t hidden_writes[$];
+
+    function new(int num_cores = 1);
+      this.num_cores = ff_model_max(1, ff_model_min(num_cores, MaxCores));
       ev = new();
       ev.clear();
+      dup = new(16);
       now = 0;
       active = 1'b0;
+      aborting = 1'b0;
+      abort_time = -1;
+      abort_target = null;
+      abort_cycle = -1;
+      bank_release_cycle = -1;
+      finish_cycle = -1;
+      last_retire_cycle = -1;
       finish_seen = 1'b1;
       start_pending = 1'b0;
       next_auto = 0;
+      clear_units();
+    endfunction
+
+    function void clear_units();
+      for (int c = 0; c < MaxCores; c++) begin
+        for (int s = 0; s < NumSets; s++) begin
+          holder[c][s]   = null;
+          set_free[c][s] = 0;
+        end
+        core_busy[c] = 1'b0;
+        core_next[c] = 0;
+        current[c] = null;
+        running[c] = null;
+        decision_next[c] = 0;
+      end
     endfunction
 
     function int occasion_cycle();
@@ -662,11 +858,11 @@ package ff_model_pkg;
       deadline = int'(occ.set.deadline);
       prep_next = 0;
       prep_earliest = 1;
-      foreach (set_free[i]) set_free[i] = 0;
-      next_set = 0;
-      ready.delete();
-      core_busy = 1'b0;
-      core_next = 0;
+      release_plan = -1;
+      released = 1'b0;
+      clear_units();
+      aborting = 1'b0;
+      abort_cycle = -1;
       written_count = 0;
       last_write = -1;
       bank_release_cycle = -1;
@@ -678,20 +874,206 @@ package ff_model_pkg;
       start_pending = 1'b1;
     endfunction
 
-    function void write(ff_model_hyp h, status_e status, int x, int completion);
+    // an ABORT write in this cycle, before step()
+    function bit abort(logic [OccWidth-1:0] occasion);
+      if (!active || occ.number != occasion || start_time >= now) return 1'b0;
+      if (finished_at(occasion_cycle())) return 1'b0;
+      if (aborting || (abort_time >= 0 && abort_target == occ)) return 1'b1;
+      abort_time   = now + longint'(AbortLatency);
+      abort_target = occ;
+      return 1'b1;
+    endfunction
+
+    function void write(ff_model_hyp h, status_e status, int x, int completion,
+                        ref ff_record_t queue[$]);
       h.record = occ.record(h, status, completion);
       h.written = 1'b1;
       h.write_cycle = x;
       h.write_time = now;
       written_count++;
       last_write = x;
-      ev.writes.push_back(h.record);
+      queue.push_back(h.record);
+    endfunction
+
+    function void release_bank(int x);
+      if (released) return;
+      released = 1'b1;
+      bank_release_cycle = x;
+      ev.bank_release = 1'b1;
+    endfunction
+
+    function void free_set(ff_model_hyp h, int from);
+      holder[h.core][h.set] = null;
+      set_free[h.core][h.set] = from;
+      h.pending_ready = -1;
+    endfunction
+
+    function bit set_is_free(int c, int s, int x);
+      return holder[c][s] == null && set_free[c][s] <= x;
+    endfunction
+
+    // the attempt whose last cycle was x - 1
+    function void attempt_end(int c, int x);
+      ff_model_hyp h;
+      ff_model_attempt at;
+      h = current[c];
+      at = running[c];
+      core_busy[c] = 1'b0;
+      if (at.pass) begin
+        write(h, StatusFound, x, ff_model_min(at.last_cycle, ModelCycleMax), attempt_writes);
+        free_set(h, x);
+      end else if (h.made < h.attempts.size()) begin
+        h.pending_ready = x;
+      end else begin
+        write(h, StatusFailed, x, ff_model_min(at.last_cycle, ModelCycleMax), attempt_writes);
+        free_set(h, x);
+      end
+    endfunction
+
+    function void take_abort(int x, int counter);
+      aborting = 1'b1;
+      abort_cycle = x;
+      ev.occ_abort = 1'b1;
+      for (int c = 0; c < num_cores; c++) begin
+        if (core_busy[c]) begin
+          running[c].aborted = 1'b1;
+          running[c].last_cycle = x;
+          current[c].attempt_last = x;
+          core_busy[c] = 1'b0;
+          ev.core[c].busy = 1'b1;
+          ev.core[c].hyp = current[c].index;
+          ev.core[c].retry = running[c].retry;
+          ev.core[c].attempt_abort = 1'b1;
+          ev.core[c].decision_free = 1'b1;
+        end
+        core_next[c] = x + 1;
+      end
+      foreach (hyps[i]) begin
+        ff_model_hyp h;
+        h = hyps[i];
+        if (h.written || holder[h.core][h.set] != h) continue;
+        write(h, StatusAborted, x, counter, hidden_writes);
+        free_set(h, x + 1);
+      end
+
+      // a prep in flight ends in ta
+      if (prep_earliest > x) prep_earliest = x + 1;
+      release_bank(x);
+    endfunction
+
+    function void dispatch(int c, int x, int counter);
+      ff_model_hyp h;
+      if (core_busy[c] || core_next[c] > x) return;
+      h = null;
+      for (int s = 0; s < NumSets; s++) begin
+        ff_model_hyp candidate;
+        candidate = holder[c][s];
+        if (candidate == null || candidate.pending_ready < 0 || candidate.pending_ready > x)
+          continue;
+        if (h == null || candidate.pending_ready < h.pending_ready ||
+            (candidate.pending_ready == h.pending_ready && candidate.index < h.index))
+          h = candidate;
+      end
+      if (h == null) return;
+
+      if (longint'(x) + longint'(h.code.l_full) <= longint'(deadline)) begin
+        ff_model_attempt at;
+        at = h.attempts[h.made];
+        at.core = c;
+        at.ready_cycle = h.pending_ready;
+        at.start_cycle = x;
+        at.last_cycle = x + at.length - 1;
+        if (h.made == 0) h.attempt_start = x;
+        h.attempt_last = at.last_cycle;
+        h.made++;
+        h.pending_ready = -1;
+        core_busy[c] = 1'b1;
+        current[c] = h;
+        running[c] = at;
+        decision_next[c] = 0;
+      end else begin
+        write(h, h.made == 0 ? StatusSkipped : StatusRetriesCut, x, counter, dispatch_writes);
+        free_set(h, x + 1);
+        core_next[c] = x + 1;
+      end
+    endfunction
+
+    function void prep(int x, int counter);
+      ff_model_hyp h;
+      if (prep_next >= hyps.size() || x < prep_earliest || rob.size() >= ModelRobDepth) return;
+      h = hyps[prep_next];
+      if (aborting) begin
+        write(h, StatusAborted, x, counter, prep_writes);
+        prep_earliest = x + 1;
+      end else if (!h.valid) begin
+        write(h, StatusInvalid, x, counter, prep_writes);
+        prep_earliest = x + 1;
+      end else if (counter > deadline) begin
+        write(h, StatusSkipped, x, counter, prep_writes);
+        prep_earliest = x + 1;
+      end else begin
+        int best_core;
+        int best_free;
+        best_core = -1;
+        best_free = 0;
+        for (int c = 0; c < num_cores; c++) begin
+          int free_sets;
+          free_sets = 0;
+          for (int s = 0; s < NumSets; s++) free_sets += set_is_free(c, s, x);
+          if (free_sets > best_free) begin
+            best_core = c;
+            best_free = free_sets;
+          end
+        end
+        if (best_core < 0) return;
+        h.core = best_core;
+        h.set = set_is_free(best_core, 0, x) ? 0 : 1;
+        holder[h.core][h.set] = h;
+        set_free[h.core][h.set] = ModelNever;
+        h.prep_start = x;
+        h.ready = x + prep_cycles(LevelWidth'(h.level));
+        h.pending_ready = h.ready;
+        prep_earliest = h.ready;
+        ev.prep_start = 1'b1;
+        ev.prep_hyp = h.index;
+        ev.prep_core = h.core;
+        ev.prep_set = h.set;
+      end
+      rob.push_back(h);
+      prep_next++;
+      if (prep_next == hyps.size()) release_plan = prep_earliest - 1;
+    endfunction
+
+    function void core_events(int c, int x);
+      ff_model_attempt at;
+      if (!core_busy[c]) return;
+      at = running[c];
+      ev.core[c].busy = 1'b1;
+      ev.core[c].hyp = current[c].index;
+      ev.core[c].retry = at.retry;
+      if (x == at.start_cycle) ev.core[c].attempt_start = 1'b1;
+      if (decision_next[c] < at.decisions.size() &&
+          at.start_cycle + 1 + at.decisions[decision_next[c]].step == x) begin
+        ev.core[c].decision = 1'b1;
+        ev.core[c].dec = at.decisions[decision_next[c]];
+        decision_next[c]++;
+      end
+      if (x > at.start_cycle + 1 + at.steps) ev.core[c].decision_free = 1'b1;
+      if (x == at.last_cycle) begin
+        ev.core[c].attempt_stop = 1'b1;
+        ev.core[c].pass = at.pass;
+        ev.core[c].stop_bit = at.stop_bit;
+      end
     endfunction
 
     function void step(bit retire);
       int x;
       int counter;
       ev.clear();
+      attempt_writes.delete();
+      dispatch_writes.delete();
+      prep_writes.delete();
+      hidden_writes.delete();
       ev.occ_start = start_pending;
       start_pending = 1'b0;
       x = occasion_cycle();
@@ -709,89 +1091,26 @@ package ff_model_pkg;
       end
 
       if (active && ev.running) begin
-        // attempt end
-        if (core_busy && x == current.attempt_last + 1) begin
-          write(current, current.first.pass ? StatusFound : StatusFailed, x, ff_model_min(
-                current.attempt_last, ModelCycleMax));
-          set_free[current.set] = x;
-          core_busy = 1'b0;
-        end
+        for (int c = 0; c < num_cores; c++)
+        if (core_busy[c] && x == running[c].last_cycle + 1) attempt_end(c, x);
 
-        // dispatch
-        if (!core_busy && ready.size() > 0 && ready[0].ready <= x && core_next <= x) begin
-          ff_model_hyp h;
-          h = ready.pop_front();
-          if (counter + h.code.l_full <= deadline) begin
-            core_busy = 1'b1;
-            current = h;
-            h.attempt_start = x;
-            h.attempt_last = x + h.first.length - 1;
-            decision_next = 0;
-          end else begin
-            write(h, StatusSkipped, x, counter);
-            set_free[h.set] = x + 1;
-            core_next = x + 1;
-          end
-        end
+        if (abort_time == now && abort_target == occ && !aborting) take_abort(x, counter);
 
-        // prep stage
-        if (prep_next < hyps.size() && x >= prep_earliest && rob.size() < ModelRobDepth) begin
-          ff_model_hyp h;
-          bit taken;
-          h = hyps[prep_next];
-          taken = 1'b1;
-          if (!h.valid) begin
-            rob.push_back(h);
-            write(h, StatusInvalid, x, counter);
-            prep_earliest = x + 1;
-          end else if (counter > deadline) begin
-            rob.push_back(h);
-            write(h, StatusSkipped, x, counter);
-            prep_earliest = x + 1;
-          end else if (set_free[next_set] <= x) begin
-            rob.push_back(h);
-            h.set = next_set;
-            set_free[next_set] = ModelNever;
-            next_set = 1 - next_set;
-            h.prep_start = x;
-            h.ready = x + prep_cycles(LevelWidth'(h.level));
-            ready.push_back(h);
-            prep_earliest = h.ready;
-            ev.prep_start = 1'b1;
-            ev.prep_hyp   = h.index;
-          end else begin
-            taken = 1'b0;
-          end
-          if (taken) begin
-            prep_next++;
-            if (prep_next == hyps.size() && any_valid) bank_release_cycle = prep_earliest - 1;
-          end
-        end
-        if (!any_valid && x == 1) bank_release_cycle = 1;
-        if (x == bank_release_cycle) ev.bank_release = 1'b1;
+        if (!aborting) for (int c = 0; c < num_cores; c++) dispatch(c, x, counter);
 
-        // attempt in flight
-        if (core_busy) begin
-          int stop_cycle;
-          stop_cycle = current.attempt_start + 1 + current.first.steps;
-          ev.hyp = current.index;
-          if (x == current.attempt_start) ev.attempt_start = 1'b1;
-          if (decision_next < current.first.decisions.size() &&
-              current.attempt_start + 1 + current.first.decisions[decision_next].step == x) begin
-            ev.decision = 1'b1;
-            ev.dec = current.first.decisions[decision_next];
-            decision_next++;
-          end
-          if (x > stop_cycle) ev.decision_free = 1'b1;
-          if (x == current.attempt_last) begin
-            ev.attempt_stop = 1'b1;
-            ev.pass = current.first.pass;
-            ev.stop_bit = current.first.stop_bit;
-          end
-        end
+        prep(x, counter);
+
+        if (!any_valid && x == 1) release_bank(x);
+        if (x == release_plan) release_bank(x);
+
+        for (int c = 0; c < num_cores; c++) core_events(c, x);
+      end
+      if (abort_time == now) begin
+        abort_time   = -1;
+        abort_target = null;
       end
 
-      // retire into the sink
+      // retire into the duplicate check
       if (retire) begin
         if (rob.size() == 0 || !rob[0].written || rob[0].write_time >= now) begin
           $error("model: retire with no written record at the head of the reorder buffer");
@@ -799,11 +1118,20 @@ package ff_model_pkg;
           ff_model_hyp h;
           h = rob.pop_front();
           ev.retire = 1'b1;
-          ev.retired = h.record;
-          if (active && h.index == hyps.size() - 1 && h.record.occasion == occ.number)
-            last_retire_cycle = x;
+          ev.retired_rob = h.record;
+          ev.retired = dup.apply(h.record);
+          h.sink_record = ev.retired;
+          if (active && hyps.size() != 0 && h == hyps[hyps.size()-1]) last_retire_cycle = x;
         end
       end
+
+      foreach (attempt_writes[i]) ev.writes.push_back(attempt_writes[i]);
+      foreach (dispatch_writes[i]) ev.writes.push_back(dispatch_writes[i]);
+      foreach (prep_writes[i]) ev.writes.push_back(prep_writes[i]);
+      ev.record_write = ev.writes.size() != 0;
+      if (ev.record_write) ev.record_hyp = int'(ev.writes[0].hyp);
+      foreach (hidden_writes[i]) ev.writes.push_back(hidden_writes[i]);
+      ev.mirror();
       now++;
     endfunction
 
@@ -822,11 +1150,12 @@ package ff_model_pkg;
 
   // one occasion from an empty reorder buffer; retire cycles are occasion cycles
   function automatic int ff_model_run_occasion(
-      input ff_model_occasion occ, input int retire_cycles[$], input int max_cycles = 2000000);
+      input ff_model_occasion occ, input int retire_cycles[$], input int max_cycles = 2000000,
+      input int num_cores = 1);
     ff_model_sched sched;
     bit automatic_sink;
     int next;
-    sched = new();
+    sched = new(num_cores);
     automatic_sink = retire_cycles.size() == 0;
     next = 0;
     sched.start(occ);

@@ -83,7 +83,7 @@ module tb_model_selftest;
   // encoder of the transmitter: crc, rnti scrambling, interleaving, polar transform, rate matching
   function automatic void encode(input ff_model_code code, input bit [AMax-1:0] payload,
                                  input bit [15:0] rnti, output bit u[NMax], output byte e_llrs[$],
-                                 input int magnitude);
+                                 input int magnitude, input int invert_role = -1);
     bit [23:0] parity;
     bit c[KMax];
     bit x[NMax];
@@ -94,6 +94,7 @@ module tb_model_selftest;
     for (int i = 8; i < 24; i++) parity[i] ^= rnti[15-(i-8)];
     for (int j = 0; j < code.a; j++) c[j] = payload[j];
     for (int i = 0; i < 24; i++) c[code.a+i] = parity[i];
+    if (invert_role >= 0) c[invert_role] = !c[invert_role];
     ff_model_roles(code.k, pi);
     foreach (u[i]) u[i] = 1'b0;
     foreach (code.info_bits[k]) u[code.info_bits[k]] = c[pi[k]];
@@ -572,6 +573,698 @@ module tb_model_selftest;
     check(decisions == 0, "decisions reported up to the stop bit");
   endtask
 
+  typedef struct {
+    int cycle;
+    int core;
+    int hyp;
+    int retry;
+  } mark_t;
+
+  mark_t starts[$];
+  mark_t stops[$];
+  mark_t cut_short[$];
+  mark_t shown[$];
+  int abort_marks[$];
+  int release_marks[$];
+  int decisions;
+
+  function automatic void trace_clear();
+    starts.delete();
+    stops.delete();
+    cut_short.delete();
+    shown.delete();
+    abort_marks.delete();
+    release_marks.delete();
+    decisions = 0;
+  endfunction
+
+  function automatic void trace(ff_model_sched sched);
+    ff_model_events ev;
+    ev = sched.ev;
+    for (int c = 0; c < MaxCores; c++) begin
+      mark_t m;
+      m = '{cycle: ev.cycle, core: c, hyp: ev.core[c].hyp, retry: ev.core[c].retry};
+      if (ev.core[c].attempt_start) starts.push_back(m);
+      if (ev.core[c].attempt_stop) stops.push_back(m);
+      if (ev.core[c].attempt_abort) cut_short.push_back(m);
+      if (ev.core[c].decision) begin
+        ff_model_attempt at;
+        ff_model_decision_t d;
+        at = sched.hyps[ev.core[c].hyp].attempts[ev.core[c].retry];
+        d  = ev.core[c].dec;
+        check(at.start_cycle + 1 + d.step == ev.cycle && d.step <= at.steps,
+              "decision in cycle t + 1 + q, up to the stop bit");
+        decisions++;
+      end
+      if (c >= sched.num_cores)
+        check(!ev.core[c].busy && !ev.core[c].decision, "a missing core shows nothing");
+    end
+    if (ev.record_write)
+      shown.push_back('{cycle: ev.cycle, core: 0, hyp: ev.record_hyp, retry: 0});
+    if (ev.occ_abort) abort_marks.push_back(ev.cycle);
+    if (ev.bank_release) release_marks.push_back(ev.cycle);
+    check(
+        ev.attempt_start == ev.core[0].attempt_start && ev.hyp == ev.core[0].hyp &&
+            ev.retry == ev.core[0].retry && ev.attempt_abort == ev.core[0].attempt_abort,
+        "flat members repeat core 0");
+  endfunction
+
+  // runs one occasion with the ideal sink; an ABORT of abort_number is written in cycle abort_w
+  function automatic int run_traced(input ff_model_sched sched, input ff_model_occasion occ,
+                                    input int abort_w, input int abort_number, output bit accepted);
+    trace_clear();
+    sched.start(occ);
+    accepted = 1'b0;
+    for (int x = 0; x < 60000; x++) begin
+      if (x == abort_w) accepted = sched.abort(OccWidth'(abort_number));
+      sched.step_auto();
+      trace(sched);
+      if (sched.finish_cycle >= 0 && sched.rob.size() == 0 && x > abort_w + 2)
+        return sched.finish_cycle;
+    end
+    check(0, "occasion did not finish");
+    return -1;
+  endfunction
+
+  function automatic ff_model_occasion new_occasion(int num_cce, int a, int retries, int deadline);
+    ff_model_occasion occ;
+    occ = new();
+    occ.number = 8'd9;
+    occ.num_cce = num_cce;
+    occ.stamp = '{slot: 8'd40, symbol: 4'd11};
+    occ.set.deadline = cycle_t'(deadline);
+    occ.set.retries = RetryWidth'(retries);
+    occ.set.size[0] = '{valid: 1'b1, a: 8'(a)};
+    occ.set.rnti[0] = '{enable: 1'b1, rnti: 16'hFFFF};
+    occ.set.rnti[3] = '{enable: 1'b1, rnti: 16'h1234};
+    return occ;
+  endfunction
+
+  function automatic void transmit(ff_model_occasion occ, int start_cce, byte e_llrs[$]);
+    foreach (e_llrs[k]) occ.llr[CceLlrs*start_cce+k] = e_llrs[k];
+  endfunction
+
+  function automatic void add_noise(ref byte e_llrs[$]);
+    foreach (e_llrs[k]) begin
+      int noisy;
+      noisy = int'(e_llrs[k]) + int'($urandom_range(0, 8)) + int'($urandom_range(0, 8)) - 8;
+      e_llrs[k] = byte'(ff_model_max(-32, ff_model_min(31, noisy)));
+    end
+  endfunction
+
+  // one noiseless DCI per candidate, under an RNTI that is not in the table
+  function automatic ff_model_occasion wrong_rnti_occasion(int count, int retries);
+    ff_model_occasion occ;
+    occ = new_occasion(4 * count, AMax, retries, ModelCycleMax);
+    for (int c = 0; c < count; c++) begin
+      ff_model_code code;
+      bit [AMax-1:0] payload;
+      bit u[NMax];
+      byte e_llrs[$];
+      code = new(4, AMax);
+      random_payload(AMax, payload);
+      encode(code, payload, 16'hBEEF, u, e_llrs, 20);
+      transmit(occ, 4 * c, e_llrs);
+      occ.set.cand[c] = '{level: 5'd4, start_cce: 7'(4 * c), size_mask: 4'b0001};
+    end
+    return occ;
+  endfunction
+
+  function automatic bit all_fail(ff_model_occasion occ);
+    occ.expand();
+    foreach (occ.hyps[h]) if (occ.hyps[h].outcome != StatusFailed) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic ff_model_occasion failing_occasion(int count, int retries);
+    for (int draw = 0; draw < 20; draw++) begin
+      ff_model_occasion occ;
+      occ = wrong_rnti_occasion(count, retries);
+      if (all_fail(occ)) return occ;
+    end
+    check(0, "no occasion in which every attempt fails");
+    return null;
+  endfunction
+
+  function automatic void check_aborted(ff_model_hyp h, int cycle, string tag);
+    ff_record_t r;
+    r = h.record;
+    check(
+        r.status == StatusAborted && h.write_cycle == cycle && int'(r.cycle) == cycle &&
+          r.attempts == 0 && r.stop_bit == 0 && r.flip_bit == 0 && r.rnti_idx == 0 &&
+          r.payload == '0 && int'(r.hyp) == h.index && r.occasion == 9 && r.slot == 40,
+        $sformatf(
+        "%s: hyp %0d record status %0d written %0d, expected ABORTED in %0d",
+        tag,
+        h.index,
+        r.status,
+        h.write_cycle,
+        cycle
+        ));
+  endfunction
+
+  function automatic bit has_mark(mark_t marks[$], int cycle, int core, int hyp, int retry);
+    foreach (marks[i])
+    if (marks[i].cycle == cycle && marks[i].core == core && marks[i].hyp == hyp &&
+        marks[i].retry == retry)
+      return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // a noisy DCI whose first attempt fails and whose retry min_retry or later passes
+  function automatic ff_model_occasion find_rescue(
+      input int min_retry, output bit [AMax-1:0] payload, output bit u[NMax]);
+    for (int draw = 0; draw < 20000; draw++) begin
+      ff_model_occasion occ;
+      ff_model_code code;
+      byte e_llrs[$];
+      ff_model_hyp h;
+      code = new(4, 40);
+      random_payload(40, payload);
+      encode(code, payload, 16'h1234, u, e_llrs, 3);
+      add_noise(e_llrs);
+      occ = new_occasion(8, 40, 8, ModelCycleMax);
+      occ.set.cand[0] = '{level: 5'd4, start_cce: 7'd0, size_mask: 4'b0001};
+      transmit(occ, 0, e_llrs);
+      occ.expand();
+      h = occ.hyps[0];
+      if (!h.first.pass && h.outcome == StatusFound && h.attempts.size() > min_retry) return occ;
+    end
+    check(0, "no DCI rescued by a late retry");
+    return null;
+  endfunction
+
+  task automatic test_retries();
+    ff_model_occasion occ;
+    ff_model_sched sched;
+    ff_model_hyp h;
+    bit [AMax-1:0] payload;
+    bit u[NMax];
+    int last;
+    int flip;
+    int pass_start;
+    int lfull;
+    bit accepted;
+    string tag;
+
+    occ = find_rescue(2, payload, u);
+    h = occ.hyps[0];
+    last = h.attempts.size() - 1;
+    flip = h.first.flip_idx[last-1];
+    tag = $sformatf("rescue by retry %0d", last);
+
+    // the flipped decision was wrong in the first attempt
+    foreach (h.first.decisions[d]) begin
+      if (int'(h.first.decisions[d].bit_index) == flip)
+        check(h.first.decisions[d].bit_value != u[flip], {tag, ": the flip fixes a wrong bit"});
+    end
+    check(
+        h.attempts[last].pass && h.attempts[last].payload == payload &&
+            h.attempts[last].rnti_idx == 3,
+        {tag, ": passes with the sent DCI"});
+    for (int j = 1; j <= last; j++) begin
+      check(h.attempts[j].retry == j && h.attempts[j].flip_bit == h.first.flip_idx[j-1], {
+            tag, ": retry j inverts list entry j"});
+      check(h.attempts[j].flip_idx.size() == 0, {tag, ": a retry keeps no list"});
+      if (j < last) check(!h.attempts[j].pass, {tag, ": retries stop at the first pass"});
+    end
+
+    // alone on one core, each retry starts right after the previous attempt
+    sched = new();
+    void'(run_traced(sched, occ, -1, 0, accepted));
+    h = occ.hyps[0];
+    check(h.made == last + 1, {tag, ": attempts made"});
+    check(h.attempts[0].ready_cycle == 73 && h.attempts[0].start_cycle == 73, {tag, ": first"});
+    for (int j = 0; j <= last; j++) begin
+      ff_model_attempt at;
+      at = h.attempts[j];
+      if (j > 0) begin
+        check(at.ready_cycle == h.attempts[j-1].last_cycle + 1, {tag, ": retry ready"});
+        check(at.start_cycle == at.ready_cycle, {tag, ": retry starts when ready"});
+      end
+      check(at.last_cycle == at.start_cycle + at.length - 1 && !at.aborted && at.core == 0, {
+            tag, ": attempt last cycle"});
+      check(has_mark(starts, at.start_cycle, 0, 0, j), $sformatf("%s: start of retry %0d", tag, j));
+      check(has_mark(stops, at.last_cycle, 0, 0, j), $sformatf("%s: stop of retry %0d", tag, j));
+    end
+    check(starts.size() == last + 1 && stops.size() == last + 1, {tag, ": attempt events"});
+    for (int j = 0; j <= last; j++) begin
+      foreach (h.attempts[j].decisions[d])
+      if (h.attempts[j].decisions[d].step <= h.attempts[j].steps) decisions--;
+    end
+    check(decisions == 0, {tag, ": every decision of every attempt is reported"});
+    check(
+        h.record.status == StatusFound && h.record.attempts == last + 1 &&
+          int'(h.record.flip_bit) == flip && int'(h.record.stop_bit) == h.attempts[last].stop_bit &&
+          int'(h.record.cycle) == h.attempts[last].last_cycle && h.record.rnti_idx == 3 &&
+          h.record.payload == payload && h.write_cycle == h.attempts[last].last_cycle + 1,
+        {tag, ": FOUND record"});
+    check(h.sink_record == h.record, {tag, ": passes the duplicate check unchanged"});
+
+    // the passing retry just fits, then misses by one cycle
+    pass_start = h.attempts[last].start_cycle;
+    lfull = h.code.l_full;
+    occ.set.deadline = cycle_t'(pass_start + lfull);
+    sched = new();
+    void'(run_traced(sched, occ, -1, 0, accepted));
+    h = occ.hyps[0];
+    check(h.record.status == StatusFound && h.made == last + 1, {tag, ": fits the deadline"});
+    occ.set.deadline = cycle_t'(pass_start + lfull - 1);
+    sched = new();
+    void'(run_traced(sched, occ, -1, 0, accepted));
+    h = occ.hyps[0];
+    check(
+        h.record.status == StatusRetriesCut && h.made == last && h.record.attempts == last &&
+          int'(h.record.stop_bit) == h.attempts[last-1].stop_bit &&
+          int'(h.record.flip_bit) == h.first.flip_idx[last-2] && h.write_cycle == pass_start &&
+          int'(h.record.cycle) == pass_start && h.record.payload == '0 && h.record.rnti_idx == 0,
+        $sformatf(
+        "%s: RETRIES_CUT one cycle short (status %0d attempts %0d written %0d)",
+        tag,
+        h.record.status,
+        h.record.attempts,
+        h.write_cycle
+        ));
+    check(shown.size() == 1 && shown[0].cycle == pass_start, {tag, ": a cut is shown"});
+    check(stops.size() == last && stops[$].cycle < pass_start, {tag, ": no attempt after the cut"});
+
+    // T limits the retries
+    occ.set.deadline = cycle_t'(ModelCycleMax);
+    occ.set.retries = RetryWidth'(last - 1);
+    sched = new();
+    void'(run_traced(sched, occ, -1, 0, accepted));
+    h = occ.hyps[0];
+    check(
+        h.record.status == StatusFailed && h.made == last && h.record.attempts == last &&
+            int'(h.record.cycle) == h.attempts[last-1].last_cycle,
+        {tag, ": FAILED after T retries"});
+  endtask
+
+  task automatic test_short_list();
+    ff_model_code code;
+    int found;
+    code  = new(4, 12);
+    found = 0;
+    check(code.role[code.info_bits[5]] == 12, "A = 12: CRC bit 0 is the sixth decision");
+    for (int draw = 0; draw < 40 && found == 0; draw++) begin
+      ff_model_occasion occ;
+      ff_model_sched sched;
+      ff_model_hyp h;
+      bit [AMax-1:0] payload;
+      bit u[NMax];
+      byte e_llrs[$];
+      bit accepted;
+      random_payload(12, payload);
+      encode(code, payload, 16'h1234, u, e_llrs, 20, 12);
+      occ = new_occasion(4, 12, 8, ModelCycleMax);
+      occ.set.cand[0] = '{level: 5'd4, start_cce: 7'd0, size_mask: 4'b0001};
+      transmit(occ, 0, e_llrs);
+      occ.expand();
+      h = occ.hyps[0];
+      check(!h.first.pass && h.first.stop_bit == code.info_bits[5], "stop at CRC bit 0");
+      check(h.first.flip_idx.size() == 6, $sformatf(
+            "six decisions offered, list of %0d", h.first.flip_idx.size()));
+      if (h.outcome != StatusFailed) continue;
+      found = 1;
+      sched = new();
+      void'(run_traced(sched, occ, -1, 0, accepted));
+      h = occ.hyps[0];
+      check(
+          h.made == 7 && h.record.status == StatusFailed && h.record.attempts == 7 &&
+            int'(h.record.flip_bit) == h.first.flip_idx[5] &&
+            int'(h.record.stop_bit) == h.attempts[6].stop_bit,
+          $sformatf(
+          "short list: FAILED after 6 retries (made %0d, status %0d)", h.made, h.record.status));
+    end
+    check(found != 0, "short list: every draw passed a retry");
+  endtask
+
+  task automatic test_alternation();
+    ff_model_occasion occ;
+    ff_model_sched sched;
+    bit accepted;
+    int order_hyp[$];
+    int order_retry[$];
+
+    // one core, two sets, T = 2
+    occ = failing_occasion(2, 2);
+    foreach (occ.hyps[h]) check(occ.hyps[h].first.length > 80, "first attempts outlast a prep");
+    sched = new();
+    void'(run_traced(sched, occ, -1, 0, accepted));
+    order_hyp   = '{0, 1, 0, 1, 0, 1};
+    order_retry = '{0, 0, 1, 1, 2, 2};
+    check(starts.size() == 6, "one core: six attempts");
+    foreach (starts[i]) begin
+      ff_model_attempt at;
+      check(starts[i].hyp == order_hyp[i] && starts[i].retry == order_retry[i], $sformatf(
+            "one core: attempt %0d is hyp %0d retry %0d", i, starts[i].hyp, starts[i].retry));
+      at = occ.hyps[starts[i].hyp].attempts[starts[i].retry];
+      if (i > 0)
+        check(at.start_cycle == ff_model_max(at.ready_cycle, stops[i-1].cycle + 1),
+              "one core: start when ready and free");
+    end
+    check(occ.hyps[0].set == 0 && occ.hyps[1].set == 1, "one core: set 0, then set 1");
+    foreach (occ.hyps[h])
+      check(occ.hyps[h].record.status == StatusFailed && occ.hyps[h].record.attempts == 3,
+            "one core: FAILED after T retries");
+
+    // retry 1 of hyp 0 and the first attempt of hyp 1 both ready in cycle 145
+    occ = new_occasion(2, 25, 2, ModelCycleMax);
+    for (int c = 0; c < 2; c++) begin
+      ff_model_code code;
+      bit [AMax-1:0] payload;
+      bit u[NMax];
+      byte e_llrs[$];
+      code = new(1, 25);
+      random_payload(25, payload);
+      encode(code, payload, 16'h1234, u, e_llrs, 20, 25 + 4);
+      transmit(occ, c, e_llrs);
+      occ.set.cand[c] = '{level: 5'd1, start_cce: 7'(c), size_mask: 4'b0001};
+    end
+    sched = new();
+    void'(run_traced(sched, occ, -1, 0, accepted));
+    check(
+        occ.hyps[0].first.length == 72 && occ.hyps[1].attempts[0].ready_cycle == 145 &&
+            occ.hyps[0].attempts[1].ready_cycle == 145,
+        "tie: both ready in cycle 145");
+    check(
+        starts.size() >= 3 && starts[1].hyp == 0 && starts[1].retry == 1 && starts[1].cycle == 145 &&
+            starts[2].hyp == 1 && starts[2].retry == 0,
+        "tie: the earlier hypothesis goes first");
+
+    // two cores, four hypotheses
+    occ = failing_occasion(4, 2);
+    foreach (occ.hyps[h]) check(occ.hyps[h].first.length > 150, "first attempts outlast two preps");
+    sched = new(2);
+    void'(run_traced(sched, occ, -1, 0, accepted));
+    check(occ.hyps[0].core == 0 && occ.hyps[0].set == 0 && occ.hyps[0].prep_start == 1,
+          "two cores: hyp 0");
+    check(occ.hyps[1].core == 1 && occ.hyps[1].set == 0 && occ.hyps[1].prep_start == 73,
+          "two cores: hyp 1 to the core with more free sets");
+    check(occ.hyps[2].core == 0 && occ.hyps[2].set == 1 && occ.hyps[2].prep_start == 145,
+          "two cores: hyp 2 to core 0 on a tie");
+    check(occ.hyps[3].core == 1 && occ.hyps[3].set == 1 && occ.hyps[3].prep_start == 217,
+          "two cores: hyp 3");
+    check(occ.hyps[1].attempt_start == 145 && occ.hyps[0].attempts[0].last_cycle > 145,
+          "two cores: attempts overlap");
+    for (int c = 0; c < 2; c++) begin
+      int seen;
+      seen = 0;
+      order_hyp = c == 0 ? '{0, 2, 0, 2, 0, 2} : '{1, 3, 1, 3, 1, 3};
+      foreach (starts[i]) begin
+        if (starts[i].core != c) continue;
+        check(starts[i].hyp == order_hyp[seen] && starts[i].retry == order_retry[seen], $sformatf(
+              "core %0d: attempt %0d is hyp %0d retry %0d", c, seen, starts[i].hyp, starts[i].retry
+              ));
+        seen++;
+      end
+      check(seen == 6, $sformatf("core %0d: six attempts", c));
+    end
+  endtask
+
+  // a skip at dispatch is shown before the prep stage's record of the same cycle
+  task automatic test_write_order();
+    ff_model_occasion occ;
+    ff_model_sched sched;
+    bit accepted;
+    occ = failing_occasion(2, 0);
+    occ.set.deadline = cycle_t'(72);
+    sched = new();
+    void'(run_traced(sched, occ, -1, 0, accepted));
+    check(
+        occ.hyps[0].record.status == StatusSkipped && occ.hyps[0].write_cycle == 73 &&
+          occ.hyps[1].record.status == StatusSkipped && occ.hyps[1].write_cycle == 73,
+        "skip at dispatch and skip in the prep stage in one cycle");
+    check(shown.size() == 1 && shown[0].cycle == 73 && shown[0].hyp == 0,
+          "the dispatch skip is shown");
+  endtask
+
+  task automatic test_abort();
+    ff_model_occasion occ;
+    ff_model_sched sched;
+    bit accepted;
+    int finish;
+    int end0;
+    int ta;
+
+    // during the prep of hyp 0
+    occ = failing_occasion(3, 2);
+    sched = new();
+    finish = run_traced(sched, occ, 10, 9, accepted);
+    check(accepted && abort_marks.size() == 1 && abort_marks[0] == 12, "abort in prep: ta");
+    check_aborted(occ.hyps[0], 12, "abort in prep");
+    check_aborted(occ.hyps[1], 13, "abort in prep");
+    check_aborted(occ.hyps[2], 14, "abort in prep");
+    check(shown.size() == 2 && shown[0].cycle == 13 && shown[1].cycle == 14,
+          "abort in prep: ABORTED of a set holder is not shown");
+    check(release_marks.size() == 1 && release_marks[0] == 12, "abort in prep: bank release");
+    check(starts.size() == 0 && finish == 15 && sched.abort_cycle == 12, "abort in prep: finish");
+
+    // during the first attempt of hyp 0, while hyp 1 is prepped
+    sched  = new();
+    finish = run_traced(sched, occ, 100, 9, accepted);
+    check(accepted && cut_short.size() == 1 && has_mark(cut_short, 102, 0, 0, 0),
+          "abort in a first attempt: attempt_abort");
+    check(starts.size() == 1 && stops.size() == 0, "abort in a first attempt: no stop");
+    check(occ.hyps[0].attempts[0].aborted && occ.hyps[0].attempts[0].last_cycle == 102,
+          "abort in a first attempt: attempt ended in ta");
+    check_aborted(occ.hyps[0], 102, "abort in a first attempt");
+    check_aborted(occ.hyps[1], 102, "abort in a first attempt");
+    check_aborted(occ.hyps[2], 103, "abort in a first attempt");
+    check(shown.size() == 1 && shown[0].hyp == 2 && release_marks[0] == 102 && finish == 104,
+          "abort in a first attempt: shown records and release");
+
+    // during retry 1 of hyp 0, with hyp 1 waiting for its retry and hyp 2 waiting for a set
+    sched = new();
+    void'(run_traced(sched, occ, -1, 0, accepted));
+    ta = occ.hyps[0].attempts[1].start_cycle + 20;
+    check(occ.hyps[1].attempts[0].last_cycle < ta && occ.hyps[2].prep_start > ta,
+          "abort in a retry: set-up");
+    sched  = new();
+    finish = run_traced(sched, occ, ta - 2, 9, accepted);
+    check(accepted && has_mark(cut_short, ta, 0, 0, 1), "abort in a retry: attempt_abort");
+    check(occ.hyps[0].made == 2 && occ.hyps[0].attempts[1].aborted, "abort in a retry: attempts");
+    check_aborted(occ.hyps[0], ta, "abort in a retry");
+    check_aborted(occ.hyps[1], ta, "abort in a retry");
+    check_aborted(occ.hyps[2], ta, "abort in a retry");
+    check(shown.size() == 1 && shown[0].cycle == ta && shown[0].hyp == 2,
+          "abort in a retry: the prep stage's record is shown");
+    check(release_marks.size() == 1 && release_marks[0] == ta && finish == ta + 1,
+          "abort in a retry: release and finish");
+
+    // a verdict in ta - 1 that leads to a retry is lost
+    sched = new();
+    void'(run_traced(sched, occ, -1, 0, accepted));
+    end0  = occ.hyps[0].attempts[0].last_cycle;
+    sched = new();
+    void'(run_traced(sched, occ, end0 - 1, 9, accepted));
+    check(stops.size() == 1 && cut_short.size() == 0, "verdict in ta - 1: the attempt stops");
+    check_aborted(occ.hyps[0], end0 + 1, "verdict in ta - 1 leading to a retry");
+    check(occ.hyps[0].made == 1 && !occ.hyps[0].attempts[0].aborted,
+          "verdict in ta - 1: the attempt is whole");
+
+    // an attempt whose last cycle is ta shows no stop
+    sched = new();
+    void'(run_traced(sched, occ, end0 - 2, 9, accepted));
+    check(stops.size() == 0 && has_mark(cut_short, end0, 0, 0, 0),
+          "last cycle in ta: ended by the abort");
+    check_aborted(occ.hyps[0], end0, "last cycle in ta");
+
+    // a verdict in ta - 1 that ends its hypothesis keeps its record
+    occ.set.retries = '0;
+    sched = new();
+    void'(run_traced(sched, occ, end0 - 1, 9, accepted));
+    check(occ.hyps[0].record.status == StatusFailed && occ.hyps[0].write_cycle == end0 + 1,
+          "verdict in ta - 1 ending the hypothesis: FAILED kept");
+    check_aborted(occ.hyps[1], end0 + 1, "verdict in ta - 1 ending the hypothesis");
+    check_aborted(occ.hyps[2], end0 + 1, "verdict in ta - 1 ending the hypothesis");
+    check(shown.size() == 1 && shown[0].cycle == end0 + 1 && shown[0].hyp == 0,
+          "the attempt record is shown before the prep stage's");
+
+    // the cycle of the last record, after it, the start cycle and another number
+    occ.set.retries = RetryWidth'(2);
+    sched = new();
+    finish = run_traced(sched, occ, -1, 0, accepted);
+    sched = new();
+    void'(run_traced(sched, occ, finish - 1, 9, accepted));
+    check(
+        accepted && abort_marks.size() == 0 && cut_short.size() == 0 &&
+            occ.hyps[2].record.status == StatusFailed,
+        "abort in the last write cycle: no effect");
+    sched = new();
+    void'(run_traced(sched, occ, finish, 9, accepted));
+    check(!accepted, "abort of a finished occasion is ignored");
+    sched = new();
+    void'(run_traced(sched, occ, 0, 9, accepted));
+    check(!accepted && abort_marks.size() == 0, "abort in the start cycle is ignored");
+    sched = new();
+    void'(run_traced(sched, occ, 50, 8, accepted));
+    check(!accepted && abort_marks.size() == 0, "abort of another occasion is ignored");
+
+    // after the bank was released, with a second abort on the way
+    ta = occ.hyps[2].prep_start + 100;
+    check(occ.hyps[2].attempts[0].start_cycle > ta, "late abort: set-up");
+    sched = new();
+    trace_clear();
+    sched.start(occ);
+    for (int x = 0; x <= ta + 4; x++) begin
+      if (x == ta - 2) check(sched.abort(8'd9), "late abort accepted");
+      if (x == ta - 1) check(sched.abort(8'd9), "second abort accepted");
+      sched.step_auto();
+      trace(sched);
+    end
+    check(abort_marks.size() == 1 && abort_marks[0] == ta, "late abort: one ta");
+    check(release_marks.size() == 1 && release_marks[0] == occ.hyps[2].prep_start + 71,
+          "late abort: no second release");
+    check_aborted(occ.hyps[2], ta, "late abort");
+    check(sched.finish_cycle == ta + 1, "late abort: finish");
+
+    // two cores end their attempts together
+    occ = failing_occasion(4, 2);
+    sched = new(2);
+    finish = run_traced(sched, occ, 198, 9, accepted);
+    check(has_mark(cut_short, 200, 0, 0, 0) && has_mark(cut_short, 200, 1, 1, 0),
+          "two cores: both attempts ended");
+    for (int h = 0; h < 3; h++) check_aborted(occ.hyps[h], 200, "two cores");
+    check_aborted(occ.hyps[3], 201, "two cores");
+  endtask
+
+  // abort while the reorder buffer is full waits for room
+  task automatic test_abort_full();
+    ff_model_occasion occ;
+    ff_model_sched sched;
+    occ = new_occasion(8, 40, 0, ModelCycleMax);
+    for (int c = 0; c < 10; c++)
+      occ.set.cand[c] = '{level: 5'd3, start_cce: 7'd0, size_mask: 4'b0001};
+    sched = new();
+    sched.start(occ);
+    for (int x = 0; x < 40; x++) begin
+      if (x == 10) check(sched.abort(8'd9), "abort with a full reorder buffer");
+      sched.step(x == 20 || x == 30);
+    end
+    check(occ.hyps[7].record.status == StatusInvalid && occ.hyps[7].write_cycle == 8,
+          "full: records before the abort");
+    check_aborted(occ.hyps[8], 21, "full");
+    check_aborted(occ.hyps[9], 31, "full");
+    check(sched.bank_release_cycle == 1, "full: released in cycle 1 without a valid hypothesis");
+  endtask
+
+  function automatic ff_record_t found(int hyp, int level, int start_cce, int size_idx,
+                                       int rnti_idx, bit [AMax-1:0] payload, int occasion = 1);
+    ff_record_t r;
+    r = '0;
+    r.status = StatusFound;
+    r.occasion = OccWidth'(occasion);
+    r.hyp = HypWidth'(hyp);
+    r.level = LevelWidth'(level);
+    r.start_cce = CceWidth'(start_cce);
+    r.size_idx = SizeIdxWidth'(size_idx);
+    r.rnti_idx = RntiIdxWidth'(rnti_idx);
+    r.payload = payload;
+    return r;
+  endfunction
+
+  task automatic test_duplicates();
+    ff_model_dup dup;
+    ff_record_t r;
+    ff_record_t out;
+    bit [AMax-1:0] payload;
+    bit [AMax-1:0] other;
+    payload = {AMax{1'b0}} | 140'hABCDE;
+    other = payload ^ 1;
+
+    dup = new();
+    out = dup.apply(found(0, 16, 0, 1, 2, payload));
+    check(out.status == StatusFound && dup.kept.size() == 1, "first FOUND is entered");
+    out = dup.apply(found(1, 16, 0, 1, 2, payload));
+    check(out.status == StatusFound && dup.kept.size() == 2, "same L is not a duplicate");
+    out = dup.apply(found(2, 8, 16, 1, 2, payload));
+    check(out.status == StatusFound && dup.kept.size() == 3, "disjoint ranges");
+    r = found(3, 8, 8, 1, 2, payload);
+    r.cycle = 20'd777;
+    r.attempts = 4'd3;
+    out = dup.apply(r);
+    check(
+        out.status == StatusDuplicate && out.kept_hyp == 0 && out.cycle == 777 &&
+            out.attempts == 3 && out.payload == payload && dup.kept.size() == 3,
+        "overlap at another L: DUPLICATE of the first entry");
+    out = dup.apply(found(4, 4, 15, 1, 2, payload));
+    check(out.status == StatusDuplicate && out.kept_hyp == 0, "overlap on one CCE");
+    out = dup.apply(found(5, 4, 20, 1, 2, payload));
+    check(out.status == StatusDuplicate && out.kept_hyp == 2,
+          "first matching entry in table order");
+    out = dup.apply(found(6, 4, 24, 1, 2, payload));
+    check(out.status == StatusFound, "range s to s + L - 1");
+    out = dup.apply(found(7, 4, 0, 2, 2, payload));
+    check(out.status == StatusFound, "another size index");
+    out = dup.apply(found(8, 4, 0, 1, 3, payload));
+    check(out.status == StatusFound, "another RNTI");
+    out = dup.apply(found(9, 4, 0, 1, 2, other));
+    check(out.status == StatusFound, "another payload");
+    r = found(10, 4, 0, 1, 2, payload);
+    r.status = StatusFailed;
+    out = dup.apply(r);
+    check(out == r, "other records pass unchanged");
+    check(dup.kept.size() == 7, "seven entries");
+
+    // a full table leaves FOUND unchecked
+    for (int h = 11; h < 20; h++) void'(dup.apply(found(h, 2, 2 * h, 0, 0, payload ^ h)));
+    check(dup.kept.size() == 16, "table full");
+    out = dup.apply(found(20, 1, 0, 1, 2, payload));
+    check(out.status == StatusFound && out.unchecked && dup.kept.size() == 16,
+          "full table: unchecked, not a duplicate");
+    r = found(21, 1, 0, 1, 2, payload);
+    r.status = StatusInvalid;
+    check(dup.apply(r) == r, "full table: other records unchanged");
+
+    // occasion change and reset
+    out = dup.apply(found(0, 8, 8, 1, 2, payload, 2));
+    check(out.status == StatusFound && dup.kept.size() == 1, "a new occasion empties the table");
+    r = found(1, 8, 8, 1, 2, payload, 3);
+    r.status = StatusAborted;
+    void'(dup.apply(r));
+    out = dup.apply(found(2, 16, 0, 1, 2, payload, 3));
+    check(out.status == StatusFound && dup.kept.size() == 1, "any record changes the occasion");
+    dup.reset();
+    check(dup.kept.size() == 0, "reset");
+  endtask
+
+  // one DCI at L = 16 is found again at L = 8 on its first eight CCEs
+  task automatic test_duplicate_occasion();
+    ff_model_occasion occ;
+    ff_model_sched sched;
+    ff_model_code code;
+    bit [AMax-1:0] payload;
+    bit u[NMax];
+    byte e_llrs[$];
+    bit accepted;
+    occ = new_occasion(24, 64, 0, ModelCycleMax);
+    random_payload(64, payload);
+    code = new(16, 64);
+    encode(code, payload, 16'h1234, u, e_llrs, 20);
+    transmit(occ, 0, e_llrs);
+    code = new(8, 64);
+    encode(code, payload, 16'h1234, u, e_llrs, 20);
+    transmit(occ, 16, e_llrs);
+    occ.set.cand[0] = '{level: 5'd8, start_cce: 7'd0, size_mask: 4'b0001};
+    occ.set.cand[1] = '{level: 5'd16, start_cce: 7'd0, size_mask: 4'b0001};
+    occ.set.cand[2] = '{level: 5'd8, start_cce: 7'd16, size_mask: 4'b0001};
+    sched = new(2);
+    void'(run_traced(sched, occ, -1, 0, accepted));
+    foreach (occ.hyps[h]) begin
+      check(
+          occ.hyps[h].record.status == StatusFound && occ.hyps[h].record.payload == payload &&
+              occ.hyps[h].record.rnti_idx == 3,
+          $sformatf("dup occasion: hyp %0d FOUND", h));
+    end
+    check(occ.hyps[0].sink_record.status == StatusFound, "dup occasion: L = 8 kept");
+    check(
+        occ.hyps[1].sink_record.status == StatusDuplicate && occ.hyps[1].sink_record.kept_hyp == 0 &&
+            occ.hyps[1].sink_record.cycle == occ.hyps[1].record.cycle,
+        "dup occasion: L = 16 over the same CCEs is a DUPLICATE");
+    check(occ.hyps[2].sink_record.status == StatusFound, "dup occasion: disjoint L = 8 kept");
+  endtask
+
   function automatic logic [TdataWidth-1:0] beat_data(int base);
     logic [TdataWidth-1:0] data;
     for (int i = 0; i < BeatLlrs; i++)
@@ -638,6 +1331,14 @@ module tb_model_selftest;
     test_flips();
     test_schedule();
     test_stepped();
+    test_retries();
+    test_short_list();
+    test_alternation();
+    test_write_order();
+    test_abort();
+    test_abort_full();
+    test_duplicates();
+    test_duplicate_occasion();
     test_intake();
     $display("%0d checks, %0d errors", checks, errors);
     if (errors == 0) $display("TEST PASSED");

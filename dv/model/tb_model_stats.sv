@@ -5,6 +5,8 @@ module tb_model_stats;
 
   localparam real RatioTarget = 0.60;
   localparam int OccasionTarget = 78000;
+  localparam int OccasionTargetDual = 40000;
+  localparam int LatencyTarget = 1200;
 
   string misses[$];
 
@@ -48,14 +50,17 @@ module tb_model_stats;
     return real'(total) / draws / code.l_full;
   endfunction
 
-  // 64 hypotheses of N = 512 at K = 164, T = 0, no deadline
-  function automatic int occasion_cycles();
+  // 64 hypotheses of N = 512 at K = 164 over noise, no deadline
+  function automatic int occasion_cycles(input int num_cores, input int retries,
+                                         output int latency);
     ff_model_occasion occ;
     int retire_none[$];
+    int finish;
     occ = new();
     occ.num_cce = NumCce;
     foreach (occ.llr[i]) occ.llr[i] = byte'(int'($urandom_range(0, 62)) - 31);
     occ.set.deadline = cycle_t'(ModelCycleMax);
+    occ.set.retries  = RetryWidth'(retries);
     occ.set.size[0]  = '{valid: 1'b1, a: 8'(AMax)};
     for (int r = 0; r < NumRnti; r++) occ.set.rnti[r] = '{enable: 1'b1, rnti: 16'($urandom())};
     for (int c = 0; c < MaxHyp; c++) begin
@@ -67,7 +72,19 @@ module tb_model_stats;
           size_mask: 4'b0001
       };
     end
-    return ff_model_run_occasion(occ, retire_none);
+    finish  = ff_model_run_occasion(occ, retire_none, 2000000, num_cores);
+
+    // from the attempt's input being ready to its last cycle
+    latency = 0;
+    foreach (occ.hyps[h]) begin
+      foreach (occ.hyps[h].attempts[j]) begin
+        ff_model_attempt at;
+        at = occ.hyps[h].attempts[j];
+        if (at.start_cycle >= 0)
+          latency = ff_model_max(latency, at.last_cycle - at.ready_cycle + 1);
+      end
+    end
+    return finish;
   endfunction
 
   initial begin
@@ -78,6 +95,7 @@ module tb_model_stats;
   initial begin
     int draws;
     int cycles;
+    int latency;
     if (!$value$plusargs("draws=%d", draws)) draws = 4000;
     print_full_lengths();
 
@@ -101,11 +119,28 @@ module tb_model_stats;
                          ));
     end
 
-    cycles = occasion_cycles();
-    $display("64 hypotheses at N = 512, A = 140, T = 0: occasion finished in cycle %0d, target %0d",
-             cycles, OccasionTarget);
-    if (cycles < 0 || cycles > OccasionTarget)
-      misses.push_back($sformatf("the occasion takes %0d cycles", cycles));
+    for (int cores = 1; cores <= 2; cores++) begin
+      int target;
+      target = cores == 1 ? OccasionTarget : OccasionTargetDual;
+      cycles = occasion_cycles(cores, 0, latency);
+      $display(
+          "64 hypotheses at N = 512, A = 140, T = 0, %0d core(s): occasion finished in cycle %0d, target %0d",
+          cores, cycles, target);
+      if (cycles < 0 || cycles > target)
+        misses.push_back($sformatf("the occasion takes %0d cycles on %0d core(s)", cycles, cores));
+      for (int retries = 0; retries <= 8; retries += 8) begin
+        cycles = occasion_cycles(cores, retries, latency);
+        $display("  T = %0d, %0d core(s): largest attempt latency %0d cycles, target %0d", retries,
+                 cores, latency, LatencyTarget);
+        if (latency > LatencyTarget)
+          misses.push_back($sformatf(
+                           "an attempt takes %0d cycles from ready at T = %0d on %0d core(s)",
+                           latency,
+                           retries,
+                           cores
+                           ));
+      end
+    end
 
     foreach (misses[i]) $error("%s", misses[i]);
     if (misses.size() == 0) $display("TEST PASSED");

@@ -645,6 +645,13 @@ and change nothing, whenever they arrive. The writer issues nothing while ERR.RI
 a response is awaited. Once both are over, the staged records are issued again, the failed one first,
 so every record reaches the ring exactly once with an OKAY response and RING_WR passes it only then.
 
+A burst counts as outstanding up to and including the cycle of its write response, and the W beats of
+a burst count as accepted from the cycle after the handshake of its last beat. A burst issued in the
+cycle of an error response counts among the bursts whose responses are discarded. RING_WR, the RECORD
+and OCC_DONE events and the RING_ERROR event are all taken at the end of the response cycle, so
+RING_WR reads its new value in the same cycle in which IRQ_STATUS.RECORD or ERR.RING_ERROR first reads
+as set.
+
 A write of RING_RD with value v is accepted when ``(v - RING_RD) mod 65536 <= (RING_WR - RING_RD) mod
 65536``, and refused with PSLVERR otherwise. Writes of RING_BASE and RING_SIZE are refused with PSLVERR
 unless nothing is staged, no burst is outstanding and RING_WR equals RING_RD, and a RING_SIZE write

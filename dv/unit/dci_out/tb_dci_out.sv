@@ -22,6 +22,13 @@ module tb_dci_out;
   logic record_event;
   logic occ_done_event;
   logic busy;
+  ff_ring_cfg_t ring_cfg;
+  ff_ring_status_t ring_status;
+  ff_axi_req_t axi_req;
+  ff_axi_rsp_t axi_rsp;
+
+  assign ring_cfg = '0;
+  assign axi_rsp  = '0;
 
   ff_dci_out #(
       .Cfg(CfgUe)
@@ -34,6 +41,10 @@ module tb_dci_out;
       .win_req_i       (win_req),
       .win_rsp_o       (win_rsp),
       .level_o         (level),
+      .ring_cfg_i      (ring_cfg),
+      .ring_status_o   (ring_status),
+      .axi_req_o       (axi_req),
+      .axi_rsp_i       (axi_rsp),
       .record_event_o  (record_event),
       .occ_done_event_o(occ_done_event),
       .busy_o          (busy)
@@ -57,6 +68,10 @@ module tb_dci_out;
   int last_taken = 0;
   int done_seen = 0;
 
+  // duplicate check: takes a record when empty and offers it from the second cycle after
+  bit checking = 1'b0;
+  int check_take_cycle = 0;
+
   // writer timing by the word-cycle rule
   bit holding = 1'b0;
   int word_cycles = 0;
@@ -68,6 +83,8 @@ module tb_dci_out;
   logic [31:0] rsp_data_exp;
 
   always @(posedge clk) begin
+    bit offered;
+    bit writer_free;
     cycle++;
     if (cycle > WatchdogCycles) begin
       fail("watchdog expired");
@@ -95,9 +112,16 @@ module tb_dci_out;
         fail($sformatf("level %0d, expected %0d", level, entered - popped));
       end
 
+      // the ring side stays quiet in this build
+      if (ring_status != '0 || axi_req != '0) fail("ring outputs not zero in the fifo build");
+
+      // busy and ready by the duplicate check and writer rules
+      if (busy != (checking || holding)) fail("busy differs from the holding rules");
+      if (rec_ready == checking) fail("ready differs from the duplicate check rule");
+      offered = checking && cycle >= check_take_cycle + 2;
+      writer_free = !holding;
+
       // writer rule: eight word cycles with room and no window read
-      if (busy != holding) fail("busy differs from the holding rule");
-      if (rec_ready == holding) fail("ready differs from the holding rule");
       if (holding) begin
         if (level < FifoRecords && !win_req.valid) word_cycles++;
         if (word_cycles == RecordWords) begin
@@ -105,9 +129,14 @@ module tb_dci_out;
           expect_event = cycle + 1;
         end
       end
-      if (rec_valid && rec_ready) begin
+      if (offered && writer_free) begin
         holding = 1'b1;
         word_cycles = 0;
+        checking = 1'b0;
+      end
+      if (rec_valid && rec_ready) begin
+        checking = 1'b1;
+        check_take_cycle = cycle;
         taken++;
         if (rec.last) last_taken++;
       end
@@ -130,25 +159,52 @@ module tb_dci_out;
   // record source
   int send_gap_max = 3;
   int records_to_send = 0;
+
+  task automatic offer();
+    ff_rec_t r;
+    for (int w = 0; w < RecordWords; w++) r.record[32*w+:32] = $urandom;
+    // found records may be changed by the duplicate check, which has its own test
+    if (r.record.status == StatusFound) r.record.status = StatusFailed;
+    r.last = $urandom_range(3) == 0;
+    rec = r;
+    rec_valid = 1'b1;
+    sent_q.push_back(r);
+    records_to_send--;
+  endtask
+
   initial begin
     rec = '0;
     rec_valid = 1'b0;
     @(posedge rst_n);
     forever begin
       @(posedge clk);
-      if (rec_valid && rec_ready) rec_valid <= 1'b0;
+      if (rec_valid && rec_ready && rst_n) rec_valid <= 1'b0;
       #1;
-      if (!rec_valid && records_to_send > 0 && $urandom_range(send_gap_max) == 0) begin
-        ff_rec_t r;
-        for (int w = 0; w < RecordWords; w++) r.record[32*w+:32] = $urandom;
-        r.last = $urandom_range(3) == 0;
-        rec = r;
-        rec_valid = 1'b1;
-        sent_q.push_back(r);
-        records_to_send--;
-      end
+      if (!rst_n) rec_valid = 1'b0;
+      else if (!rec_valid && records_to_send > 0 && $urandom_range(send_gap_max) == 0) offer();
     end
   end
+
+  // reset empties the sink and drops the record on offer
+  always @(negedge rst_n) begin
+    sent_q.delete();
+    entered = 0;
+    popped = 0;
+    taken = 0;
+    last_taken = 0;
+    done_seen = 0;
+    checking = 1'b0;
+    holding = 1'b0;
+    word_cycles = 0;
+    expect_event = 0;
+    rsp_due = 1'b0;
+  end
+
+  task automatic check_counts();
+    if (entered != taken) fail($sformatf("%0d records taken, %0d entered", taken, entered));
+    if (done_seen != last_taken) fail("occasion-done events differ from last records");
+    if (sent_q.size() != 0) fail("records left over");
+  endtask
 
   // reader, word by word or whole records
   task automatic read_word(input int word);
@@ -181,7 +237,7 @@ module tb_dci_out;
     send_gap_max = 0;
     while (records_to_send > 0 || busy || rec_valid) begin
       step();
-      if (level == FifoRecords && busy) break;
+      if (level == FifoRecords && busy && !rec_ready) break;
     end
     repeat (50) step();
     if (level != FifoRecords) fail("fifo did not fill");
@@ -202,10 +258,31 @@ module tb_dci_out;
       else step();
     end
     repeat (20) step();
+    check_counts();
 
-    if (entered != taken) fail($sformatf("%0d records taken, %0d entered", taken, entered));
-    if (done_seen != last_taken) fail("occasion-done events differ from last records");
-    if (sent_q.size() != 0) fail("records left over");
+    // reset with records in the fifo, the writer and the duplicate check
+    records_to_send = 40;
+    send_gap_max = 0;
+    while (level < 4 || !rec_valid || rec_ready) step();
+    rst_n = 1'b0;
+    records_to_send = 0;
+    repeat (2) step();
+
+    // a record and a window read in the first cycle after reset
+    rst_n = 1'b1;
+    records_to_send = 1;
+    offer();
+    read_word(7);
+    if (level != 0) fail("fifo not empty after reset");
+    records_to_send = 30;
+    send_gap_max = 4;
+    while (records_to_send > 0 || busy || rec_valid || level != 0) begin
+      if (level != 0) read_records(1);
+      else step();
+    end
+    repeat (20) step();
+    check_counts();
+
     $display("records %0d", entered);
     if (errors == 0) $display("TEST PASSED");
     $finish;

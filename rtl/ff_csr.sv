@@ -5,30 +5,34 @@ module ff_csr
     parameter type apb_req_t = ff_apb_req_t,
     parameter type apb_rsp_t = ff_apb_rsp_t
 ) (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  apb_req_t                        apb_req_i,
-    output apb_rsp_t                        apb_rsp_o,
-    output logic                            armed_o,
-    output logic                            quiesce_o,
-    input  logic                            occ_start_i,
-    output ff_set_t                         shadow_o,
-    input  logic                            running_i,
-    input  logic                            drained_i,
-    input  logic        [OccWidth-1:0]      last_occasion_i,
-    input  logic        [OccWidth-1:0]      next_stream_occasion_i,
-    input  logic        [NumBanks-1:0][1:0] bank_state_i,
-    input  logic        [         5:0]      fifo_level_i,
-    input  logic        [         3:0]      stream_err_i,
-    input  logic                            record_event_i,
-    input  logic                            occ_done_event_i,
-    output ff_win_req_t                     win_req_o,
-    input  ff_win_rsp_t                     win_rsp_i,
-    output logic                            irq_o
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  apb_req_t                            apb_req_i,
+    output apb_rsp_t                            apb_rsp_o,
+    output logic                                armed_o,
+    output logic                                quiesce_o,
+    input  logic                                occ_start_i,
+    output ff_set_t                             shadow_o,
+    input  logic                                running_i,
+    input  logic                                drained_i,
+    input  logic            [OccWidth-1:0]      last_occasion_i,
+    input  logic            [OccWidth-1:0]      next_stream_occasion_i,
+    input  logic            [NumBanks-1:0][1:0] bank_state_i,
+    input  logic            [         5:0]      fifo_level_i,
+    input  logic            [         3:0]      stream_err_i,
+    input  logic                                record_event_i,
+    input  logic                                occ_done_event_i,
+    output ff_win_req_t                         win_req_o,
+    input  ff_win_rsp_t                         win_rsp_i,
+    input  ff_occ_ref_t                         abortable_i,
+    output ff_occ_ref_t                         abort_o,
+    output ff_ring_cfg_t                        ring_cfg_o,
+    input  ff_ring_status_t                     ring_status_i,
+    output logic                                irq_o
 );
 
   localparam logic [31:0] IdValue = 32'h4646_0100;
-  localparam int unsigned NumErr = 7;
+  localparam int unsigned NumErr = 8;
   localparam int unsigned NumIrq = 3;
 
   // register offsets
@@ -43,17 +47,25 @@ module ff_csr
   localparam logic [11:0] AddrRetries = 12'h020;
   localparam logic [11:0] AddrDeadline = 12'h024;
   localparam logic [11:0] AddrHypCount = 12'h028;
+  localparam logic [11:0] AddrRingBase = 12'h030;
+  localparam logic [11:0] AddrRingSize = 12'h034;
+  localparam logic [11:0] AddrRingRd = 12'h038;
+  localparam logic [11:0] AddrRingWr = 12'h03C;
+
+  localparam bit HasFifo = Cfg.sink == SinkFifo;
+  localparam bit HasRing = Cfg.sink == SinkRing;
 
   localparam int unsigned ErrStreamPartial = 0;
   localparam int unsigned ErrArmRefused = 4;
   localparam int unsigned ErrAbortIgnored = 5;
   localparam int unsigned ErrFifoEmpty = 6;
+  localparam int unsigned ErrRingError = 7;
 
   localparam int unsigned IrqRecord = 0;
   localparam int unsigned IrqOccDone = 1;
   localparam int unsigned IrqError = 2;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     RegNone,
     RegId,
     RegBuild,
@@ -66,6 +78,10 @@ module ff_csr
     RegRetries,
     RegDeadline,
     RegHypCount,
+    RegRingBase,
+    RegRingSize,
+    RegRingRd,
+    RegRingWr,
     RegSize,
     RegRnti,
     RegCand,
@@ -82,6 +98,12 @@ module ff_csr
   logic [NumIrq-1:0] irq_status_q;
   logic [NumIrq-1:0] irq_enable_q;
   logic irq_q;
+  ff_occ_ref_t abort_q;
+
+  // ring registers, constant in a build without the ring
+  logic [AxiAddrWidth-1:RecordBytesLog] ring_base_q;
+  logic [RingLogSizeWidth-1:0] ring_log_size_q;
+  logic [RingPtrWidth-1:0] ring_rd_q;
 
   // access phase tracking
   logic [31:0] rdata_q;
@@ -117,10 +139,14 @@ module ff_csr
         AddrRetries:        reg_sel = RegRetries;
         AddrDeadline:       reg_sel = RegDeadline;
         AddrHypCount:       reg_sel = RegHypCount;
+        AddrRingBase:       reg_sel = HasRing ? RegRingBase : RegNone;
+        AddrRingSize:       reg_sel = HasRing ? RegRingSize : RegNone;
+        AddrRingRd:         reg_sel = HasRing ? RegRingRd : RegNone;
+        AddrRingWr:         reg_sel = HasRing ? RegRingWr : RegNone;
         12'b0000_0100_????: reg_sel = RegSize;
         12'b0000_011?_????: reg_sel = RegRnti;
         12'b0001_????_????: reg_sel = RegCand;
-        12'b0010_000?_????: reg_sel = RegRecord;
+        12'b0010_000?_????: reg_sel = HasFifo ? RegRecord : RegNone;
         default:            reg_sel = RegNone;
       endcase
     end
@@ -130,15 +156,24 @@ module ff_csr
   logic [31:0] status_word;
   logic [31:0] build_word;
   logic [31:0] read_word;
+  logic [ 5:0] fifo_level;
 
   assign build_word = {
-    8'd0, 8'(Cfg.rob_depth), 8'(Cfg.fifo_records), 5'd0, Cfg.sink == SinkRing, 2'(Cfg.num_cores)
+    4'd0,
+    4'(Cfg.ring_outstanding),
+    8'(Cfg.rob_depth),
+    8'(Cfg.fifo_records),
+    5'd0,
+    HasRing,
+    2'(Cfg.num_cores)
   };
+
+  assign fifo_level = HasFifo ? fifo_level_i : '0;
 
   assign status_word = {
     next_stream_occasion_i,
     2'd0,
-    fifo_level_i,
+    fifo_level,
     last_occasion_i,
     bank_state_i[1],
     bank_state_i[0],
@@ -161,6 +196,10 @@ module ff_csr
       RegRetries:   read_word = 32'(working_q.retries);
       RegDeadline:  read_word = 32'(working_q.deadline);
       RegHypCount:  read_word = 32'(hyp_count_q);
+      RegRingBase:  read_word = {ring_base_q, RecordBytesLog'(0)};
+      RegRingSize:  read_word = 32'(ring_log_size_q);
+      RegRingRd:    read_word = 32'(ring_rd_q);
+      RegRingWr:    read_word = 32'(ring_status_i.wr_ptr);
       RegSize: begin
         read_word[31] = working_q.size[size_idx].valid;
         read_word[AWidth-1:0] = working_q.size[size_idx].a;
@@ -193,6 +232,11 @@ module ff_csr
   logic [LevelWidth-1:0] pwdata_level;
   logic [AWidth-1:0] pwdata_a;
   logic any_rnti_enabled;
+  logic [RingLogSizeWidth-1:0] pwdata_log_size;
+  logic [RingPtrWidth-1:0] pwdata_ring_ptr;
+  logic [RingPtrWidth-1:0] ring_unread;
+  logic [RingPtrWidth-1:0] ring_rd_advance;
+  logic ring_idle;
 
   assign setup_phase = apb_req_i.psel & ~apb_req_i.penable;
   assign access = apb_req_i.psel & apb_req_i.penable;
@@ -203,6 +247,13 @@ module ff_csr
   assign working_reg = reg_sel inside {RegRetries, RegDeadline, RegSize, RegRnti, RegCand};
   assign pwdata_level = apb_req_i.pwdata[LevelWidth-1:0];
   assign pwdata_a = apb_req_i.pwdata[AWidth-1:0];
+  assign pwdata_log_size = apb_req_i.pwdata[RingLogSizeWidth-1:0];
+  assign pwdata_ring_ptr = apb_req_i.pwdata[RingPtrWidth-1:0];
+
+  // ring pointer checks, modulo the pointer width
+  assign ring_unread = ring_status_i.wr_ptr - ring_rd_q;
+  assign ring_rd_advance = pwdata_ring_ptr - ring_rd_q;
+  assign ring_idle = ring_status_i.empty & (ring_status_i.wr_ptr == ring_rd_q);
 
   always_comb begin
     any_rnti_enabled = 1'b0;
@@ -222,13 +273,18 @@ module ff_csr
       write_error = 1'b1;
     end else begin
       unique case (reg_sel)
-        RegNone, RegId, RegBuild, RegStatus, RegHypCount, RegRecord: write_error = 1'b1;
+        RegNone, RegId, RegBuild, RegStatus, RegHypCount, RegRingWr, RegRecord: write_error = 1'b1;
         RegCtrl: write_error = arm_refused;
         RegRetries: write_error = armed_q | (apb_req_i.pwdata[3:0] > 4'(MaxRetries));
         RegSize:
         write_error = armed_q | (apb_req_i.pwdata[31] &
                                  ((pwdata_a < AWidth'(AMin)) | (pwdata_a > AWidth'(AMax))));
         RegDeadline, RegRnti, RegCand: write_error = armed_q;
+        RegRingBase: write_error = ~ring_idle;
+        RegRingSize:
+        write_error = ~ring_idle | (pwdata_log_size < RingLogSizeWidth'(RingLogSizeMin))
+                      | (pwdata_log_size > RingLogSizeWidth'(RingLogSizeMax));
+        RegRingRd: write_error = ring_rd_advance > ring_unread;
         default: write_error = 1'b0;
       endcase
     end
@@ -253,12 +309,12 @@ module ff_csr
     apb_rsp_o.pready  = rst_ni & access & (~window_read | window_wait_q);
     apb_rsp_o.pslverr = 1'b0;
     apb_rsp_o.prdata  = '0;
-    if (access) begin
+    if (apb_rsp_o.pready) begin
       if (apb_req_i.pwrite) begin
         apb_rsp_o.pslverr = write_error;
       end else if (window_read) begin
-        apb_rsp_o.pslverr = window_wait_q & win_rsp_i.empty;
-        apb_rsp_o.prdata  = (window_wait_q & ~win_rsp_i.empty) ? win_rsp_i.data : '0;
+        apb_rsp_o.pslverr = win_rsp_i.empty;
+        apb_rsp_o.prdata  = win_rsp_i.empty ? '0 : win_rsp_i.data;
       end else begin
         apb_rsp_o.pslverr = read_error;
         apb_rsp_o.prdata  = read_error ? '0 : rdata_q;
@@ -352,6 +408,41 @@ module ff_csr
     end
   end
 
+  // abort, accepted against the occasion running in the access cycle
+  logic abort_write;
+  logic abort_accept;
+
+  assign abort_write = write_ok & (reg_sel == RegAbort);
+  assign abort_accept = abort_write & abortable_i.valid
+                        & (abortable_i.occasion == apb_req_i.pwdata[OccWidth-1:0]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_q <= '0;
+    end else begin
+      abort_q.valid <= abort_accept;
+      if (abort_accept) begin
+        abort_q.occasion <= apb_req_i.pwdata[OccWidth-1:0];
+      end
+    end
+  end
+
+  // ring registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_base_q <= '0;
+      ring_log_size_q <= RingLogSizeWidth'(RingLogSizeMin);
+      ring_rd_q <= '0;
+    end else if (write_ok) begin
+      unique case (reg_sel)
+        RegRingBase: ring_base_q <= apb_req_i.pwdata[AxiAddrWidth-1:RecordBytesLog];
+        RegRingSize: ring_log_size_q <= pwdata_log_size;
+        RegRingRd: ring_rd_q <= pwdata_ring_ptr;
+        default: ;
+      endcase
+    end
+  end
+
   // error and interrupt status
   logic [NumErr-1:0] err_event;
   logic [NumErr-1:0] err_clear;
@@ -361,8 +452,9 @@ module ff_csr
 
   assign err_event[ErrStreamPartial+:4] = stream_err_i;
   assign err_event[ErrArmRefused] = arm_refused;
-  assign err_event[ErrAbortIgnored] = write_ok & (reg_sel == RegAbort);
+  assign err_event[ErrAbortIgnored] = abort_write & ~abort_accept;
   assign err_event[ErrFifoEmpty] = window_wait_q & win_rsp_i.valid & win_rsp_i.empty;
+  assign err_event[ErrRingError] = HasRing & ring_status_i.error;
   assign err_clear = (write_ok && reg_sel == RegErr) ? apb_req_i.pwdata[NumErr-1:0] : '0;
 
   assign irq_event[IrqRecord] = record_event_i;
@@ -390,6 +482,14 @@ module ff_csr
   assign quiesce_o = quiesce_q;
   assign shadow_o = shadow_q;
   assign irq_o = irq_q;
+  assign abort_o = abort_q;
+
+  assign ring_cfg_o = '{
+          base: ring_base_q,
+          log_size: ring_log_size_q,
+          rd_ptr: ring_rd_q,
+          halt: err_q[ErrRingError]
+      };
 
 `ifndef SYNTHESIS
   // the reset is in each antecedent because disable iff sees the reset after its release edge
@@ -411,6 +511,42 @@ module ff_csr
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    hyp_count_q <= HypCountWidth'(NumCand * NumSizes))
   else $error("hypothesis count out of range");
+
+  // interrupt and abort
+  logic irq_pending;
+  logic abort_named;
+
+  assign irq_pending = |(irq_status_q & irq_enable_q);
+  assign abort_named = abort_write & abortable_i.valid;
+
+  a_irq_follows_status :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni |=> irq_o == $past(irq_pending))
+  else $error("interrupt does not follow the enabled status");
+  a_abort_running :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) abort_o.valid |-> $past(abort_named))
+  else $error("abort of an occasion that was not running");
+  a_abort_occasion :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      abort_o.valid |-> abort_o.occasion == $past(
+      abortable_i.occasion
+  ))
+  else $error("abort names another occasion");
+
+  // ring registers
+  logic [AxiAddrWidth-RecordBytesLog+RingLogSizeWidth-1:0] ring_place;
+
+  assign ring_place = {ring_base_q, ring_log_size_q};
+
+  a_ring_size_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(ring_log_size_q) inside {[RingLogSizeMin : RingLogSizeMax]})
+  else $error("ring size out of range");
+  a_ring_moved_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rst_ni & !ring_idle |=> ring_place == $past(
+      ring_place
+  ))
+  else $error("ring moved while records were in flight");
 `endif
 
 endmodule

@@ -252,7 +252,7 @@ module ff_ring_wr
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       axi_rsp_i.b_valid |-> outstanding_q != '0);
   a_bready :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) axi_req_o.b_ready);
+  assert property (@(posedge clk_i) rst_ni |-> axi_req_o.b_ready);
   a_staged_limit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) staged_q <= count_t'(StageEntries));
   a_issued_answered :

@@ -7,6 +7,7 @@ rtl/ff_csr.sv
 rtl/ff_llr_buf.sv
 rtl/ff_hyp_iter.sv
 rtl/ff_rob.sv
+rtl/ff_dispatch.sv
 rtl/ff_hyp_sched.sv
 rtl/ff_rate_rec.sv
 rtl/ff_frozen_mask.sv
@@ -22,5 +23,9 @@ rtl/ff_sc_pe.sv
 rtl/ff_sc_dp.sv
 rtl/ff_sc_ctrl.sv
 rtl/ff_sc_core.sv
+rtl/ff_dup.sv
+rtl/ff_rec_fifo.sv
+rtl/ff_ring_wr.sv
 rtl/ff_dci_out.sv
+rtl/ff_scf.sv
 rtl/ff_scf_ue.sv

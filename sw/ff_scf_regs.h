@@ -13,16 +13,21 @@
 #define FF_SCF_RETRIES                    0x020u
 #define FF_SCF_DEADLINE                   0x024u
 #define FF_SCF_HYP_COUNT                  0x028u
+#define FF_SCF_RING_BASE                  0x030u
+#define FF_SCF_RING_SIZE                  0x034u
+#define FF_SCF_RING_RD                    0x038u
+#define FF_SCF_RING_WR                    0x03Cu
 #define FF_SCF_SIZE(i)                    (0x040u + 4u * (unsigned)(i))
 #define FF_SCF_RNTI(i)                    (0x060u + 4u * (unsigned)(i))
 #define FF_SCF_CAND(i)                    (0x100u + 4u * (unsigned)(i))
-#define FF_SCF_RECORD(w)                    (0x200u + 4u * (unsigned)(w))
+#define FF_SCF_RECORD(w)                  (0x200u + 4u * (unsigned)(w))
 
 /* table sizes */
 #define FF_SCF_SIZE_COUNT                 4u
 #define FF_SCF_RNTI_COUNT                 8u
 #define FF_SCF_CAND_COUNT                 64u
 #define FF_SCF_RECORD_WORDS               8u
+#define FF_SCF_RECORD_BYTES               32u
 #define FF_SCF_MAX_HYPOTHESES             64u
 #define FF_SCF_MAX_RETRIES                8u
 
@@ -39,6 +44,10 @@
 #define FF_SCF_BUILD_FIFO_RECORDS_MASK    0x0000FF00u
 #define FF_SCF_BUILD_REORDER_SLOTS_SHIFT  16u
 #define FF_SCF_BUILD_REORDER_SLOTS_MASK   0x00FF0000u
+#define FF_SCF_BUILD_OUTSTANDING_SHIFT    24u
+#define FF_SCF_BUILD_OUTSTANDING_MASK     0x0F000000u
+#define FF_SCF_BUILD_VALUE_UE             0x00082001u
+#define FF_SCF_BUILD_VALUE_UE2            0x02080006u
 
 /* CTRL */
 #define FF_SCF_CTRL_ARM_SHIFT             0u
@@ -82,7 +91,8 @@
 #define FF_SCF_ERR_ARM_REFUSED            0x00000010u
 #define FF_SCF_ERR_ABORT_IGNORED          0x00000020u
 #define FF_SCF_ERR_FIFO_EMPTY             0x00000040u
-#define FF_SCF_ERR_ALL                    0x0000007Fu
+#define FF_SCF_ERR_RING_ERROR             0x00000080u
+#define FF_SCF_ERR_ALL                    0x000000FFu
 
 /* IRQ_STATUS (write one to clear) and IRQ_ENABLE */
 #define FF_SCF_IRQ_RECORD                 0x00000001u
@@ -97,6 +107,16 @@
 #define FF_SCF_DEADLINE_CYCLES_MASK       0x000FFFFFu
 #define FF_SCF_HYP_COUNT_SHIFT            0u
 #define FF_SCF_HYP_COUNT_MASK             0x000001FFu
+
+/* RING_BASE, RING_SIZE, RING_RD and RING_WR, in ff_scf_ue2 only */
+#define FF_SCF_RING_BASE_ADDR_SHIFT       5u
+#define FF_SCF_RING_BASE_ADDR_MASK        0xFFFFFFE0u
+#define FF_SCF_RING_SIZE_LOG_SHIFT        0u
+#define FF_SCF_RING_SIZE_LOG_MASK         0x0000000Fu
+#define FF_SCF_RING_SIZE_LOG_MIN          2u
+#define FF_SCF_RING_SIZE_LOG_MAX          12u
+#define FF_SCF_RING_PTR_SHIFT             0u
+#define FF_SCF_RING_PTR_MASK              0x0000FFFFu
 
 /* SIZE i */
 #define FF_SCF_SIZE_A_SHIFT               0u

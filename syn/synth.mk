@@ -18,8 +18,9 @@ SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 SYNTH_SDC := syn/ff_scf.sdc
 
-SYNTH_TOPS := ff_scf_ue ff_sc_core
+SYNTH_TOPS := ff_scf_ue ff_scf_ue2 ff_sc_core
 SYNTH_FILES_ff_scf_ue := rtl/ff_scf_ue.f
+SYNTH_FILES_ff_scf_ue2 := rtl/ff_scf_ue2.f
 SYNTH_FILES_ff_sc_core := rtl/ff_sc_core.f
 
 SYNTH_LEFS := \

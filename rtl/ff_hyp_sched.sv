@@ -13,6 +13,9 @@ module ff_hyp_sched
     output logic                            drained_o,
     output logic             [OccWidth-1:0] occasion_o,
     output logic                            occ_empty_o,
+    input  ff_occ_ref_t                     abort_req_i,
+    output ff_occ_ref_t                     abortable_o,
+    output logic                            abort_o,
     input  ff_bank_info_t                   bank_full_i,
     output logic                            bank_take_o,
     output ff_bank_release_t                bank_release_o,
@@ -29,11 +32,10 @@ module ff_hyp_sched
 );
 
   localparam int unsigned NumCores = Cfg.num_cores;
-  localparam logic [MaxCores-1:0] CoreMask = MaxCores'((1 << NumCores) - 1);
   localparam cycle_t CycleMax = '1;
   localparam int unsigned PrepCountWidth = 8;
   localparam int unsigned NumLevels = 1 << LevelWidth;
-  localparam int unsigned LatestWidth = CycleWidth + 1;
+  localparam int unsigned FreeCountWidth = $clog2(NumSets + 1);
 
   typedef enum logic [1:0] {
     StageIdle,
@@ -43,50 +45,55 @@ module ff_hyp_sched
   } stage_e;
 
   // occasion context
-  logic                                                          occ_q;
-  logic                                                          first_q;
-  logic      [      OccWidth-1:0]                                occasion_q;
-  ff_stamp_t                                                     stamp_q;
-  logic                                                          bank_q;
-  logic      [      CceWidth-1:0]                                num_cce_q;
-  logic                                                          any_valid_q;
-  logic                                                          released_q;
-  cycle_t                                                        cycle_q;
+  logic                                                        occ_q;
+  logic                                                        first_q;
+  logic       [      OccWidth-1:0]                             occasion_q;
+  ff_stamp_t                                                   stamp_q;
+  logic                                                        bank_q;
+  logic       [      CceWidth-1:0]                             num_cce_q;
+  logic                                                        any_valid_q;
+  logic                                                        released_q;
+  cycle_t                                                      cycle_q;
+  cycle_t                                                      remaining_q;
+
+  // abort
+  logic                                                        abort_hit_q;
+  logic                                                        aborting_q;
+  logic                                                        aborting;
 
   // prep stage
-  stage_e                                                        stage_q;
-  logic      [      HypWidth-1:0]                                hyp_q;
-  logic      [PrepCountWidth-1:0]                                prep_left_q;
-  logic                                                          prep_core_q;
-  logic                                                          prep_set_q;
-  logic                                                          rate_seen_q;
-  logic                                                          frozen_seen_q;
+  stage_e                                                      stage_q;
+  logic       [      HypWidth-1:0]                             hyp_q;
+  logic       [PrepCountWidth-1:0]                             prep_left_q;
+  logic                                                        prep_core_q;
+  logic                                                        prep_set_q;
+  logic                                                        rate_seen_q;
+  logic                                                        frozen_seen_q;
 
-  // input sets and cores
-  logic      [      MaxCores-1:0][ NumSets-1:0]                  set_free_q;
-  logic      [      MaxCores-1:0][ NumSets-1:0]                  set_ready_q;
-  logic      [      MaxCores-1:0][ NumSets-1:0][   SeqWidth-1:0] set_seq_q;
-  logic      [      MaxCores-1:0][ NumSets-1:0][   HypWidth-1:0] set_hyp_q;
-  logic      [      MaxCores-1:0][ NumSets-1:0][LatestWidth-1:0] set_latest_q;
-  logic      [      MaxCores-1:0]                                fill_set_q;
-  logic      [      MaxCores-1:0]                                take_set_q;
-  logic      [      MaxCores-1:0]                                core_busy_q;
-  logic      [      MaxCores-1:0]                                run_set_q;
-  logic      [      MaxCores-1:0][SeqWidth-1:0]                  run_seq_q;
-  logic      [      MaxCores-1:0][HypWidth-1:0]                  run_hyp_q;
-  logic      [      MaxCores-1:0]                                mark_q;
-  logic      [      MaxCores-1:0][SeqWidth-1:0]                  mark_seq_q;
-  logic      [      MaxCores-1:0][HypWidth-1:0]                  mark_hyp_q;
+  // per-core dispatch
+  logic       [      MaxCores-1:0][ NumSets-1:0]               set_free;
+  logic       [      MaxCores-1:0][ NumSets-1:0]               set_held;
+  logic       [      MaxCores-1:0][ NumSets-1:0][SeqWidth-1:0] set_seq;
+  logic       [      MaxCores-1:0]                             core_idle;
+  logic       [      MaxCores-1:0]                             result;
+  logic       [      MaxCores-1:0]                             result_done;
+  logic       [      MaxCores-1:0][SeqWidth-1:0]               result_seq;
+  ff_record_t [      MaxCores-1:0]                             result_record;
+  logic       [      MaxCores-1:0]                             mark;
+  logic       [      MaxCores-1:0][SeqWidth-1:0]               mark_seq;
+  logic       [      MaxCores-1:0][HypWidth-1:0]               mark_hyp;
+  logic       [      MaxCores-1:0]                             dispatch_end;
+  logic       [      MaxCores-1:0][HypWidth-1:0]               dispatch_end_hyp;
 
   // hypothesis iteration
-  logic                                                          iter_have;
-  logic                                                          iter_last;
-  logic      [  SizeIdxWidth-1:0]                                iter_size_idx;
-  ff_cand_t                                                      iter_cand;
-  ff_size_t                                                      iter_size;
-  logic                                                          iter_invalid;
-  logic                                                          iter_any_valid;
-  logic                                                          finish;
+  logic                                                        iter_have;
+  logic                                                        iter_last;
+  logic       [  SizeIdxWidth-1:0]                             iter_size_idx;
+  ff_cand_t                                                    iter_cand;
+  ff_size_t                                                    iter_size;
+  logic                                                        iter_invalid;
+  logic                                                        iter_any_valid;
+  logic                                                        finish;
 
   ff_hyp_iter u_iter (
       .clk_i      (clk_i),
@@ -107,7 +114,7 @@ module ff_hyp_sched
 
   // occasion start and finish
   logic finished;
-  assign finished = occ_q && (stage_q == StageDone) && (&set_free_q) && !(|mark_q);
+  assign finished = occ_q && (stage_q == StageDone) && (&core_idle);
 
   assign occ_start_o = armed_i && bank_full_i.valid && !quiesce_i && (!occ_q || finished);
   assign bank_take_o = occ_start_o;
@@ -139,44 +146,66 @@ module ff_hyp_sched
     end
   end
 
-  // occasion counter, 0 in the start cycle
+  // occasion counter, 0 in the start cycle, and max(0, deadline - counter) from cycle 2 on,
+  // which the dispatch compares with L_full in place of a 20-bit sum
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cycle_q <= '0;
-    end else if (occ_start_o) begin
-      cycle_q <= cycle_t'(1);
-    end else if (cycle_q != CycleMax) begin
-      cycle_q <= cycle_q + 1'b1;
+      cycle_q     <= '0;
+      remaining_q <= '0;
+    end else begin
+      if (occ_start_o) begin
+        cycle_q <= cycle_t'(1);
+      end else if (cycle_q != CycleMax) begin
+        cycle_q <= cycle_q + 1'b1;
+      end
+      if (first_q) begin
+        remaining_q <= (shadow_i.deadline > cycle_t'(2)) ? shadow_i.deadline - cycle_t'(2) : '0;
+      end else if (remaining_q != '0) begin
+        remaining_q <= remaining_q - 1'b1;
+      end
+    end
+  end
+
+  // an abort is matched with the running occasion in w + 1 and takes effect in w + 2, unless
+  // the occasion has finished or is being aborted already
+  assign abortable_o.valid    = occ_q && !finished;
+  assign abortable_o.occasion = occasion_q;
+
+  assign abort_o  = abort_hit_q && occ_q && !finished && !aborting_q;
+  assign aborting = abort_o || aborting_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abort_hit_q <= 1'b0;
+      aborting_q  <= 1'b0;
+    end else begin
+      abort_hit_q <= abort_req_i.valid && abortable_o.valid && (abort_req_i.occasion == occasion_q);
+      if (occ_start_o) begin
+        aborting_q <= 1'b0;
+      end else if (abort_o) begin
+        aborting_q <= 1'b1;
+      end
     end
   end
 
   // reorder buffer
-  logic                                        rob_room;
-  logic                                        rob_empty;
-  logic       [SeqWidth-1:0]                   alloc_seq;
-  ff_record_t                                  alloc_record;
-
-  logic       [MaxCores-1:0]                   result;
-  logic       [MaxCores-1:0][    SeqWidth-1:0] result_seq;
-  status_e    [MaxCores-1:0]                   result_status;
-  logic       [MaxCores-1:0][             3:0] result_attempts;
-  logic       [MaxCores-1:0][RntiIdxWidth-1:0] result_rnti_idx;
-  logic       [MaxCores-1:0][ BitIdxWidth-1:0] result_stop_bit;
-  logic       [MaxCores-1:0][ BitIdxWidth-1:0] result_flip_bit;
-  cycle_t     [MaxCores-1:0]                   result_cycle;
-  logic       [MaxCores-1:0][        AMax-1:0] result_payload;
-  logic       [MaxCores-1:0]                   result_done;
+  logic                                          rob_room;
+  logic                                          rob_empty;
+  logic       [SeqWidth-1:0]                     alloc_seq;
+  ff_record_t                                    alloc_record;
 
   // prep decision
-  logic                                        prep_core;
-  logic                                        set_ok;
-  logic                                        past_deadline;
-  logic                                        decide;
-  logic                                        decide_invalid;
-  logic                                        decide_skip;
-  logic                                        decide_prep;
-  logic                                        prep_last_cycle;
-  logic                                        release_bank;
+  logic       [MaxCores-1:0][FreeCountWidth-1:0] free_count;
+  logic                                          prep_core;
+  logic                                          prep_set;
+  logic                                          set_ok;
+  logic                                          past_deadline;
+  logic                                          decide;
+  logic                                          decide_prep;
+  logic                                          decide_record;
+  logic                                          prep_last_cycle;
+  logic                                          prep_end;
+  logic                                          release_bank;
 
   // prep cycles left after the first two, a table over the level to keep the product off the
   // decision path
@@ -190,27 +219,33 @@ module ff_hyp_sched
 
   localparam logic [NumLevels-1:0][PrepCountWidth-1:0] PrepCounts = prep_counts();
 
-  // the next prep goes to core 0 unless only core 1 has its next set free
+  // the prep goes to the core with more free sets, core 0 on a tie, and into set 0 if it is free
   always_comb begin
-    prep_core = 1'b0;
-    if (NumCores > 1 && !set_free_q[0][fill_set_q[0]] && set_free_q[1][fill_set_q[1]]) begin
-      prep_core = 1'b1;
+    for (int c = 0; c < MaxCores; c++) begin
+      free_count[c] = '0;
+      for (int s = 0; s < NumSets; s++) begin
+        free_count[c] += FreeCountWidth'(set_free[c][s]);
+      end
     end
-    set_ok = set_free_q[prep_core][fill_set_q[prep_core]];
+    prep_core = (NumCores > 1) && (free_count[1] > free_count[0]);
+    prep_set  = !set_free[prep_core][0];
+    set_ok    = |set_free;
   end
 
   assign past_deadline = cycle_q > shadow_i.deadline;
   assign decide = (stage_q == StageDecide) && iter_have && rob_room
-      && (iter_invalid || past_deadline || set_ok);
-  assign decide_invalid = decide && iter_invalid;
-  assign decide_skip = decide && !iter_invalid && past_deadline;
-  assign decide_prep = decide && !iter_invalid && !past_deadline;
+      && (aborting || iter_invalid || past_deadline || set_ok);
+  assign decide_prep = decide && !aborting && !iter_invalid && !past_deadline;
+  assign decide_record = decide && !decide_prep;
   assign prep_last_cycle = (stage_q == StagePrep) && (prep_left_q == '0);
-  assign finish = decide_invalid || decide_skip || prep_last_cycle;
+  assign prep_end = (stage_q == StagePrep) && ((prep_left_q == '0) || abort_o);
+  assign finish = decide_record || prep_end;
 
-  // an occasion without a valid hypothesis gives its bank back in cycle 1
-  assign release_bank = (first_q && !iter_any_valid)
-      || (finish && iter_last && (first_q ? iter_any_valid : any_valid_q));
+  // the bank goes back once: in cycle 1 without a valid hypothesis, when the last hypothesis
+  // leaves the prep stage, or when an abort takes effect first
+  assign release_bank = (!aborting_q && ((first_q && !iter_any_valid)
+      || (finish && iter_last && (first_q ? iter_any_valid : any_valid_q))))
+      || (abort_o && !released_q);
 
   assign bank_release_o.valid = release_bank;
   assign bank_release_o.bank = bank_q;
@@ -243,7 +278,7 @@ module ff_hyp_sched
             end
           end
           StagePrep: begin
-            if (prep_last_cycle) stage_q <= iter_last ? StageDone : StageDecide;
+            if (prep_end) stage_q <= iter_last ? StageDone : StageDecide;
           end
           StageDone: begin
             if (finished) stage_q <= StageIdle;
@@ -257,7 +292,7 @@ module ff_hyp_sched
       if (decide_prep) begin
         prep_left_q   <= PrepCounts[iter_cand.level];
         prep_core_q   <= prep_core;
-        prep_set_q    <= fill_set_q[prep_core];
+        prep_set_q    <= prep_set;
         rate_seen_q   <= 1'b0;
         frozen_seen_q <= 1'b0;
       end else if (stage_q == StagePrep) begin
@@ -324,7 +359,7 @@ module ff_hyp_sched
 
   assign prep_req_o.valid     = decide_prep;
   assign prep_req_o.core      = prep_core;
-  assign prep_req_o.set       = fill_set_q[prep_core];
+  assign prep_req_o.set       = prep_set;
   assign prep_req_o.bank      = bank_q;
   assign prep_req_o.start_cce = iter_cand.start_cce;
   assign prep_req_o.level     = iter_cand.level;
@@ -337,7 +372,13 @@ module ff_hyp_sched
   // record fields known at the decision
   always_comb begin
     alloc_record = '0;
-    alloc_record.status    = iter_invalid ? StatusInvalid : (past_deadline ? StatusSkipped : StatusNone);
+    if (aborting) begin
+      alloc_record.status = StatusAborted;
+    end else if (iter_invalid) begin
+      alloc_record.status = StatusInvalid;
+    end else if (past_deadline) begin
+      alloc_record.status = StatusSkipped;
+    end
     alloc_record.occasion = occasion_q;
     alloc_record.hyp = hyp_q;
     alloc_record.size_idx = iter_size_idx;
@@ -349,159 +390,98 @@ module ff_hyp_sched
     alloc_record.cycle = cycle_q;
   end
 
-  // dispatch, one ready set per core in prep order
-  logic [MaxCores-1:0] consider;
-  logic [MaxCores-1:0] fits;
-  logic [MaxCores-1:0] launch;
-  logic [MaxCores-1:0] skip;
-  logic [MaxCores-1:0] stop;
+  // one dispatch per core
+  for (genvar c = 0; c < MaxCores; c++) begin : gen_core
+    if (c < NumCores) begin : gen_on
+      ff_dispatch u_dispatch (
+          .clk_i          (clk_i),
+          .rst_ni         (rst_ni),
+          .cycle_i        (cycle_q),
+          .remaining_i    (remaining_q),
+          .retries_i      (shadow_i.retries),
+          .abort_i        (abort_o),
+          .fill_i         (decide_prep && prep_core == 1'(c)),
+          .fill_set_i     (prep_set),
+          .fill_seq_i     (alloc_seq),
+          .fill_hyp_i     (hyp_q),
+          .l_full_valid_i (frozen_done_i && stage_q == StagePrep && prep_core_q == 1'(c)),
+          .l_full_set_i   (prep_set_q),
+          .l_full_i       (l_full_i),
+          .prep_done_i    (prep_last_cycle && prep_core_q == 1'(c)),
+          .prep_done_set_i(prep_set_q),
+          .attempt_req_o  (attempt_req_o[c]),
+          .attempt_rsp_i  (attempt_rsp_i[c]),
+          .free_o         (set_free[c]),
+          .seq_o          (set_seq[c]),
+          .idle_o         (core_idle[c]),
+          .result_o       (result[c]),
+          .result_done_o  (result_done[c]),
+          .result_seq_o   (result_seq[c]),
+          .result_record_o(result_record[c]),
+          .mark_o         (mark[c]),
+          .mark_seq_o     (mark_seq[c]),
+          .mark_hyp_o     (mark_hyp[c]),
+          .end_o          (dispatch_end[c]),
+          .end_hyp_o      (dispatch_end_hyp[c])
+      );
 
-  for (genvar c = 0; c < MaxCores; c++) begin : gen_dispatch
-    logic [LatestWidth-1:0] latest;
-    assign latest = set_latest_q[c][take_set_q[c]];
-    assign consider[c] = CoreMask[c] && set_ready_q[c][take_set_q[c]] && !core_busy_q[c];
-    assign fits[c] = !latest[CycleWidth] && (cycle_q <= latest[CycleWidth-1:0]);
-    assign launch[c] = consider[c] && fits[c];
-    assign skip[c] = consider[c] && !fits[c];
-    assign stop[c] = CoreMask[c] && attempt_rsp_i[c].valid;
+      assign set_held[c] = ~set_free[c];
+    end else begin : gen_off
+      logic unused_rsp;
 
-    assign attempt_req_o[c].valid = launch[c];
-    assign attempt_req_o[c].set = take_set_q[c];
-    assign attempt_req_o[c].seq = set_seq_q[c][take_set_q[c]];
-    assign attempt_req_o[c].hyp = set_hyp_q[c][take_set_q[c]];
-    assign attempt_req_o[c].retry = '0;
-
-    // a skip at dispatch and an attempt's verdict never meet on one core
-    always_comb begin
-      result[c]          = stop[c] || skip[c];
-      result_seq[c]      = stop[c] ? attempt_rsp_i[c].seq : set_seq_q[c][take_set_q[c]];
-      result_status[c]   = StatusSkipped;
-      result_attempts[c] = '0;
-      result_rnti_idx[c] = '0;
-      result_stop_bit[c] = '0;
-      result_flip_bit[c] = '0;
-      result_cycle[c]    = cycle_q;
-      result_payload[c]  = '0;
-      result_done[c]     = skip[c];
-      if (stop[c]) begin
-        result_attempts[c] = 4'd1;
-        result_stop_bit[c] = attempt_rsp_i[c].stop_bit;
-        if (attempt_rsp_i[c].pass) begin
-          result_status[c]   = StatusFound;
-          result_rnti_idx[c] = attempt_rsp_i[c].rnti_idx;
-          result_payload[c]  = attempt_rsp_i[c].payload;
-        end else begin
-          result_status[c] = StatusFailed;
-        end
-      end
-    end
-  end
-
-  // set accounting
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      set_free_q   <= '1;
-      set_ready_q  <= '0;
-      set_seq_q    <= '0;
-      set_hyp_q    <= '0;
-      set_latest_q <= '0;
-      fill_set_q   <= '0;
-      take_set_q   <= '0;
-      core_busy_q  <= '0;
-      run_set_q    <= '0;
-      run_seq_q    <= '0;
-      run_hyp_q    <= '0;
-      mark_q       <= '0;
-      mark_seq_q   <= '0;
-      mark_hyp_q   <= '0;
-    end else begin
-      if (occ_start_o) begin
-        fill_set_q <= '0;
-        take_set_q <= '0;
-      end
-
-      if (decide_prep) begin
-        set_free_q[prep_core][fill_set_q[prep_core]] <= 1'b0;
-        set_seq_q[prep_core][fill_set_q[prep_core]]  <= alloc_seq;
-        set_hyp_q[prep_core][fill_set_q[prep_core]]  <= hyp_q;
-        fill_set_q[prep_core]                        <= !fill_set_q[prep_core];
-      end
-
-      if (frozen_done_i && stage_q == StagePrep) begin
-        set_latest_q[prep_core_q][prep_set_q] <= {1'b0, shadow_i.deadline} - LatestWidth'(l_full_i);
-      end
-
-      if (prep_last_cycle) begin
-        set_ready_q[prep_core_q][prep_set_q] <= 1'b1;
-      end
-
-      for (int c = 0; c < MaxCores; c++) begin
-        mark_q[c] <= stop[c];
-        if (stop[c]) begin
-          core_busy_q[c]              <= 1'b0;
-          set_free_q[c][run_set_q[c]] <= 1'b1;
-          mark_seq_q[c]               <= attempt_rsp_i[c].seq;
-          mark_hyp_q[c]               <= run_hyp_q[c];
-        end
-        if (launch[c]) begin
-          core_busy_q[c]                <= 1'b1;
-          set_ready_q[c][take_set_q[c]] <= 1'b0;
-          take_set_q[c]                 <= !take_set_q[c];
-          run_set_q[c]                  <= take_set_q[c];
-          run_seq_q[c]                  <= set_seq_q[c][take_set_q[c]];
-          run_hyp_q[c]                  <= set_hyp_q[c][take_set_q[c]];
-        end
-        if (skip[c]) begin
-          set_ready_q[c][take_set_q[c]] <= 1'b0;
-          set_free_q[c][take_set_q[c]]  <= 1'b1;
-          take_set_q[c]                 <= !take_set_q[c];
-        end
-      end
+      assign unused_rsp          = ^attempt_rsp_i[c];
+      assign attempt_req_o[c]    = '0;
+      assign set_free[c]         = '0;
+      assign set_held[c]         = '0;
+      assign set_seq[c]          = '0;
+      assign core_idle[c]        = 1'b1;
+      assign result[c]           = 1'b0;
+      assign result_done[c]      = 1'b0;
+      assign result_seq[c]       = '0;
+      assign result_record[c]    = '0;
+      assign mark[c]             = 1'b0;
+      assign mark_seq[c]         = '0;
+      assign mark_hyp[c]         = '0;
+      assign dispatch_end[c]     = 1'b0;
+      assign dispatch_end_hyp[c] = '0;
     end
   end
 
   ff_rob #(
       .Cfg(Cfg)
   ) u_rob (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .alloc_i          (decide),
-      .alloc_record_i   (alloc_record),
-      .alloc_last_i     (iter_last),
-      .alloc_done_i     (decide_invalid || decide_skip),
-      .alloc_seq_o      (alloc_seq),
-      .room_o           (rob_room),
-      .empty_o          (rob_empty),
-      .result_i         (result),
-      .result_seq_i     (result_seq),
-      .result_status_i  (result_status),
-      .result_attempts_i(result_attempts),
-      .result_rnti_idx_i(result_rnti_idx),
-      .result_stop_bit_i(result_stop_bit),
-      .result_flip_bit_i(result_flip_bit),
-      .result_cycle_i   (result_cycle),
-      .result_payload_i (result_payload),
-      .result_done_i    (result_done),
-      .mark_i           (mark_q),
-      .mark_seq_i       (mark_seq_q),
-      .rec_o            (rec_o),
-      .rec_valid_o      (rec_valid_o),
-      .rec_ready_i      (rec_ready_i)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .alloc_i        (decide),
+      .alloc_record_i (alloc_record),
+      .alloc_last_i   (iter_last),
+      .alloc_done_i   (decide_record),
+      .alloc_seq_o    (alloc_seq),
+      .room_o         (rob_room),
+      .empty_o        (rob_empty),
+      .result_i       (result),
+      .result_seq_i   (result_seq),
+      .result_record_i(result_record),
+      .result_done_i  (result_done),
+      .mark_i         (mark),
+      .mark_seq_i     (mark_seq),
+      .abort_i        (abort_o),
+      .abort_held_i   (set_held),
+      .abort_seq_i    (set_seq),
+      .abort_cycle_i  (cycle_q),
+      .rec_o          (rec_o),
+      .rec_valid_o    (rec_valid_o),
+      .rec_ready_i    (rec_ready_i)
   );
 
   assign drained_o = !running_o && rob_empty;
 
-  // fields read by other units or kept for flip retries
+  // fields read by other units
   logic unused_inputs;
-  assign unused_inputs = ^{
-    shadow_i.rnti,
-    shadow_i.retries,
-    iter_cand.size_mask,
-    iter_size.valid,
-    attempt_rsp_i
-  };
+  assign unused_inputs = ^{shadow_i.rnti, iter_cand.size_mask, iter_size.valid};
 
-  // observation points; one record write is shown per cycle, verdicts first
+  // observation points, with one record write shown a cycle in the order verdict, dispatch end
+  // and prep stage, core 0 first
   always_comb begin
     mon_o            = '0;
     mon_o.occ_start  = occ_start_o;
@@ -510,68 +490,105 @@ module ff_hyp_sched
     mon_o.prep_start = decide_prep;
     mon_o.prep_hyp   = hyp_q;
     mon_o.retire     = rec_valid_o && rec_ready_i;
-    if (decide_invalid || decide_skip) begin
+    mon_o.occ_abort  = abort_o;
+    if (decide_record) begin
       mon_o.record_write = 1'b1;
       mon_o.record_hyp   = hyp_q;
     end
     for (int c = MaxCores - 1; c >= 0; c--) begin
-      if (skip[c]) begin
+      if (dispatch_end[c]) begin
         mon_o.record_write = 1'b1;
-        mon_o.record_hyp   = set_hyp_q[c][take_set_q[c]];
+        mon_o.record_hyp   = dispatch_end_hyp[c];
       end
     end
     for (int c = MaxCores - 1; c >= 0; c--) begin
-      if (mark_q[c]) begin
+      if (mark[c]) begin
         mon_o.record_write = 1'b1;
-        mon_o.record_hyp   = mark_hyp_q[c];
+        mon_o.record_hyp   = mark_hyp[c];
       end
     end
   end
 
 `ifndef SYNTHESIS
+  a_start_after_finish :
   assert property (@(posedge clk_i) disable iff (!rst_ni) occ_start_o |-> !occ_q || finished)
   else $error("occasion start before the previous one finished");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rate_done_i |-> stage_q == StagePrep && !rate_seen_q)
+  a_rate_done_in_prep :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rate_done_i |-> stage_q == StagePrep && !rate_seen_q && !abort_o)
   else $error("rate recovery done outside a prep");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) frozen_done_i |-> stage_q == StagePrep && !frozen_seen_q)
+  a_frozen_done_in_prep :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      frozen_done_i |-> stage_q == StagePrep && !frozen_seen_q && !abort_o)
   else $error("frozen derivation done outside a prep");
 
+  a_prep_units_on_time :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      prep_last_cycle |-> (rate_seen_q || rate_done_i) && (frozen_seen_q || frozen_done_i))
+      prep_last_cycle && !abort_o |-> (rate_seen_q || rate_done_i)
+      && (frozen_seen_q || frozen_done_i))
   else $error("prep units late for the last prep cycle");
 
+  a_bank_released_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) release_bank |-> !released_q)
   else $error("bank released twice");
 
+  a_finished_released :
   assert property (@(posedge clk_i) disable iff (!rst_ni) finished |-> released_q)
   else $error("occasion finished while owning its bank");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (set_free_q & set_ready_q) == '0)
-  else $error("input set both free and ready");
-
+  a_idle_stage :
   assert property (@(posedge clk_i) disable iff (!rst_ni) stage_q == StageIdle |-> !occ_q || occ_start_o)
   else $error("idle prep stage inside an occasion");
 
+  a_hyp_index :
   assert property (@(posedge clk_i) disable iff (!rst_ni) finish |-> iter_last || hyp_q != '1)
   else $error("hypothesis index overflow");
 
-  for (genvar c = 0; c < MaxCores; c++) begin : gen_core_checks
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        stop[c] |-> core_busy_q[c] && attempt_rsp_i[c].seq == run_seq_q[c])
-    else $error("attempt verdict without a running attempt");
+  a_remaining :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      occ_q && !first_q && !occ_start_o |-> remaining_q == ((cycle_q > shadow_i.deadline) ? '0
+      : shadow_i.deadline - cycle_q))
+  else $error("remaining cycles disagree with the deadline");
 
-    assert property (@(posedge clk_i) disable iff (!rst_ni) stop[c] |-> cycle_q <= shadow_i.deadline)
+  a_abort_running :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      abort_o |-> occ_q && !finished && !occ_start_o && occasion_q == $past(
+      abort_req_i.occasion
+  ) && $past(
+      abort_req_i.valid
+  ))
+  else $error("abort of an occasion that is not running");
+
+  a_no_attempt_after_abort :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      aborting |-> !attempt_req_o[0].valid && !attempt_req_o[1].valid && !prep_req_o.valid)
+  else $error("attempt or prep start while an occasion is aborted");
+
+  a_abort_frees_sets :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) abort_o |=> &core_idle)
+  else $error("input set held after an abort");
+
+  a_prep_into_free_set :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      decide_prep |-> set_free[prep_core][prep_set])
+  else $error("prep into a set that is not free");
+
+  for (genvar c = 0; c < MaxCores; c++) begin : gen_core_checks
+    a_verdict_by_deadline :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        attempt_rsp_i[c].valid |-> cycle_q <= shadow_i.deadline)
     else $error("attempt ended after the deadline");
 
-    assert property (@(posedge clk_i) disable iff (!rst_ni) launch[c] |-> !occ_start_o)
+    a_no_attempt_at_start :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) attempt_req_o[c].valid |-> !occ_start_o)
     else $error("attempt start in an occasion start cycle");
 
     if (c >= NumCores) begin : gen_unused_core
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-          set_ready_q[c] == '0 && set_free_q[c] == '1 && !core_busy_q[c])
-      else $error("core outside the build in use");
+      a_core_off :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) !attempt_rsp_i[c].valid)
+      else $error("verdict of a core outside the build");
     end
   end
 `endif

@@ -3,30 +3,28 @@ module ff_rob
 #(
     parameter ff_cfg_t Cfg = CfgUe
 ) (
-    input  logic                                        clk_i,
-    input  logic                                        rst_ni,
-    input  logic                                        alloc_i,
-    input  ff_record_t                                  alloc_record_i,
-    input  logic                                        alloc_last_i,
-    input  logic                                        alloc_done_i,
-    output logic       [SeqWidth-1:0]                   alloc_seq_o,
-    output logic                                        room_o,
-    output logic                                        empty_o,
-    input  logic       [MaxCores-1:0]                   result_i,
-    input  logic       [MaxCores-1:0][    SeqWidth-1:0] result_seq_i,
-    input  status_e    [MaxCores-1:0]                   result_status_i,
-    input  logic       [MaxCores-1:0][             3:0] result_attempts_i,
-    input  logic       [MaxCores-1:0][RntiIdxWidth-1:0] result_rnti_idx_i,
-    input  logic       [MaxCores-1:0][ BitIdxWidth-1:0] result_stop_bit_i,
-    input  logic       [MaxCores-1:0][ BitIdxWidth-1:0] result_flip_bit_i,
-    input  cycle_t     [MaxCores-1:0]                   result_cycle_i,
-    input  logic       [MaxCores-1:0][        AMax-1:0] result_payload_i,
-    input  logic       [MaxCores-1:0]                   result_done_i,
-    input  logic       [MaxCores-1:0]                   mark_i,
-    input  logic       [MaxCores-1:0][    SeqWidth-1:0] mark_seq_i,
-    output ff_rec_t                                     rec_o,
-    output logic                                        rec_valid_o,
-    input  logic                                        rec_ready_i
+    input  logic                                                  clk_i,
+    input  logic                                                  rst_ni,
+    input  logic                                                  alloc_i,
+    input  ff_record_t                                            alloc_record_i,
+    input  logic                                                  alloc_last_i,
+    input  logic                                                  alloc_done_i,
+    output logic       [SeqWidth-1:0]                             alloc_seq_o,
+    output logic                                                  room_o,
+    output logic                                                  empty_o,
+    input  logic       [MaxCores-1:0]                             result_i,
+    input  logic       [MaxCores-1:0][SeqWidth-1:0]               result_seq_i,
+    input  ff_record_t [MaxCores-1:0]                             result_record_i,
+    input  logic       [MaxCores-1:0]                             result_done_i,
+    input  logic       [MaxCores-1:0]                             mark_i,
+    input  logic       [MaxCores-1:0][SeqWidth-1:0]               mark_seq_i,
+    input  logic                                                  abort_i,
+    input  logic       [MaxCores-1:0][ NumSets-1:0]               abort_held_i,
+    input  logic       [MaxCores-1:0][ NumSets-1:0][SeqWidth-1:0] abort_seq_i,
+    input  cycle_t                                                abort_cycle_i,
+    output ff_rec_t                                               rec_o,
+    output logic                                                  rec_valid_o,
+    input  logic                                                  rec_ready_i
 );
 
   localparam int unsigned Depth = Cfg.rob_depth;
@@ -53,6 +51,20 @@ module ff_rob
   for (genvar c = 0; c < MaxCores; c++) begin : gen_slot
     assign result_slot[c] = result_seq_i[c][SlotWidth-1:0];
     assign mark_slot[c]   = mark_seq_i[c][SlotWidth-1:0];
+  end
+
+  // slots of the hypotheses that hold an input set when an abort takes effect
+  logic [Depth-1:0] abort_slots;
+
+  always_comb begin
+    abort_slots = '0;
+    for (int c = 0; c < MaxCores; c++) begin
+      for (int s = 0; s < NumSets; s++) begin
+        if (abort_i && abort_held_i[c][s]) begin
+          abort_slots[abort_seq_i[c][s][SlotWidth-1:0]] = 1'b1;
+        end
+      end
+    end
   end
 
   logic retire;
@@ -84,7 +96,7 @@ module ff_rob
     return mask;
   endfunction
 
-  // slot state and contents
+  // slot state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       done_q <= '0;
@@ -104,11 +116,14 @@ module ff_rob
         if (result_i[c] && result_done_i[c]) done_q[result_slot[c]] <= 1'b1;
         if (mark_i[c]) done_q[mark_slot[c]] <= 1'b1;
       end
+      for (int i = 0; i < Depth; i++) begin
+        if (abort_slots[i]) done_q[i] <= 1'b1;
+      end
     end
   end
 
-  // the record of an allocation is written a cycle later, to keep the decision off the
-  // write enables of the whole array; the head bypasses it for a retire in the next cycle
+  // the record of an allocation is written a cycle later, to keep the decision off the write
+  // enables of the whole array, and the head bypasses it for a retire in the next cycle
   logic       alloc_q;
   slot_t      alloc_slot_q;
   ff_record_t alloc_record_q;
@@ -123,7 +138,8 @@ module ff_rob
     end
   end
 
-  // record storage needs no reset, since a slot is read only once it is done
+  // record storage needs no reset, since a slot is read only once it is done. An abort in the
+  // cycle after an allocation comes last, so it overrides the late write of that slot's record.
   always_ff @(posedge clk_i) begin
     alloc_record_q <= alloc_record_i;
     if (alloc_q) begin
@@ -131,15 +147,26 @@ module ff_rob
     end
     for (int c = 0; c < MaxCores; c++) begin
       if (result_i[c]) begin
-        record_q[result_slot[c]].status <= result_status_i[c];
-        record_q[result_slot[c]].attempts <= result_attempts_i[c];
-        record_q[result_slot[c]].rnti_idx <= result_rnti_idx_i[c];
-        record_q[result_slot[c]].stop_bit <= result_stop_bit_i[c];
-        record_q[result_slot[c]].flip_bit <= result_flip_bit_i[c];
-        record_q[result_slot[c]].cycle <= result_cycle_i[c];
-        record_q[result_slot[c]].payload <= result_payload_i[c] & payload_mask(
+        record_q[result_slot[c]].status <= result_record_i[c].status;
+        record_q[result_slot[c]].attempts <= result_record_i[c].attempts;
+        record_q[result_slot[c]].rnti_idx <= result_record_i[c].rnti_idx;
+        record_q[result_slot[c]].stop_bit <= result_record_i[c].stop_bit;
+        record_q[result_slot[c]].flip_bit <= result_record_i[c].flip_bit;
+        record_q[result_slot[c]].cycle <= result_record_i[c].cycle;
+        record_q[result_slot[c]].payload <= result_record_i[c].payload & payload_mask(
             record_q[result_slot[c]].a
         );
+      end
+    end
+    for (int i = 0; i < Depth; i++) begin
+      if (abort_slots[i]) begin
+        record_q[i].status   <= StatusAborted;
+        record_q[i].attempts <= '0;
+        record_q[i].rnti_idx <= '0;
+        record_q[i].stop_bit <= '0;
+        record_q[i].flip_bit <= '0;
+        record_q[i].cycle    <= abort_cycle_i;
+        record_q[i].payload  <= '0;
       end
     end
   end
@@ -154,39 +181,86 @@ module ff_rob
   end
 
 `ifndef SYNTHESIS
+  // slots that end in this cycle, for the one-record checks
+  logic [Depth-1:0] result_ends;
+  logic [$clog2(2 * MaxCores + 2):0] end_count;
+
+  always_comb begin
+    result_ends = '0;
+    end_count   = '0;
+    for (int c = 0; c < MaxCores; c++) begin
+      if (result_i[c] && result_done_i[c]) begin
+        result_ends[result_slot[c]] = 1'b1;
+        end_count++;
+      end
+      if (mark_i[c]) begin
+        result_ends[mark_slot[c]] = 1'b1;
+        end_count++;
+      end
+    end
+  end
+
+  a_alloc_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> room_o)
   else $error("allocation into a full reorder buffer");
 
+  a_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) used <= SeqWidth'(Depth))
   else $error("reorder buffer overflow");
 
+  a_alloc_free_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> !busy_q[tail])
   else $error("allocation of a busy slot");
 
   for (genvar c = 0; c < MaxCores; c++) begin : gen_port_checks
-    assert property (@(posedge clk_i) disable iff (!rst_ni) result_i[c] |-> busy_q[result_slot[c]] && !done_q[result_slot[c]])
+    a_result_open_slot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        result_i[c] |-> busy_q[result_slot[c]] && !done_q[result_slot[c]])
     else $error("result for a free or finished slot");
 
-    assert property (@(posedge clk_i) disable iff (!rst_ni) mark_i[c] |-> busy_q[mark_slot[c]] && !done_q[mark_slot[c]])
+    a_mark_open_slot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        mark_i[c] |-> busy_q[mark_slot[c]] && !done_q[mark_slot[c]])
     else $error("completion of a free or finished slot");
 
+    a_result_window :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         result_i[c] |-> (result_seq_i[c] - head_q) < SeqWidth'(Depth))
     else $error("result outside the window");
-  end
 
-  for (genvar c = 0; c < MaxCores; c++) begin : gen_late_checks
+    a_result_after_alloc_write :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         result_i[c] |-> !(alloc_q && alloc_slot_q == result_slot[c]))
     else $error("result in the cycle its slot's record is written");
+
+    a_result_not_aborted :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) result_i[c] |-> !abort_slots[result_slot[c]])
+    else $error("result for a slot that an abort ends");
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) done_q[head] |-> busy_q[head])
-  else $error("done slot not allocated");
+  // no slot ends twice in one cycle or after it ended, so every allocation gets one record
+  a_one_end_per_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(result_ends) == end_count)
+  else $error("two records for one slot in one cycle");
 
+  a_abort_open_slots :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (abort_slots & (~busy_q | done_q | result_ends)) == '0)
+  else $error("abort of a free, finished or ending slot");
+
+  a_abort_held_distinct :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) abort_i |-> $countones(
+      abort_slots
+  ) == $countones(
+      abort_held_i
+  ))
+  else $error("two held sets name one slot");
+
+  a_done_allocated :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (done_q & ~busy_q) == '0)
   else $error("done flag on a free slot");
 
+  a_stable_while_stalled :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rec_valid_o && !rec_ready_i |=> rec_valid_o && $stable(
       rec_o

@@ -1,7 +1,7 @@
 rtl/ff_pkg.sv
-rtl/ff_tables_pkg.sv
 rtl/ff_hyp_iter.sv
 rtl/ff_rob.sv
+rtl/ff_dispatch.sv
 rtl/ff_hyp_sched.sv
-dv/model/ff_model_pkg.sv
 dv/unit/hyp_sched/tb_hyp_sched.sv
+dv/unit/hyp_sched/tb_hyp_sched_ue2.sv

@@ -336,7 +336,7 @@ During the first attempt of a hypothesis every information or CRC decision up to
 bit is offered to the flip list. The list keeps the T smallest reliabilities in ascending order. A new
 decision whose reliability equals one already in the list goes after it. Retry r (1 to T) decodes
 again from bit 0 with the decision of list entry r inverted, that is, the leaf of that bit index is
-decided as the opposite of its LLR's sign, and the partial sums and the CRC take the inverted bit. A
+decided as the opposite of the bit that its LLR gives (so as 1 for an LLR of zero), and the partial sums and the CRC take the inverted bit. A
 retry stops by the same rules as a first attempt, including the RNTI mask emptying, and leaves the list
 unchanged. T is RETRIES of the shadow set.
 

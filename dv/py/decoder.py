@@ -15,7 +15,7 @@ NUM_PE = 64
 MERGE_STAGES = range(1, 6)
 
 
-def rate_recover(code, e_llr, fixed):
+def channel_llrs(code, e_llr, fixed):
     e_llr = np.atleast_2d(e_llr)
     batch = e_llr.shape[0]
     dtype = np.int32 if fixed else np.float64
@@ -32,7 +32,11 @@ def rate_recover(code, e_llr, fixed):
     else:
         y[:, : code.e] = e_llr
         y[:, code.e :] = LLR_MAX if fixed else SHORTENED_FLOAT
+    return y
 
+
+def rate_recover(code, e_llr, fixed):
+    y = channel_llrs(code, e_llr, fixed)
     alpha = np.empty_like(y)
     alpha[:, code.subblock] = y
     return alpha
@@ -43,7 +47,7 @@ class _Tree:
         self.frozen = code.frozen
         self.fixed = fixed
         self.log_n = code.n.bit_length() - 1
-        self.rate0 = [code.frozen]
+        self.rate0 = [code.schedule]
         for _ in range(self.log_n):
             below = self.rate0[-1]
             self.rate0.append(below[0::2] & below[1::2])
@@ -116,7 +120,7 @@ def crc_verdict(code, info_bits, rntis, enabled):
 
     passed = ~failed
     rnti_index = np.where(passed, np.argmax(mask, axis=1), 0)
-    return stop, passed, rnti_index
+    return stop, passed, rnti_index, mask
 
 
 @functools.lru_cache(maxsize=None)
@@ -124,45 +128,85 @@ def _tree(a, level, fixed):
     return _Tree(nr_polar.dci_code(a, level), fixed)
 
 
-def sc_flip(code, alpha, rntis, enabled, retries, fixed):
+def first_decisions(code, alpha, fixed):
+    return _tree(code.a, code.level, fixed).decode(alpha, np.full(alpha.shape[0], -1))
+
+
+def _attempt(code, tree, alpha, flip, rntis, enabled):
+    bits, leaf = tree.decode(alpha, flip)
+    info_bits = bits[:, code.info]
+    stop, passed, rnti_index, mask = crc_verdict(code, info_bits, rntis, enabled)
+    decided = np.arange(code.k)[None, :] <= stop[:, None]
+    return {
+        "bits": bits,
+        "leaf": leaf,
+        "info_bits": info_bits,
+        "stop": stop,
+        "passed": passed,
+        "rnti_index": rnti_index,
+        "mask": mask,
+        "payload": code.payload_from_bits(info_bits * decided),
+    }
+
+
+def _trace_attempt(code, attempt, row, flip):
+    stop_bit = int(code.info[attempt["stop"][row]])
+    leaves = np.flatnonzero(~code.schedule)
+    leaves = leaves[leaves <= stop_bit]
+    magnitude = np.abs(attempt["leaf"][row, leaves]).astype(int)
+    return {
+        "flip_bit": flip,
+        "decisions": list(zip(leaves.tolist(), attempt["bits"][row, leaves].tolist(),
+                              (~code.frozen[leaves]).astype(int).tolist(), magnitude.tolist())),
+        "stop_bit": stop_bit,
+        "passed": bool(attempt["passed"][row]),
+        "mask": sum(1 << r for r, on in enumerate(attempt["mask"][row]) if on),
+        "rnti_index": int(attempt["rnti_index"][row]),
+        "payload": attempt["payload"][row],
+    }
+
+
+def sc_flip(code, alpha, rntis, enabled, retries, fixed, trace=False):
     tree = _tree(code.a, code.level, fixed)
     batch = alpha.shape[0]
-    no_flip = np.full(batch, -1)
 
-    bits, leaf = tree.decode(alpha, no_flip)
-    info_bits = bits[:, code.info]
-    stop, found, rnti_index = crc_verdict(code, info_bits, rntis, enabled)
-
+    first = _attempt(code, tree, alpha, np.full(batch, -1), rntis, enabled)
+    stop = first["stop"]
     result = {
-        "found": found,
-        "rnti_index": rnti_index,
+        "found": first["passed"].copy(),
+        "rnti_index": first["rnti_index"].copy(),
         "attempts": np.ones(batch, dtype=int),
         "stop_bit": code.info[stop],
         "flip_bit": np.zeros(batch, dtype=int),
-        "info_bits": info_bits,
+        "info_bits": first["info_bits"].copy(),
     }
 
     # flip list of the first attempt, earlier decision first on equal magnitude
-    magnitude = np.abs(leaf[:, code.info]).astype(np.float64)
+    magnitude = np.abs(first["leaf"][:, code.info]).astype(np.float64)
     magnitude[np.arange(code.k)[None, :] > stop[:, None]] = np.inf
     order = np.argsort(magnitude, axis=1, kind="stable")[:, :retries]
     listed = np.take_along_axis(magnitude, order, axis=1) < np.inf
+    result["list_bits"] = [code.info[order[b, listed[b]]] for b in range(batch)]
+    result["list_magnitudes"] = [magnitude[b, order[b, listed[b]]].astype(int) for b in range(batch)]
+    if trace:
+        result["trace"] = [[_trace_attempt(code, first, b, -1)] for b in range(batch)]
 
     for r in range(retries):
         rows = np.flatnonzero(~result["found"] & listed[:, r])
         if rows.size == 0:
             break
         flip = code.info[order[rows, r]]
-        bits, _ = tree.decode(alpha[rows], flip)
-        info_bits = bits[:, code.info]
-        stop, passed, rnti_index = crc_verdict(code, info_bits, rntis, enabled)
+        retry = _attempt(code, tree, alpha[rows], flip, rntis, enabled)
 
-        result["found"][rows] = passed
-        result["rnti_index"][rows] = rnti_index
+        result["found"][rows] = retry["passed"]
+        result["rnti_index"][rows] = retry["rnti_index"]
         result["attempts"][rows] = r + 2
-        result["stop_bit"][rows] = code.info[stop]
+        result["stop_bit"][rows] = code.info[retry["stop"]]
         result["flip_bit"][rows] = flip
-        result["info_bits"][rows] = info_bits
+        result["info_bits"][rows] = retry["info_bits"]
+        if trace:
+            for position, row in enumerate(rows):
+                result["trace"][row].append(_trace_attempt(code, retry, position, int(flip[position])))
 
     result["payload"] = code.payload_from_bits(result["info_bits"])
     result["payload"][~result["found"]] = 0

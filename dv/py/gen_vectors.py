@@ -14,8 +14,39 @@ MAX_HYP = 64
 MAX_CCE = 96
 BEAT_LLRS = 8
 DEADLINE_MAX = 0xFFFFF
-STATUS = {"found": 1, "failed": 2, "invalid": 6}
+DUP_ENTRIES = 16
+STATUS = {"found": 1, "failed": 2, "invalid": 6, "duplicate": 7}
 PAYLOAD_DIGITS = 35
+
+# fixed-point T = 8 crossings of the 1% BLER point, Es/N0 in dB
+TRACE_POINTS = ((40, 2, -0.14), (40, 8, -6.47), (64, 2, 1.51), (64, 8, -5.02))
+TRACE_BLOCKS = {"dci": 12, "retry": 10, "short_t": 4, "noise": 4, "wrong": 6}
+TRACE_DRAWS = 400
+# noise at A = 12, whose first CRC bit is the sixth decision, gives flip lists shorter than T
+TRACE_SHORT_LIST = (12, 4, 0.0)
+
+# directed cases
+CLEAN_DB = 10.0
+SEARCH_BATCH = 256
+SEARCH_ROUNDS = 40
+LAST_BIT_CODE = (24, 1)
+LAST_BIT_START = 2
+LAST_BIT_STEPS = (-3, -2, -1, 1, 2, 3)
+LAST_BIT_ROUNDS = 1500
+LAST_BIT_PAYLOADS = 6
+MASK_CODES = ((12, 2), (40, 4), (64, 8), (100, 16), (140, 8))
+MASK_FIRST_RETRIES = 2
+SHORT_LIST_A = 12
+SHORT_LIST_LEVELS = (1, 2, 4, 8)
+RNTI_ABSENT_CODE = (140, 8)
+RNTI_ABSENT_HYPS = 8
+DUP_LEVEL = 16
+DUP_SIZES = (12, 40, 64, 100, 140)
+DUP_FULL_A = 40
+DUP_DB = 0.0
+DUP_DRAWS = 20
+WEAK_LLR = 4
+STRONG_LLR = 24
 
 
 class Occasion:
@@ -27,7 +58,10 @@ class Occasion:
         self.sizes = [(0, False)] * NUM_SIZES
         self.candidates = []
         self.dcis = []
+        self.absent = []
         self.llrs = None
+        self.case = None
+        self.seed = 0
 
     def hypotheses(self):
         for level, start, mask in self.candidates:
@@ -41,6 +75,15 @@ class Occasion:
             return None
         code = nr_polar.dci_code(a, level)
         return code if code.valid else None
+
+    def sent(self):
+        for level, start, size_index, rnti_index, payload in self.dcis:
+            yield level, start, size_index, self.rntis[rnti_index][0], payload
+        yield from self.absent
+
+    def place(self, start, llrs):
+        first = start * nr_polar.CCE_LLRS
+        self.llrs[first : first + len(llrs)] = llrs
 
 
 def payload_hex(bits):
@@ -131,27 +174,94 @@ def directed_occasions(args, rng):
             transmit(occasion, args.snr, args.noise_only, rng)
             yield occasion
 
+def rnti_arrays(table):
+    return np.array([value for value, _ in table]), np.array([on for _, on in table])
 
-def model_lines(occasion):
+
+def decode_row(code, llrs, table, retries):
+    alpha = decoder.rate_recover(code, llrs, fixed=True)
+    result = decoder.sc_flip(code, alpha, *rnti_arrays(table), retries, fixed=True, trace=True)
+    return [{key: value[row] for key, value in result.items()} for row in range(len(alpha))]
+
+
+def decode(occasion):
     # every attempt is taken to fit the deadline
-    rntis = np.array([value for value, _ in occasion.rntis])
-    enabled = np.array([on for _, on in occasion.rntis])
-    lines = []
-    for hyp, (level, start, size_index) in enumerate(occasion.hypotheses()):
+    results = []
+    for level, start, size_index in occasion.hypotheses():
         code = occasion.code(level, start, size_index)
         if code is None:
-            lines.append(f"model {hyp} {STATUS['invalid']} 0 0 0 0 0 0 {payload_hex([])}")
+            results.append(None)
             continue
         first = start * nr_polar.CCE_LLRS
-        alpha = decoder.rate_recover(code, occasion.llrs[first : first + code.e], fixed=True)
-        result = decoder.sc_flip(code, alpha, rntis, enabled, occasion.retries, fixed=True)
-        status = STATUS["found"] if result["found"][0] else STATUS["failed"]
-        stop_bit = int(result["stop_bit"][0])
+        results += decode_row(code, occasion.llrs[first : first + code.e], occasion.rntis, occasion.retries)
+    return results
+
+
+def model_lines(occasion, results):
+    lines = []
+    for hyp, ((level, start, size_index), result) in enumerate(zip(occasion.hypotheses(), results)):
+        if result is None:
+            lines.append(f"model {hyp} {STATUS['invalid']} 0 0 0 0 0 0 {payload_hex([])}")
+            continue
+        code = occasion.code(level, start, size_index)
+        status = STATUS["found"] if result["found"] else STATUS["failed"]
+        stop_bit = int(result["stop_bit"])
         lines.append(
-            f"model {hyp} {status} {result['attempts'][0]} {result['rnti_index'][0]} {stop_bit} "
-            f"{result['flip_bit'][0]} {decoder.full_length(code)} {decoder.attempt_length(code, stop_bit)} "
-            f"{payload_hex(result['payload'][0])}"
+            f"model {hyp} {status} {result['attempts']} {result['rnti_index']} {stop_bit} "
+            f"{result['flip_bit']} {decoder.full_length(code)} {decoder.attempt_length(code, stop_bit)} "
+            f"{payload_hex(result['payload'])}"
         )
+    return lines
+
+
+def duplicate_check(occasion, results):
+    table = []
+    records = []
+    for hyp, ((level, start, size_index), result) in enumerate(zip(occasion.hypotheses(), results)):
+        if result is None:
+            records.append((STATUS["invalid"], 0, 0))
+            continue
+        if not result["found"]:
+            records.append((STATUS["failed"], 0, 0))
+            continue
+        if len(table) == DUP_ENTRIES:
+            records.append((STATUS["found"], 0, 1))
+            continue
+        key = (size_index, int(result["rnti_index"]), payload_hex(result["payload"]))
+        kept = [
+            entry_hyp
+            for entry_hyp, entry_key, entry_level, entry_start in table
+            if entry_key == key and entry_level != level
+            and start < entry_start + entry_level and entry_start < start + level
+        ]
+        if kept:
+            records.append((STATUS["duplicate"], kept[0], 0))
+        else:
+            table.append((hyp, key, level, start))
+            records.append((STATUS["found"], 0, 0))
+    return records
+
+
+def trailer_lines(occasion, results):
+    lines = [f"case {occasion.case} {occasion.seed}"]
+    lines += [
+        f"sent {level} {start} {size_index} {rnti:04x} {payload_hex(payload)}"
+        for level, start, size_index, rnti, payload in occasion.sent()
+    ]
+    records = duplicate_check(occasion, results)
+    lines += [
+        f"record {hyp} {status} {kept} {unchecked}" for hyp, (status, kept, unchecked) in enumerate(records)
+    ]
+    for hyp, ((level, start, size_index), result) in enumerate(zip(occasion.hypotheses(), results)):
+        if result is None:
+            continue
+        code = occasion.code(level, start, size_index)
+        for number, attempt in enumerate(result["trace"], start=1):
+            stop_bit = attempt["stop_bit"]
+            lines.append(
+                f"attempt {hyp} {number} {max(attempt['flip_bit'], 0)} {stop_bit} {int(attempt['passed'])} "
+                f"{attempt['mask']:02x} {decoder.attempt_length(code, stop_bit)}"
+            )
     return lines
 
 
@@ -168,7 +278,8 @@ def beat_lines(llrs):
 
 
 def occasion_text(index, occasion):
-    models = model_lines(occasion)
+    results = decode(occasion)
+    models = model_lines(occasion, results)
     beats = beat_lines(occasion.llrs)
     lines = [
         f"occasion {index} {occasion.cces} {len(models)} {len(occasion.candidates)} "
@@ -184,16 +295,549 @@ def occasion_text(index, occasion):
         f"dci {level} {start} {size_index} {rnti_index} {payload_hex(payload)}"
         for level, start, size_index, rnti_index, payload in occasion.dcis
     ]
-    lines += models + beats + ["end"]
+    lines += models + beats + ["end"] + trailer_lines(occasion, results)
     return "\n".join(lines) + "\n"
 
 
-def write(args):
+def random_table(rng, enable_rate=0.8, keep=()):
+    values = rng.choice(1 << 16, size=NUM_RNTI, replace=False)
+    enabled = rng.random(NUM_RNTI) < enable_rate
+    enabled[list(keep)] = True
+    if not enabled.any():
+        enabled[rng.integers(NUM_RNTI)] = True
+    return [(int(v), bool(on)) for v, on in zip(values, enabled)]
+
+
+def absent_rnti(rng, table):
+    # a disabled entry, or one bit away from an enabled entry, so that the mask empties late
+    values = {value for value, _ in table}
+    disabled = [value for value, on in table if not on]
+    if disabled and rng.random() < 0.5:
+        return int(rng.choice(disabled))
+    enabled = [value for value, on in table if on]
+    while True:
+        value = int(rng.choice(enabled)) ^ (1 << int(rng.integers(nr_polar.RNTI_BITS)))
+        if value not in values:
+            return value
+
+
+def trace_batch(code, kind, esn0_db, rng):
+    table = random_table(rng)
+    enabled_entries = [index for index, (_, on) in enumerate(table) if on]
+    draws = TRACE_DRAWS if kind in ("retry", "short_t") else TRACE_BLOCKS[kind]
+    if kind == "noise":
+        soft = channel.noise_only((draws, code.e), esn0_db, rng)
+    else:
+        payload = rng.integers(0, 2, (draws, code.a)).astype(np.uint8)
+        if kind == "wrong":
+            rntis = [absent_rnti(rng, table) for _ in range(draws)]
+        else:
+            rntis = [table[int(rng.choice(enabled_entries))][0] for _ in range(draws)]
+        bits = np.array([code.encode(payload[b], rntis[b]) for b in range(draws)])
+        soft = channel.transmit(bits, esn0_db, rng)
+    llrs = channel.quantize(soft)
+
+    retries = nr_polar.MAX_RETRIES
+    if kind in ("retry", "short_t"):
+        # keep the draws whose first attempt fails
+        first = decoder.sc_flip(code, decoder.rate_recover(code, llrs, True), *rnti_arrays(table), 0, True)
+        llrs = llrs[~first["found"]][: TRACE_BLOCKS[kind]]
+        if kind == "short_t":
+            retries = int(rng.integers(1, nr_polar.MAX_RETRIES))
+    result = decoder.sc_flip(code, decoder.rate_recover(code, llrs, True), *rnti_arrays(table), retries, True,
+                             trace=True)
+    for row in range(len(llrs)):
+        yield {"code": code, "kind": kind, "retries": retries, "table": table, "llrs": llrs[row],
+               "result": {key: value[row] for key, value in result.items()}}
+
+
+def trace_text(blocks):
+    lines = [f"blocks {len(blocks)}"]
+    for index, block in enumerate(blocks):
+        code = block["code"]
+        result = block["result"]
+        cycles = decoder.decision_cycles(code.a, code.level)
+        y = decoder.channel_llrs(code, block["llrs"], True)[0]
+        lines.append(f"block {index} {code.a} {code.level} {block['retries']} {block['kind']}")
+        lines += [f"rnti {i} {int(on)} {value:04x}" for i, (value, on) in enumerate(block["table"])]
+        lines.append(f"e {code.e} " + " ".join(str(int(v)) for v in block["llrs"]))
+        lines.append(f"y {code.n} " + " ".join(str(int(v)) for v in y))
+        pairs = zip(result["list_bits"].tolist(), result["list_magnitudes"].tolist())
+        lines.append(f"list {len(result['list_bits'])}" + "".join(f" {bit} {mag}" for bit, mag in pairs))
+        for number, attempt in enumerate(result["trace"], start=1):
+            lines.append(f"attempt {number} {attempt['flip_bit']} {len(attempt['decisions'])}")
+            lines += [f"d {bit} {value} {info} {mag} {cycles[bit]}"
+                      for bit, value, info, mag in attempt["decisions"]]
+            stop_bit = attempt["stop_bit"]
+            lines.append(
+                f"stop {stop_bit} {cycles[stop_bit]} {decoder.attempt_length(code, stop_bit)} "
+                f"{int(attempt['passed'])} {attempt['mask']:02x} {attempt['rnti_index']} "
+                f"{payload_hex(attempt['payload'])}"
+            )
+        status = STATUS["found"] if result["found"] else STATUS["failed"]
+        lines.append(
+            f"outcome {status} {result['attempts']} {result['rnti_index']} {result['stop_bit']} "
+            f"{result['flip_bit']} {payload_hex(result['payload'])}"
+        )
+    lines.append("end")
+    return "\n".join(lines) + "\n"
+
+
+def write_trace(args):
     rng = np.random.default_rng(args.seed)
-    if args.mode == "random":
+    blocks = []
+    for a, level, esn0_db in TRACE_POINTS:
+        code = nr_polar.dci_code(a, level)
+        for kind in TRACE_BLOCKS:
+            blocks += list(trace_batch(code, kind, esn0_db, rng))
+    a, level, esn0_db = TRACE_SHORT_LIST
+    blocks += list(trace_batch(nr_polar.dci_code(a, level), "noise", esn0_db, rng))
+    args.out.mkdir(parents=True, exist_ok=True)
+    (args.out / "trace.txt").write_text(trace_text(blocks))
+    attempts = sum(len(block["result"]["trace"]) for block in blocks)
+    print(f"trace: {len(blocks)} blocks, {attempts} attempts")
+    return blocks
+
+
+def codeword_llrs(code, payloads, rnti, esn0_db, rng):
+    bits = np.array([code.encode(payload, rnti) for payload in payloads])
+    return channel.quantize(channel.transmit(bits, esn0_db, rng))
+
+
+def random_payloads(code, count, rng):
+    return rng.integers(0, 2, (count, code.a)).astype(np.uint8)
+
+
+def role_of(code, bit):
+    return int(code.roles[np.searchsorted(code.info, bit)])
+
+
+def stop_kind(code, attempt):
+    if attempt["passed"]:
+        return "pass"
+    if role_of(code, attempt["stop_bit"]) - code.a < nr_polar.CRC_PLAIN:
+        return "parity"
+    return "mask"
+
+
+def case_occasion(cces, retries, table, a, candidates, esn0_db, rng):
+    occasion = Occasion(cces)
+    occasion.retries = retries
+    occasion.rntis = table
+    occasion.sizes = [(a, True)] + [(0, False)] * (NUM_SIZES - 1)
+    occasion.candidates = [(level, start, 1) for level, start in candidates]
+    bits = rng.integers(0, 2, cces * nr_polar.CCE_LLRS).astype(np.uint8)
+    occasion.llrs = channel.quantize(channel.transmit(bits, esn0_db, rng))
+    return occasion
+
+
+def search(name, code, table, retries, draw, accept):
+    for round_index in range(SEARCH_ROUNDS):
+        llrs, extra = draw(SEARCH_BATCH)
+        for row, result in enumerate(decode_row(code, llrs, table, retries)):
+            if accept(result, extra[row]):
+                return llrs[row], extra[row], result, round_index * SEARCH_BATCH + row
+    raise SystemExit(f"{name}: nothing found in {SEARCH_ROUNDS * SEARCH_BATCH} draws")
+
+
+def near_value(rng, rnti, crc_bit):
+    # differs from rnti first at the RNTI bit that CRC bit crc_bit carries
+    top = nr_polar.CRC_LEN - 1 - crc_bit
+    return rnti ^ (1 << top) ^ int(rng.integers(0, 1 << top))
+
+
+def near_table(rng, rnti, crc_bit):
+    # a clean decode under rnti drops every entry by CRC bit crc_bit, the last one exactly there
+    values = [near_value(rng, rnti, crc_bit)]
+    while len(values) < NUM_RNTI:
+        value = near_value(rng, rnti, int(rng.integers(nr_polar.CRC_PLAIN, crc_bit + 1)))
+        if value not in values:
+            values.append(value)
+    table = [(value, True) for value in values]
+    # rnti itself sits in a disabled entry, which must not count
+    table[1] = (rnti, False)
+    return [table[i] for i in rng.permutation(NUM_RNTI)]
+
+
+def crc_bit_index(code, crc_bit):
+    return int(code.info[list(code.roles).index(code.a + crc_bit)])
+
+
+def describe(code, attempt):
+    role = role_of(code, attempt["stop_bit"])
+    where = f"payload bit {role}" if role < code.a else f"CRC bit {role - code.a}"
+    return f"{stop_kind(code, attempt)} at bit {attempt['stop_bit']} ({where})"
+
+
+def case_crc_flip(rng):
+    a, level, esn0_db = TRACE_POINTS[int(rng.integers(len(TRACE_POINTS)))]
+    code = nr_polar.dci_code(a, level)
+    table = random_table(rng, 1.0)
+    entry = int(rng.integers(NUM_RNTI))
+    retries = nr_polar.MAX_RETRIES
+
+    def draw(count):
+        payloads = random_payloads(code, count, rng)
+        return codeword_llrs(code, payloads, table[entry][0], esn0_db, rng), payloads
+
+    def accept(result, payload):
+        return (result["found"] and result["attempts"] > 1 and result["rnti_index"] == entry
+                and (result["payload"] == payload).all() and role_of(code, result["flip_bit"]) >= a)
+
+    llrs, payload, result, draw_index = search("crc_flip", code, table, retries, draw, accept)
+    occasion = case_occasion(2 * level, retries, table, a, [(level, 0), (level, level)], esn0_db, rng)
+    occasion.place(0, llrs)
+    occasion.dcis.append((level, 0, 0, entry, payload))
+    crc_bit = role_of(code, result["flip_bit"]) - a
+    return occasion, (
+        f"A={a} L={level} at {esn0_db} dB, draw {draw_index}: "
+        f"first attempt {describe(code, result['trace'][0])}, "
+        f"retry {result['attempts'] - 1} flips bit {result['flip_bit']} (CRC bit {crc_bit}) and passes "
+        f"under RNTI entry {entry}"
+    )
+
+
+def weak_last_bit(code, payload, rnti, rng):
+    # local search from a clean codeword: lower the reliability of the last decision until fewer than
+    # eight earlier decisions are as unreliable, while every earlier decision stays right
+    truth = nr_polar.crc_attach(payload, rnti)[code.roles]
+
+    def cost(llrs):
+        bits, leaf = decoder.first_decisions(code, decoder.rate_recover(code, llrs, True), True)
+        wrong = (bits[:, code.info[:-1]] != truth[None, :-1]).sum(axis=1)
+        magnitude = np.abs(leaf[:, code.info])
+        rank = (magnitude[:, :-1] <= magnitude[:, -1:]).sum(axis=1)
+        return 1000 * wrong + 20 * rank + magnitude[:, -1], wrong == 0, rank
+
+    llrs = LAST_BIT_START * (1 - 2 * code.encode(payload, rnti).astype(np.int32))
+    best = cost(llrs[None])[0][0]
+    for round_index in range(LAST_BIT_ROUNDS):
+        batch = np.repeat(llrs[None], SEARCH_BATCH, axis=0)
+        changes = rng.integers(1, 5, SEARCH_BATCH)
+        for m in range(4):
+            rows = np.flatnonzero(changes > m)
+            batch[rows, rng.integers(code.e, size=rows.size)] += rng.choice(LAST_BIT_STEPS, rows.size)
+        np.clip(batch, channel.LLR_IN_MIN, channel.LLR_IN_MAX, out=batch)
+        value, right, rank = cost(batch)
+        row = int(np.argmin(value))
+        if value[row] <= best:
+            best, llrs = value[row], batch[row]
+            if right[row] and rank[row] < nr_polar.MAX_RETRIES:
+                return llrs, int(rank[row]) + 1, round_index
+    return None, 0, LAST_BIT_ROUNDS
+
+
+def case_last_bit_flip(rng):
+    a, level = LAST_BIT_CODE
+    code = nr_polar.dci_code(a, level)
+    last = int(code.info[-1])
+    for _ in range(LAST_BIT_PAYLOADS):
+        payload = random_payloads(code, 1, rng)[0]
+        rnti = int(rng.integers(1 << 16))
+        llrs, retries, rounds = weak_last_bit(code, payload, rnti, rng)
+        if llrs is None:
+            continue
+
+        # the DCI counts as sent under the RNTI whose codeword differs from the first attempt's decisions
+        # in the last bit only, which carries RNTI bit 0
+        bits, _ = decoder.first_decisions(code, decoder.rate_recover(code, llrs[None], True), True)
+        truth = nr_polar.crc_attach(payload, rnti)[code.roles[-1]]
+        sent = rnti ^ 1 if bits[0, last] == truth else rnti
+        entry = int(rng.integers(NUM_RNTI))
+        table = random_table(rng, 0.8, keep=(entry,))
+        table = [(value ^ 2 if value in (sent, sent ^ 1) else value, on) for value, on in table]
+        table[entry] = (sent, True)
+
+        result = decode_row(code, llrs[None], table, retries)[0]
+        if not (result["found"] and result["attempts"] == retries + 1 and result["flip_bit"] == last
+                and result["rnti_index"] == entry and (result["payload"] == payload).all()):
+            continue
+        occasion = case_occasion(2, retries, table, a, [(level, 0), (level, 1)], 0.0, rng)
+        occasion.place(0, llrs)
+        occasion.dcis.append((level, 0, 0, entry, payload))
+        return occasion, (
+            f"A={a} L={level} after {rounds + 1} search rounds: "
+            f"first attempt {describe(code, result['trace'][0])}, bit {last} is entry {retries} of the flip "
+            f"list, retry {retries} passes under RNTI entry {entry}, "
+            f"T = {retries}"
+        )
+    raise SystemExit(f"last_bit_flip: nothing found for {LAST_BIT_PAYLOADS} payloads")
+
+
+def case_mask_empty_first(rng):
+    a, level = MASK_CODES[int(rng.integers(len(MASK_CODES)))]
+    code = nr_polar.dci_code(a, level)
+    rnti = int(rng.integers(1 << 16))
+    crc_bit = int(rng.integers(nr_polar.CRC_PLAIN + 1, nr_polar.CRC_LEN - 1))
+    table = near_table(rng, rnti, crc_bit)
+    stop_bit = crc_bit_index(code, crc_bit)
+    retries = MASK_FIRST_RETRIES
+
+    def draw(count):
+        payloads = random_payloads(code, count, rng)
+        return codeword_llrs(code, payloads, rnti, CLEAN_DB, rng), payloads
+
+    def accept(result, _):
+        first = result["trace"][0]
+        return not first["passed"] and first["stop_bit"] == stop_bit and first["mask"] == 0
+
+    llrs, payload, result, draw_index = search("mask_empty_first", code, table, retries, draw, accept)
+    occasion = case_occasion(2 * level, retries, table, a, [(level, 0), (level, level)], CLEAN_DB, rng)
+    occasion.place(0, llrs)
+    occasion.absent.append((level, 0, 0, rnti, payload))
+    retry_stops = "; ".join(describe(code, attempt) for attempt in result["trace"][1:])
+    return occasion, (
+        f"A={a} L={level}, RNTI {rnti:04x} not enabled, draw {draw_index}: the mask empties at CRC bit "
+        f"{crc_bit} (bit {stop_bit}) of the first attempt; retries: {retry_stops or 'none'}"
+    )
+
+
+def case_mask_empty_retry(rng):
+    a, level, esn0_db = TRACE_POINTS[int(rng.integers(len(TRACE_POINTS)))]
+    code = nr_polar.dci_code(a, level)
+    rnti = int(rng.integers(1 << 16))
+    crc_bit = int(rng.integers(nr_polar.CRC_PLAIN + 1, nr_polar.CRC_LEN - 1))
+    table = near_table(rng, rnti, crc_bit)
+    retries = nr_polar.MAX_RETRIES
+    last = code.info[-1]
+
+    def draw(count):
+        payloads = random_payloads(code, count, rng)
+        return codeword_llrs(code, payloads, rnti, esn0_db, rng), payloads
+
+    def accept(result, _):
+        first, *rest = result["trace"]
+        return stop_kind(code, first) == "parity" and any(
+            stop_kind(code, attempt) == "mask" and attempt["stop_bit"] != last for attempt in rest)
+
+    llrs, payload, result, draw_index = search("mask_empty_retry", code, table, retries, draw, accept)
+    occasion = case_occasion(2 * level, retries, table, a, [(level, 0), (level, level)], esn0_db, rng)
+    occasion.place(0, llrs)
+    occasion.absent.append((level, 0, 0, rnti, payload))
+    number = next(j for j, attempt in enumerate(result["trace"]) if j and stop_kind(code, attempt) == "mask")
+    attempt = result["trace"][number]
+    return occasion, (
+        f"A={a} L={level} at {esn0_db} dB, RNTI {rnti:04x} not enabled, draw {draw_index}: first attempt "
+        f"{describe(code, result['trace'][0])}, retry {number} flips bit {attempt['flip_bit']} and stops by "
+        f"{describe(code, attempt)}, {result['attempts']} attempts in all"
+    )
+
+
+def case_short_list(rng):
+    level = int(rng.choice(SHORT_LIST_LEVELS))
+    a = SHORT_LIST_A
+    code = nr_polar.dci_code(a, level)
+    entry = int(rng.integers(NUM_RNTI))
+    table = random_table(rng, keep=(entry,))
+    retries = nr_polar.MAX_RETRIES
+
+    def draw(count):
+        return channel.quantize(channel.noise_only((count, code.e), 0.0, rng)), [None] * count
+
+    def accept(result, _):
+        return not result["found"] and len(result["list_bits"]) < retries
+
+    llrs, _, result, draw_index = search("short_list", code, table, retries, draw, accept)
+    occasion = case_occasion(2 * level, retries, table, a, [(level, 0), (level, level)], CLEAN_DB, rng)
+    occasion.place(0, llrs)
+    payload = random_payloads(code, 1, rng)
+    occasion.place(level, codeword_llrs(code, payload, table[entry][0], CLEAN_DB, rng)[0])
+    occasion.dcis.append((level, level, 0, entry, payload[0]))
+    return occasion, (
+        f"A={a} L={level}, noise draw {draw_index}: first attempt {describe(code, result['trace'][0])} after "
+        f"{len(result['list_bits'])} information or CRC decisions, "
+        f"FAILED after {result['attempts']} attempts "
+        f"with T = {retries}"
+    )
+
+
+def case_rnti_absent(rng):
+    a, level = RNTI_ABSENT_CODE
+    code = nr_polar.dci_code(a, level)
+    rnti = int(rng.integers(1 << 16))
+    # entries one bit away in the RNTI bits decided last keep the mask alive up to the last bit
+    table = [(rnti ^ (1 << bit), True) for bit in rng.permutation(NUM_RNTI)]
+    retries = nr_polar.MAX_RETRIES
+    starts = [level * index for index in range(RNTI_ABSENT_HYPS)]
+    occasion = case_occasion(level * len(starts), retries, table, a, [(level, start) for start in starts],
+                             CLEAN_DB, rng)
+    payloads = random_payloads(code, len(starts), rng)
+    for start, payload, llrs in zip(starts, payloads, codeword_llrs(code, payloads, rnti, CLEAN_DB, rng)):
+        occasion.place(start, llrs)
+        occasion.absent.append((level, start, 0, rnti, payload))
+
+    cycles = []
+    for result in decode(occasion):
+        if result["found"]:
+            raise SystemExit("rnti_absent: a DCI under an absent RNTI was found")
+        lengths = [int(decoder.attempt_length(code, attempt["stop_bit"])) for attempt in result["trace"]]
+        cycles.append(sum(lengths))
+    return occasion, (
+        f"A={a} L={level}, {len(starts)} hypotheses under RNTI {rnti:04x}, not in the table: "
+        f"cycles of all attempts per hypothesis {cycles}, L_full {decoder.full_length(code)}"
+    )
+
+
+def dup_draws(name, build, expected):
+    for _ in range(DUP_DRAWS):
+        occasion = build()
+        records = duplicate_check(occasion, decode(occasion))
+        if [record[0] for record in records] == [STATUS[status] for status in expected]:
+            return occasion, records
+    raise SystemExit(f"{name}: the expected outcome was not reached in {DUP_DRAWS} draws")
+
+
+def case_dup_levels(rng):
+    a = int(rng.choice(DUP_SIZES))
+    start = DUP_LEVEL * int(rng.integers(2))
+    entry = int(rng.integers(NUM_RNTI))
+    table = random_table(rng, keep=(entry,))
+    code = nr_polar.dci_code(a, DUP_LEVEL)
+    pair = [(DUP_LEVEL, start), (DUP_LEVEL // 2, start)]
+    if rng.random() < 0.5:
+        pair.reverse()
+    candidates = pair + [(DUP_LEVEL // 2, start + DUP_LEVEL // 2), (4, 2 * DUP_LEVEL)]
+
+    def build():
+        occasion = case_occasion(2 * DUP_LEVEL + 4, 0, table, a, candidates, DUP_DB, rng)
+        payload = random_payloads(code, 1, rng)
+        occasion.place(start, codeword_llrs(code, payload, table[entry][0], DUP_DB, rng)[0])
+        occasion.dcis.append((DUP_LEVEL, start, 0, entry, payload[0]))
+        return occasion
+
+    occasion, records = dup_draws("dup_levels", build, ["found", "duplicate", "failed", "failed"])
+    return occasion, (
+        f"A={a}, DCI at L={DUP_LEVEL} CCE {start}; hypothesis 0 is L={pair[0][0]} and FOUND, hypothesis 1 is "
+        f"L={pair[1][0]} and DUPLICATE of {records[1][1]}"
+    )
+
+
+def case_dup_disjoint(rng):
+    a = int(rng.choice(DUP_SIZES))
+    entry = int(rng.integers(NUM_RNTI))
+    table = random_table(rng, keep=(entry,))
+    levels = [DUP_LEVEL, DUP_LEVEL // 2]
+    if rng.random() < 0.5:
+        levels.reverse()
+    # adjacent ranges, the closest that do not overlap
+    pair = [(levels[0], 0), (levels[1], levels[0])]
+    candidates = pair + [(4, 2 * DUP_LEVEL)]
+
+    def build():
+        occasion = case_occasion(2 * DUP_LEVEL + 4, 0, table, a, candidates, DUP_DB, rng)
+        payload = random_payloads(nr_polar.dci_code(a, DUP_LEVEL), 1, rng)
+        for level, start in pair:
+            code = nr_polar.dci_code(a, level)
+            occasion.place(start, codeword_llrs(code, payload, table[entry][0], DUP_DB, rng)[0])
+            occasion.dcis.append((level, start, 0, entry, payload[0]))
+        return occasion
+
+    occasion, _ = dup_draws("dup_disjoint", build, ["found", "found", "failed"])
+    return occasion, (
+        f"A={a}, one payload at L={pair[0][0]} CCEs 0 to {pair[0][0] - 1} and at L={pair[1][0]} from CCE "
+        f"{pair[1][1]}: both FOUND"
+    )
+
+
+def case_dup_other_rnti(rng):
+    a = int(rng.choice(DUP_SIZES))
+    entries = [int(entry) for entry in rng.choice(NUM_RNTI, 2, replace=False)]
+    table = random_table(rng, keep=entries)
+    long_code = nr_polar.dci_code(a, DUP_LEVEL)
+    short_code = nr_polar.dci_code(a, DUP_LEVEL // 2)
+    pair = [(DUP_LEVEL, 0), (DUP_LEVEL // 2, 0)]
+    if rng.random() < 0.5:
+        pair.reverse()
+    candidates = pair + [(4, DUP_LEVEL)]
+
+    # the L = 8 candidate sees a weak codeword under one RNTI, and the L = 16 candidate mostly the strong
+    # second half, which carries the codeword of the same payload under the other RNTI
+    def build():
+        occasion = case_occasion(DUP_LEVEL + 4, 0, table, a, candidates, DUP_DB, rng)
+        payload = random_payloads(long_code, 1, rng)[0]
+        weak = 1 - 2 * short_code.encode(payload, table[entries[0]][0]).astype(np.int32)
+        strong = 1 - 2 * long_code.encode(payload, table[entries[1]][0]).astype(np.int32)
+        llrs = np.concatenate([WEAK_LLR * weak, STRONG_LLR * strong[short_code.e :]])
+        llrs = llrs + np.rint(rng.normal(scale=WEAK_LLR / 4, size=llrs.size)).astype(np.int32)
+        occasion.place(0, np.clip(llrs, channel.LLR_IN_MIN, channel.LLR_IN_MAX))
+        occasion.dcis.append((DUP_LEVEL // 2, 0, 0, entries[0], payload))
+        occasion.dcis.append((DUP_LEVEL, 0, 0, entries[1], payload))
+        return occasion
+
+    occasion, _ = dup_draws("dup_other_rnti", build, ["found", "found", "failed"])
+    results = decode(occasion)
+    seen = [int(results[hyp]["rnti_index"]) for hyp in range(2)]
+    return occasion, (
+        f"A={a}, one payload at L={pair[0][0]} and L={pair[1][0]} from CCE 0 under RNTI entries {seen[0]} "
+        f"and {seen[1]}: both FOUND"
+    )
+
+
+def case_dup_full(rng):
+    a = DUP_FULL_A
+    table = random_table(rng)
+    enabled = [index for index, (_, on) in enumerate(table) if on]
+    small = DUP_ENTRIES - 2
+    first_pair = [(DUP_LEVEL, 2 * DUP_LEVEL), (DUP_LEVEL // 2, 2 * DUP_LEVEL)]
+    late_pair = [(DUP_LEVEL, DUP_LEVEL), (DUP_LEVEL // 2, DUP_LEVEL)]
+    candidates = first_pair + [(1, cce) for cce in range(small)] + late_pair + [(1, small)]
+    expected = ["found", "duplicate"] + ["found"] * (small + 3)
+
+    def build():
+        occasion = case_occasion(3 * DUP_LEVEL, 0, table, a, candidates, CLEAN_DB, rng)
+        for level, start in [first_pair[0], late_pair[0]] + [(1, cce) for cce in range(small + 1)]:
+            code = nr_polar.dci_code(a, level)
+            entry = int(rng.choice(enabled))
+            payload = random_payloads(code, 1, rng)
+            occasion.place(start, codeword_llrs(code, payload, table[entry][0], CLEAN_DB, rng)[0])
+            occasion.dcis.append((level, start, 0, entry, payload[0]))
+        return occasion
+
+    occasion, records = dup_draws("dup_full", build, expected)
+    unchecked = [hyp for hyp, record in enumerate(records) if record[2]]
+    return occasion, (
+        f"A={a}, {len(records)} hypotheses all found: hypothesis 1 is a DUPLICATE of 0, "
+        f"hypotheses {unchecked} pass unchecked once {DUP_ENTRIES} DCIs are held, "
+        f"although {unchecked[0]} repeats {unchecked[0] - 1} "
+        f"at the other level"
+    )
+
+
+CASES = {
+    "crc_flip": case_crc_flip,
+    "last_bit_flip": case_last_bit_flip,
+    "mask_empty_first": case_mask_empty_first,
+    "mask_empty_retry": case_mask_empty_retry,
+    "short_list": case_short_list,
+    "rnti_absent": case_rnti_absent,
+    "dup_levels": case_dup_levels,
+    "dup_disjoint": case_dup_disjoint,
+    "dup_other_rnti": case_dup_other_rnti,
+    "dup_full": case_dup_full,
+}
+
+
+def write_case(args):
+    rng = np.random.default_rng(args.seed)
+    occasion, found = CASES[args.case](rng)
+    occasion.case = args.case
+    occasion.seed = args.seed
+    print(f"{args.case}: {found}")
+    return [occasion]
+
+def write(args):
+    if args.mode == "trace" and not args.case:
+        return write_trace(args)
+    rng = np.random.default_rng(args.seed)
+    if args.case:
+        occasions = write_case(args)
+    elif args.mode == "random":
         occasions = [random_occasion(args, rng) for _ in range(args.count)]
     else:
         occasions = list(directed_occasions(args, rng))
+    for occasion in occasions:
+        occasion.case = occasion.case or args.mode
+        occasion.seed = args.seed
 
     args.out.mkdir(parents=True, exist_ok=True)
     paths = []
@@ -207,7 +851,8 @@ def write(args):
 def parser():
     parser = argparse.ArgumentParser(description="PDCCH occasion vectors for the testbench")
     parser.add_argument("out", type=pathlib.Path, help="build folder to write into")
-    parser.add_argument("--mode", choices=("random", "directed"), default="random")
+    parser.add_argument("--mode", choices=("random", "directed", "trace"), default="random")
+    parser.add_argument("--case", choices=sorted(CASES), help="one directed occasion instead of --mode")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--count", type=int, default=4, help="occasions in random mode")
     parser.add_argument("--snr", type=float, default=10.0, help="Es/N0 in dB")

@@ -14,6 +14,7 @@ N_MIN_LOG = 5
 N_MAX_LOG = 9
 CRC24C_POLY = (1 << 24) | 0xB2B117
 LEVELS = (1, 2, 4, 8, 16)
+MAX_RETRIES = 8
 
 RELIABILITY = np.asarray(frozen_pos_table, dtype=int)
 _rate_match = importlib.import_module("py3gpp.nrRateMatchPolar")

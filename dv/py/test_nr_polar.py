@@ -1,3 +1,5 @@
+import contextlib
+import io
 import pathlib
 import tempfile
 import unittest
@@ -213,13 +215,19 @@ class TimingTest(unittest.TestCase):
 
 
 def read_occasion(path):
-    occasion = {"dci": [], "model": [], "beat": [], "cand": []}
+    lists = ("dci", "model", "beat", "cand", "rnti", "sent", "record", "attempt")
+    occasion = {key: [] for key in lists}
+    ended = False
     for line in path.read_text().splitlines():
         key, *fields = line.split()
-        if key in occasion:
+        if key == "end":
+            ended = True
+        elif key in occasion:
             occasion[key].append(fields)
-        elif key != "end":
+        else:
             occasion[key] = fields
+        if not ended:
+            occasion.setdefault("before_end", []).append(key)
     return occasion
 
 
@@ -279,6 +287,139 @@ class VectorTest(unittest.TestCase):
             statuses = [read_occasion(path)["model"][0][1] for path in paths]
             self.assertEqual(statuses.count("6"), 1)
             self.assertEqual(statuses.count("1"), 24)
+
+
+class CaseTest(unittest.TestCase):
+    def generate(self, name, seed=1):
+        with tempfile.TemporaryDirectory() as folder:
+            arguments = [folder, "--case", name, "--seed", str(seed)]
+            with contextlib.redirect_stdout(io.StringIO()):
+                gen_vectors.write(gen_vectors.parser().parse_args(arguments))
+            text = read_occasion(pathlib.Path(folder) / "occ_0000.txt")
+        self.assertEqual(text["case"], [name, str(seed)])
+        before = set(text["before_end"])
+        self.assertFalse(before & {"case", "sent", "record", "attempt"})
+        self.assertEqual(len(text["record"]), len(text["model"]))
+        return text
+
+    def code(self, text, hyp=0):
+        a = int(text["size"][2])
+        return nr_polar.dci_code(a, int(text["cand"][hyp][1]))
+
+    def attempts(self, text, hyp):
+        return [fields[1:] for fields in text["attempt"] if int(fields[0]) == hyp]
+
+    def role(self, code, bit):
+        return int(code.roles[np.searchsorted(code.info, int(bit))]) - code.a
+
+    def test_crc_flip(self):
+        text = self.generate("crc_flip")
+        code = self.code(text)
+        status, attempts, rnti, _, flipped = text["model"][0][1:6]
+        self.assertEqual((status, rnti), ("1", text["dci"][0][3]))
+        self.assertGreater(int(attempts), 1)
+        self.assertGreaterEqual(self.role(code, flipped), 0)
+        self.assertEqual(text["model"][0][8], text["dci"][0][4])
+
+    def test_last_bit_flip(self):
+        text = self.generate("last_bit_flip", 4)
+        code = self.code(text)
+        retries = int(text["retries"][0])
+        status, attempts, _, _, flipped = text["model"][0][1:6]
+        self.assertEqual((status, int(attempts), int(flipped)), ("1", retries + 1, code.info[-1]))
+        first = self.attempts(text, 0)[0]
+        self.assertEqual((int(first[2]), first[3]), (code.info[-1], "0"))
+
+    def test_mask_empty_first(self):
+        text = self.generate("mask_empty_first")
+        code = self.code(text)
+        _, _, stop, passed, mask, _ = self.attempts(text, 0)[0]
+        self.assertEqual((passed, mask), ("0", "00"))
+        self.assertGreaterEqual(self.role(code, stop), nr_polar.CRC_PLAIN)
+        self.assertLess(int(stop), code.info[-1])
+        self.assertEqual(text["dci"], [])
+        self.assertEqual(len(text["sent"]), 1)
+
+    def test_mask_empty_retry(self):
+        text = self.generate("mask_empty_retry")
+        code = self.code(text)
+        first, *retries = self.attempts(text, 0)
+        self.assertLess(self.role(code, first[2]), nr_polar.CRC_PLAIN)
+        mask_stops = [
+            attempt for attempt in retries
+            if attempt[3:5] == ["0", "00"] and self.role(code, attempt[2]) >= nr_polar.CRC_PLAIN
+            and int(attempt[2]) < code.info[-1]
+        ]
+        self.assertTrue(mask_stops)
+
+    def test_short_list(self):
+        text = self.generate("short_list")
+        status, attempts = text["model"][0][1:3]
+        self.assertEqual(status, "2")
+        self.assertLess(int(attempts), int(text["retries"][0]) + 1)
+        self.assertEqual(text["model"][1][1], "1")
+
+    def test_rnti_absent(self):
+        text = self.generate("rnti_absent")
+        self.assertEqual((text["size"][2], text["retries"][0]), ("140", "8"))
+        self.assertGreater(len(text["model"]), 1)
+        self.assertTrue(all(model[1:3] == ["2", "9"] for model in text["model"]))
+        values = {int(fields[2], 16) for fields in text["rnti"] if fields[1] == "1"}
+        self.assertTrue(all(int(fields[3], 16) not in values for fields in text["sent"]))
+
+    def test_dup_levels(self):
+        for seed in (1, 2):
+            text = self.generate("dup_levels", seed)
+            records = [record[1:] for record in text["record"][:2]]
+            self.assertEqual(records, [["1", "0", "0"], ["7", "0", "0"]])
+            self.assertEqual({text["cand"][0][1], text["cand"][1][1]}, {"8", "16"})
+            self.assertEqual(text["model"][0][8], text["model"][1][8])
+
+    def test_dup_disjoint(self):
+        text = self.generate("dup_disjoint")
+        self.assertEqual([record[1] for record in text["record"][:2]], ["1", "1"])
+        first, second = ((int(cand[1]), int(cand[2])) for cand in text["cand"][:2])
+        self.assertEqual(first[1] + first[0], second[1])
+        self.assertEqual(text["model"][0][8], text["model"][1][8])
+
+    def test_dup_other_rnti(self):
+        text = self.generate("dup_other_rnti")
+        self.assertEqual([record[1] for record in text["record"][:2]], ["1", "1"])
+        self.assertNotEqual(text["model"][0][3], text["model"][1][3])
+        self.assertEqual(text["model"][0][8], text["model"][1][8])
+
+    def test_dup_full(self):
+        text = self.generate("dup_full")
+        records = [record[1:] for record in text["record"]]
+        self.assertEqual(records[1], ["7", "0", "0"])
+        self.assertEqual(sum(record[0] in ("1", "7") for record in records), len(records))
+        self.assertGreater(len(records), gen_vectors.DUP_ENTRIES + 1)
+        unchecked = [hyp for hyp, record in enumerate(records) if record[2] == "1"]
+        self.assertEqual(unchecked, list(range(gen_vectors.DUP_ENTRIES + 1, len(records))))
+
+
+class TraceTest(unittest.TestCase):
+    def test_trace_covers_every_stop(self):
+        with tempfile.TemporaryDirectory() as folder:
+            arguments = [folder, "--mode", "trace", "--seed", "5"]
+            with contextlib.redirect_stdout(io.StringIO()):
+                blocks = gen_vectors.write(gen_vectors.parser().parse_args(arguments))
+            lines = (pathlib.Path(folder) / "trace.txt").read_text().splitlines()
+        self.assertEqual(lines[0], f"blocks {len(blocks)}")
+        self.assertEqual(lines[-1], "end")
+        kinds = set()
+        for block in blocks:
+            code = block["code"]
+            for attempt in block["result"]["trace"]:
+                decisions = [bit for bit, *_ in attempt["decisions"]]
+                self.assertEqual(decisions, sorted(decisions))
+                self.assertEqual(decisions[-1], attempt["stop_bit"])
+                self.assertTrue(set(np.flatnonzero(~code.schedule)) >= set(decisions))
+                kinds.add("pass" if attempt["passed"] else gen_vectors.stop_kind(code, attempt))
+            if len(block["result"]["list_bits"]) < block["retries"]:
+                kinds.add("short list")
+        self.assertEqual(kinds, {"pass", "parity", "mask", "short list"})
+        self.assertGreater(sum(len(block["result"]["trace"]) for block in blocks), 300)
 
 
 if __name__ == "__main__":

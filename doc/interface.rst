@@ -505,7 +505,8 @@ Word  Bits     Field             Content
 7     31:12    completion cycle  see below
 ====  =======  ================  ===========================================================
 
-Reserved bits are zero. Bit 0 is always frozen, so a flipped bit of 0 means no flip.
+Reserved bits are zero. A record whose attempts exceed one comes from a retry, and its flipped bit
+names the bit that the last retry inverted, which can be bit 0 when bit 0 is an information bit.
 
 =====  ================  =====================  =====================================================
 Code   Status            Attempts, stop bit,    Completion cycle

@@ -202,12 +202,10 @@ module ff_crc
       pass_q <= 1'b0;
       payload_q <= '0;
     end else if (start_i) begin
-      syndrome_q <= '0;
-      mask_q <= '0;
       pass_q <= 1'b0;
-      payload_q <= '0;
     end else if (state_q == CrcPrime) begin
       syndrome_q <= crc_ones_i;
+      payload_q  <= '0;
       for (int r = 0; r < NumRnti; r++) begin
         mask_q[r] <= rnti_i[r].enable;
       end

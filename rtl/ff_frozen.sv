@@ -6,6 +6,7 @@ module ff_frozen
     input  logic                        clk_i,
     input  logic                        rst_ni,
     input  ff_prep_req_t                prep_req_i,
+    input  logic                        abort_i,
     output ff_setup_wr_t                setup_wr_o,
     output logic                        done_o,
     output logic         [LenWidth-1:0] l_full_o
@@ -89,7 +90,7 @@ module ff_frozen
       start_q <= 1'b0;
     end else begin
       derive_q <= accept;
-      start_q  <= derive_q;
+      start_q  <= derive_q && !abort_i;
       if (derive_q) begin
         crc_ones_q <= (a_q <= AWidth'(AMax)) ? FF_CRC_ONES[a_q] : '0;
         joint_q <= joint;
@@ -107,6 +108,7 @@ module ff_frozen
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .start_i    (start_q),
+      .abort_i    (abort_i),
       .log_n_i    (log_n_q),
       .k_i        (k_q),
       .bounds_i   (bounds_q),
@@ -124,6 +126,7 @@ module ff_frozen
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .start_i     (start_q),
+      .abort_i     (abort_i),
       .k_i         (k_q),
       .word_valid_o(role_valid),
       .word_index_o(role_index),
@@ -161,6 +164,7 @@ module ff_frozen
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .start_i     (mask_start),
+      .abort_i     (abort_i),
       .log_n_i     (log_n_q),
       .bounds_i    (bounds_q),
       .threshold_i (threshold),
@@ -184,6 +188,7 @@ module ff_frozen
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .start_i     (start_q),
+      .abort_i     (abort_i),
       .log_n_i     (log_n_q),
       .word_valid_i(sched_valid),
       .word_index_i(mask_index[MaskWordWidth-1:0]),
@@ -265,6 +270,11 @@ module ff_frozen
       end
       default: state_d = StIdle;
     endcase
+    if (abort_i) begin
+      state_d = StIdle;
+      setup_wr_d.valid = 1'b0;
+      done_d = 1'b0;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -279,8 +289,13 @@ module ff_frozen
     end
   end
 
-  assign setup_wr_o = setup_wr_q;
-  assign done_o = done_q;
+  // the registered outputs of the cycle before an abort are dropped in the abort cycle itself
+  always_comb begin
+    setup_wr_o = setup_wr_q;
+    setup_wr_o.valid = setup_wr_q.valid && !abort_i;
+  end
+
+  assign done_o   = done_q && !abort_i;
   assign l_full_o = l_full;
 
 `ifndef SYNTHESIS
@@ -320,6 +335,26 @@ module ff_frozen
       KWidth'(prep_req_i.a) + KWidth'(CrcLen) == prep_req_i.k &&
       ((prep_req_i.mode == RmRepetition) == (12'(prep_req_i.e) >= (12'd1 << prep_req_i.log_n))) &&
       (prep_req_i.mode != RmPuncturing || 16 * int'(prep_req_i.k) <= 7 * int'(prep_req_i.e)));
+
+  no_prep_at_abort_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) abort_i |-> !prep_req_i.valid);
+
+  idle_after_abort_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      abort_i |=> state_q == StIdle && !derive_q && !start_q && !setup_wr_q.valid && !done_q &&
+      !role_valid && !mask_valid && !length_valid && !scan_done);
+
+  one_scan_done_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      scan_done |-> state_q == StRun && !scan_seen_q);
+
+  one_roles_done_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      roles_done |-> state_q == StRun && !roles_seen_q);
+
+  one_length_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      length_valid |-> state_q inside {StMask, StLength} && !length_seen_q);
 
   no_role_write_outside_run_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) role_valid |-> state_q == StRun);

@@ -5,6 +5,7 @@ module ff_frozen_len
     input  logic                      clk_i,
     input  logic                      rst_ni,
     input  logic                      start_i,
+    input  logic                      abort_i,
     input  logic [     LogNWidth-1:0] log_n_i,
     input  logic                      word_valid_i,
     input  logic [ MaskWordWidth-1:0] word_index_i,
@@ -97,7 +98,7 @@ module ff_frozen_len
       flags_index_q <= '0;
       flags_q <= '0;
     end else begin
-      flags_valid_q <= word_valid_i;
+      flags_valid_q <= word_valid_i && !abort_i;
       flags_last_q  <= word_valid_i && (word_index_i == '1);
       if (word_valid_i) begin
         flags_index_q <= word_index_i;
@@ -123,7 +124,7 @@ module ff_frozen_len
       live_count_q  <= '0;
       merge_count_q <= '0;
     end else begin
-      count_valid_q <= flags_valid_q;
+      count_valid_q <= flags_valid_q && !abort_i;
       count_last_q  <= flags_valid_q && flags_last_q;
       if (flags_valid_q) begin
         count_index_q <= flags_index_q;
@@ -145,7 +146,7 @@ module ff_frozen_len
       word_rate0_q <= '0;
       sum_done_q   <= 1'b0;
     end else begin
-      sum_done_q <= count_valid_q && count_last_q;
+      sum_done_q <= count_valid_q && count_last_q && !abort_i;
       if (start_i) begin
         step_sum_q   <= '0;
         word_rate0_q <= '0;
@@ -187,7 +188,7 @@ module ff_frozen_len
       valid_q  <= 1'b0;
       l_full_q <= '0;
     end else begin
-      valid_q <= sum_done_q;
+      valid_q <= sum_done_q && !abort_i;
       if (sum_done_q) begin
         l_full_q <= l_full;
       end
@@ -204,7 +205,7 @@ module ff_frozen_len
 
   words_in_order_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      word_valid_i && word_index_i != '1 |=> word_valid_i && word_index_i == $past(
+      word_valid_i && word_index_i != '1 && !abort_i |=> word_valid_i && word_index_i == $past(
       word_index_i
   ) + 1'b1);
 

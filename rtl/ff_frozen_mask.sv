@@ -5,6 +5,7 @@ module ff_frozen_mask
     input  logic                              clk_i,
     input  logic                              rst_ni,
     input  logic                              start_i,
+    input  logic                              abort_i,
     input  logic         [     LogNWidth-1:0] log_n_i,
     input  prefreeze_t   [      ScanSets-1:0] bounds_i,
     input  rank_t        [      ScanSets-1:0] threshold_i,
@@ -52,6 +53,8 @@ module ff_frozen_mask
     if (!rst_ni) begin
       running_q <= 1'b0;
       pass_q <= '0;
+    end else if (abort_i) begin
+      running_q <= 1'b0;
     end else if (start_i) begin
       running_q <= 1'b1;
       pass_q <= '0;
@@ -74,7 +77,7 @@ module ff_frozen_mask
       info_pass_q <= '0;
       info_q <= '0;
     end else begin
-      info_valid_q <= running_q;
+      info_valid_q <= running_q && !abort_i;
       info_last_q  <= running_q && (pass_q == '1);
       if (running_q) begin
         info_pass_q <= pass_q;
@@ -97,8 +100,8 @@ module ff_frozen_mask
       word_q <= '0;
       done_q <= 1'b0;
     end else begin
-      word_valid_q <= info_valid_q;
-      done_q <= info_valid_q && info_last_q;
+      word_valid_q <= info_valid_q && !abort_i;
+      done_q <= info_valid_q && info_last_q && !abort_i;
       if (info_valid_q) begin
         word_index_q <= SetupIdxWidth'(info_pass_q[MaskWordWidth-1:0]);
         if (info_pass_q[PassWidth-1]) begin
@@ -128,8 +131,8 @@ module ff_frozen_mask
 
   pass_order_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      word_valid_o && word_field_o == SetupSched && word_index_o == SetupIdxWidth'(MaskWords - 1)
-      |=> word_valid_o && word_field_o == SetupFrozen && word_index_o == '0);
+      word_valid_o && word_field_o == SetupSched && word_index_o == SetupIdxWidth'(MaskWords - 1) &&
+      !abort_i |=> word_valid_o && word_field_o == SetupFrozen && word_index_o == '0);
 `endif
 
 endmodule

@@ -5,6 +5,7 @@ module ff_frozen_roles
     input  logic                      clk_i,
     input  logic                      rst_ni,
     input  logic                      start_i,
+    input  logic                      abort_i,
     input  logic [        KWidth-1:0] k_i,
     output logic                      word_valid_o,
     output logic [ SetupIdxWidth-1:0] word_index_o,
@@ -49,6 +50,8 @@ module ff_frozen_roles
       filtering_q <= 1'b0;
       chunk_q <= '0;
       offset_q <= '0;
+    end else if (abort_i) begin
+      filtering_q <= 1'b0;
     end else if (start_i) begin
       filtering_q <= 1'b1;
       chunk_q <= '0;
@@ -133,12 +136,16 @@ module ff_frozen_roles
       word_q <= '0;
       done_q <= 1'b0;
     end else begin
-      word_valid_q <= emit;
+      word_valid_q <= emit && !abort_i;
       done_q <= 1'b0;
       if (emit) begin
         word_q <= slot_q[{read_half_q, HalfWidth'(0)}+:RolesPerWord];
       end
-      if (start_i) begin
+      if (abort_i) begin
+        pending_q <= 1'b0;
+        write_q <= '0;
+        read_half_q <= 1'b0;
+      end else if (start_i) begin
         pending_q <= 1'b1;
         write_q <= '0;
         read_half_q <= 1'b0;

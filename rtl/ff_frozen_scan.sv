@@ -5,6 +5,7 @@ module ff_frozen_scan
     input  logic                       clk_i,
     input  logic                       rst_ni,
     input  logic                       start_i,
+    input  logic                       abort_i,
     input  logic       [LogNWidth-1:0] log_n_i,
     input  logic       [   KWidth-1:0] k_i,
     input  prefreeze_t [ ScanSets-1:0] bounds_i,
@@ -38,6 +39,8 @@ module ff_frozen_scan
     if (!rst_ni) begin
       scanning_q <= 1'b0;
       count_q <= '0;
+    end else if (abort_i) begin
+      scanning_q <= 1'b0;
     end else if (start_i) begin
       scanning_q <= 1'b1;
       count_q <= '0;
@@ -60,7 +63,7 @@ module ff_frozen_scan
       fetch_count_q <= '0;
       fetch_pos_q   <= '0;
     end else begin
-      fetch_valid_q <= scanning_q;
+      fetch_valid_q <= scanning_q && !abort_i;
       fetch_last_q  <= scanning_q && (count_q == last_count);
       if (scanning_q) begin
         fetch_count_q <= count_q;
@@ -81,7 +84,7 @@ module ff_frozen_scan
       elig_count_q <= '0;
       elig_q <= '0;
     end else begin
-      elig_valid_q <= fetch_valid_q;
+      elig_valid_q <= fetch_valid_q && !abort_i;
       elig_last_q  <= fetch_last_q;
       if (fetch_valid_q) begin
         elig_count_q <= fetch_count_q;
@@ -121,7 +124,7 @@ module ff_frozen_scan
       count_elig_q <= '0;
       prefix_q <= '0;
     end else begin
-      count_valid_q <= elig_valid_q;
+      count_valid_q <= elig_valid_q && !abort_i;
       count_last_q  <= elig_last_q;
       if (elig_valid_q) begin
         count_base_q <= elig_count_q;
@@ -167,7 +170,7 @@ module ff_frozen_scan
       threshold_q <= '0;
       done_q <= 1'b0;
     end else begin
-      done_q <= count_valid_q && count_last_q;
+      done_q <= count_valid_q && count_last_q && !abort_i;
       if (start_i) begin
         remaining_q <= {ScanSets{k_i}};
         found_q <= '0;

@@ -462,6 +462,12 @@ module ff_llr_buf
   a_read_owned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rd_req_i.valid |-> bank_q[rd_req_i.bank].state == BankOwned);
+  for (genvar b = 0; b < NumBanks; b++) begin : g_release_check
+    a_no_read_at_release :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        bank_q[b].state == BankOwned && bank_d[b].state == BankFree
+        |-> !(rd_req_i.valid && rd_req_i.bank == 1'(b)));
+  end
   a_read_addr :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rd_req_i.valid |-> rd_req_i.addr < BankAddrWidth'(BankPairs));

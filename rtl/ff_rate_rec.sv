@@ -4,6 +4,7 @@ module ff_rate_rec
     input  logic             clk_i,
     input  logic             rst_ni,
     input  ff_prep_req_t     prep_req_i,
+    input  logic             abort_i,
     output ff_bank_rd_req_t  rd_req_o,
     input  ff_bank_rd_data_t rd_data_i,
     output ff_chan_wr_t      chan_wr_o,
@@ -157,6 +158,11 @@ module ff_rate_rec
       end
       default: state_d = StIdle;
     endcase
+    if (abort_i) begin
+      state_d = StIdle;
+      rd_req_d.valid = 1'b0;
+      done_d = 1'b0;
+    end
   end
 
   // channel writes
@@ -200,6 +206,9 @@ module ff_rate_rec
       end
       quad_d = quad_q + QuadStep;
     end
+    if (abort_i) begin
+      chan_wr_d.valid = 1'b0;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -216,7 +225,7 @@ module ff_rate_rec
       state_q <= state_d;
       reads_left_q <= reads_left_d;
       rd_req_q <= rd_req_d;
-      in_flight_q <= {in_flight_q[BankReadLatency-2:0], rd_req_q.valid};
+      in_flight_q <= abort_i ? '0 : {in_flight_q[BankReadLatency-2:0], rd_req_q.valid};
       quad_q <= quad_d;
       begin_q <= state_q == StIdle && prep_req_i.valid;
       chan_wr_q <= chan_wr_d;
@@ -224,9 +233,15 @@ module ff_rate_rec
     end
   end
 
-  assign rd_req_o = rd_req_q;
-  assign chan_wr_o = chan_wr_q;
-  assign done_o = done_q;
+  // the registered outputs of the cycle before an abort are dropped in the abort cycle itself
+  always_comb begin
+    rd_req_o = rd_req_q;
+    rd_req_o.valid = rd_req_q.valid && !abort_i;
+    chan_wr_o = chan_wr_q;
+    chan_wr_o.valid = chan_wr_q.valid && !abort_i;
+  end
+
+  assign done_o = done_q && !abort_i;
 
 `ifndef SYNTHESIS
   logic [7:0] elapsed_q;
@@ -295,6 +310,14 @@ module ff_rate_rec
   quad_set_before_data_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       begin_q |-> state_q == StRead && !data_valid);
+
+  no_prep_at_abort_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) abort_i |-> !prep_req_i.valid);
+
+  idle_after_abort_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      abort_i |=> state_q == StIdle && in_flight_q == '0 && !rd_req_q.valid && !chan_wr_q.valid &&
+      !done_q);
 
   writes_only_while_busy_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) chan_wr_o.valid |-> state_q != StIdle);

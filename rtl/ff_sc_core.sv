@@ -10,6 +10,7 @@ module ff_sc_core
     input  ff_rnti_t        [   NumRnti-1:0] rnti_i,
     input  logic            [RetryWidth-1:0] retries_i,
     input  ff_attempt_req_t                  attempt_req_i,
+    input  logic                             abort_i,
     output ff_attempt_rsp_t                  attempt_rsp_o,
     output ff_core_mon_t                     mon_o
 );
@@ -74,8 +75,14 @@ module ff_sc_core
   logic [RetryWidth-1:0] retry_q;
   logic [LogNWidth-1:0] log_n_q;
 
-  assign start  = attempt_req_i.valid;
-  assign finish = (state_q == AttemptRun) && crc_stop;
+  logic running;
+  logic halt;
+
+  // an abort ends the attempt without a verdict, even in what would have been its last cycle
+  assign start   = attempt_req_i.valid;
+  assign running = state_q != AttemptIdle;
+  assign finish  = (state_q == AttemptRun) && crc_stop && !abort_i;
+  assign halt    = finish || abort_i;
 
   always_comb begin
     state_d = state_q;
@@ -85,6 +92,7 @@ module ff_sc_core
       AttemptRun:   if (finish) state_d = AttemptIdle;
       default:      state_d = AttemptIdle;
     endcase
+    if (abort_i) state_d = AttemptIdle;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -143,7 +151,7 @@ module ff_sc_core
       .set_i            (attempt_req_i.set),
       .sched_i          (sched),
       .log_n_i          (set_log_n),
-      .halt_i           (finish),
+      .halt_i           (halt),
       .next_valid_o     (next_valid),
       .next_root_o      (next_root),
       .next_src_o       (next_src),
@@ -229,7 +237,7 @@ module ff_sc_core
       info_llr_q   <= '0;
       stop_index_q <= '0;
     end else begin
-      info_valid_q <= decide && !leaf_frozen && !crc_stop && !finish;
+      info_valid_q <= decide && !leaf_frozen && !crc_stop && !halt;
       if (decide && !leaf_frozen) begin
         info_bit_q   <= leaf_bit;
         info_index_q <= leaf_index;
@@ -267,8 +275,12 @@ module ff_sc_core
       .payload_o  (crc_payload)
   );
 
-  // flip list, filled by the first attempt only
+  // one flip list per input set, cleared and filled by the first attempt on that set only, so
+  // attempts of the other set may run between a first attempt and its retries; the clear waits
+  // for the prime cycle to keep it off the fan-out of the start request
   logic [RetryWidth-1:0] flip_select;
+  logic [NumSets-1:0] set_select_valid;
+  logic [NumSets-1:0][BitIdxWidth-1:0] set_select_index;
   logic flip_select_valid;
   logic [BitIdxWidth-1:0] flip_select_index;
 
@@ -279,18 +291,23 @@ module ff_sc_core
     endcase
   end
 
-  ff_flip u_flip (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .clear_i       (start && (attempt_req_i.retry == '0)),
-      .depth_i       (retries_i),
-      .insert_i      (info_valid_q && !crc_stop && (retry_q == '0)),
-      .index_i       (info_index_q),
-      .magnitude_i   (info_magnitude),
-      .select_i      (flip_select),
-      .select_valid_o(flip_select_valid),
-      .select_index_o(flip_select_index)
-  );
+  for (genvar s = 0; s < NumSets; s++) begin : g_flip
+    ff_flip u_flip (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .clear_i       ((state_q == AttemptPrime) && (set_q == 1'(s)) && (retry_q == '0)),
+        .depth_i       (retries_i),
+        .insert_i      (info_valid_q && !crc_stop && (set_q == 1'(s)) && (retry_q == '0)),
+        .index_i       (info_index_q),
+        .magnitude_i   (info_magnitude),
+        .select_i      (flip_select),
+        .select_valid_o(set_select_valid[s]),
+        .select_index_o(set_select_index[s])
+    );
+  end
+
+  assign flip_select_valid = set_select_valid[set_q];
+  assign flip_select_index = set_select_index[set_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -332,6 +349,7 @@ module ff_sc_core
     mon_o.attempt_stop = finish;
     mon_o.pass = crc_pass;
     mon_o.stop_bit = stop_index_q;
+    mon_o.attempt_abort = abort_i && running;
   end
 
 `ifndef SYNTHESIS
@@ -352,6 +370,20 @@ module ff_sc_core
   a_set_in_use_setup :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q != AttemptIdle && setup_wr.valid |-> setup_wr.set != set_q);
+  a_no_start_at_abort :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) abort_i |-> !start);
+  a_idle_after_abort :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      abort_i |=> state_q == AttemptIdle && !leaf_valid && !info_valid_q);
+  a_no_set_write_at_abort :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      abort_i |-> !chan_wr_i.valid && !setup_wr_i.valid);
+  a_retry_has_flip :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == AttemptPrime && retry_q != '0 |-> flip_select_valid);
+  a_retry_within_t :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      start |-> attempt_req_i.retry <= retries_i);
   a_log_n_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       start |-> set_log_n[attempt_req_i.set] inside {LogNWidth'(7), LogNWidth'(8), LogNWidth'(9)});

@@ -236,8 +236,9 @@ module tb_crc_flip;
     crc_start = 1'b1;
     step();
     crc_start = 1'b0;
-    if (crc_stop || crc_pass || crc_payload != '0) fail($sformatf("state not cleared at start"));
+    if (crc_stop || crc_pass) fail($sformatf("state not cleared at start"));
     repeat (2 + $urandom_range(2)) step();
+    if (crc_payload != '0) fail($sformatf("payload not cleared before the first bit"));
 
     cut_at = cut ? $urandom_range(k - 1) : k + 4;
     for (int kk = 0; kk < k + 4; kk++) begin

@@ -11,6 +11,7 @@ module tb_frozen;
   logic clk;
   logic rst_n;
   ff_prep_req_t prep_req;
+  logic abort;
   ff_setup_wr_t setup_wr;
   logic done;
   logic [LenWidth-1:0] l_full;
@@ -19,6 +20,7 @@ module tb_frozen;
       .clk_i     (clk),
       .rst_ni    (rst_n),
       .prep_req_i(prep_req),
+      .abort_i   (abort),
       .setup_wr_o(setup_wr),
       .done_o    (done),
       .l_full_o  (l_full)
@@ -221,6 +223,7 @@ module tb_frozen;
       errors++;
     end
     check_case(code, cycle - start_cycle);
+    last_done_offset = cycle - start_cycle;
     if (verbose) begin
       $display("L=%0d A=%0d N=%0d mode=%s l_full=%0d done after %0d cycles", level, a, code.n,
                code.mode.name(), l_full, cycle - start_cycle);
@@ -258,13 +261,72 @@ module tb_frozen;
   endtask
 
   int corner_a[] = '{12, 23, 24, 40, 64, 70, 71, 84, 85, 140};
-  int levels  [] = '{1, 2, 4, 8, 16};
+  int levels[] = '{1, 2, 4, 8, 16};
+
+  // no output in an abort cycle
+  int last_done_offset;
+  int aborts = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && abort && (setup_wr.valid || done)) begin
+      $error("abort cycle shows setup write %0d done %0d", setup_wr.valid, done);
+      errors++;
+    end
+  end
+
+  // an abort cut cycles after the request; returns at the start of the cycle after the abort, where
+  // the caller starts the next prep
+  task automatic abort_mid_prep(int level, int a, int cut);
+    ff_model_code code;
+    code = new(level, a);
+    expect_core = 1'($urandom_range(1));
+    expect_set = 1'($urandom_range(1));
+    capturing = 1'b1;
+    prep_req <= '0;
+    prep_req.valid <= 1'b1;
+    prep_req.core <= expect_core;
+    prep_req.set <= expect_set;
+    prep_req.level <= LevelWidth'(level);
+    prep_req.log_n <= LogNWidth'(code.log_n);
+    prep_req.e <= EWidth'(code.e);
+    prep_req.k <= KWidth'(code.k);
+    prep_req.a <= AWidth'(a);
+    prep_req.mode <= code.mode;
+    @(posedge clk);
+    prep_req <= '0;
+    repeat (cut - 1) @(posedge clk);
+    abort <= 1'b1;
+    capturing <= 1'b0;
+    @(posedge clk);
+    abort <= 1'b0;
+    aborts++;
+  endtask
+
+  // the done offset of a prep, then aborts across it, at every cycle for a sweep, each followed
+  // at once by a prep whose output must be exact
+  task automatic abort_cases(int level, int a, bit sweep);
+    int done_offset;
+    int cuts[$];
+    run_case(level, a, 0);
+    done_offset = last_done_offset;
+    if (sweep) begin
+      for (int cut = 1; cut <= done_offset + 1; cut++) cuts.push_back(cut);
+    end else begin
+      cuts = '{1, 2, 3, done_offset - 2, done_offset - 1, done_offset, done_offset + 1};
+      for (int i = 0; i < 4; i++) cuts.push_back($urandom_range(4, done_offset - 3));
+    end
+    foreach (cuts[i]) begin
+      abort_mid_prep(level, a, cuts[i]);
+      run_case(levels[$urandom_range(4)], $urandom_range(AMax, AMin), 0);
+    end
+  endtask
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     verbose = $test$plusargs("verbose");
     prep_req = '0;
+    abort = 1'b0;
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
     #0.5 rst_n = 1'b1;
@@ -292,7 +354,13 @@ module tb_frozen;
       run_case(levels[$urandom_range(4)], $urandom_range(AMax, AMin), 0);
     end
 
-    $display("frozen: %0d cases, %0d errors", cases, errors);
+    // aborts in every stage: derive, scan and roles, mask words, length, parameter word and done
+    foreach (levels[l]) begin
+      abort_cases(levels[l], 40, 1'b1);
+      abort_cases(levels[l], levels[l] == 1 ? 84 : 140, 1'b0);
+    end
+
+    $display("frozen: %0d cases, %0d aborts, %0d errors", cases, aborts, errors);
     if (errors == 0) $display("TEST PASSED");
     else $error("TEST FAILED");
     $finish;

@@ -17,6 +17,7 @@ module tb_rate_rec;
   logic clk;
   logic rst_n;
   ff_prep_req_t prep_req;
+  logic abort;
   ff_bank_rd_req_t rd_req;
   ff_bank_rd_data_t rd_data;
   ff_chan_wr_t chan_wr;
@@ -26,6 +27,7 @@ module tb_rate_rec;
       .clk_i     (clk),
       .rst_ni    (rst_n),
       .prep_req_i(prep_req),
+      .abort_i   (abort),
       .rd_req_o  (rd_req),
       .rd_data_i (rd_data),
       .chan_wr_o (chan_wr),
@@ -127,6 +129,17 @@ module tb_rate_rec;
     end
   end
 
+  // done of the last prep in cycles after its request, and no output in an abort cycle
+  int last_done_offset;
+  int aborts = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && abort && (rd_req.valid || chan_wr.valid || done)) begin
+      $error("abort cycle shows read %0d write %0d done %0d", rd_req.valid, chan_wr.valid, done);
+      errors++;
+    end
+  end
+
   task automatic fill_bank(int bank, fill_e fill);
     for (int p = 0; p < BankPairs; p++) begin
       for (int i = 0; i < PairLlrs; i++) begin
@@ -205,6 +218,7 @@ module tb_rate_rec;
           errors++;
         end
         done_cycle = cycle - start_cycle;
+        last_done_offset = done_cycle;
         busy = 1'b0;
       end
       if (!back_to_back && done_cycle >= 0) break;
@@ -263,11 +277,51 @@ module tb_rate_rec;
   int corner_a[] = '{12, 23, 24, 40, 64, 70, 71, 84, 85, 140};
   int levels  [] = '{1, 2, 4, 8, 16};
 
+  // an abort cut cycles after the request; returns at the start of the cycle after the abort, where
+  // the caller starts the next prep
+  task automatic abort_mid_prep(int level, int a, int cut);
+    ff_model_code code;
+    code = new(level, a);
+    fill_bank(0, FillRandom);
+    fill_bank(1, FillRandom);
+    busy = 1'b1;
+    start_prep(code, $urandom_range(1), $urandom_range(NumCce - level));
+    @(posedge clk);
+    prep_req <= '0;
+    repeat (cut - 1) @(posedge clk);
+    abort <= 1'b1;
+    busy  <= 1'b0;
+    @(posedge clk);
+    abort <= 1'b0;
+    aborts++;
+  endtask
+
+  // the done offset of a prep, then aborts across it, at every cycle for a sweep, each followed
+  // at once by a prep whose output must be exact
+  task automatic abort_cases(int level, int a, bit sweep);
+    int done_offset;
+    int cuts[$];
+    run_case(level, a, FillRandom, 1'b0);
+    done_offset = last_done_offset;
+    if (sweep) begin
+      for (int cut = 1; cut <= done_offset + 1; cut++) cuts.push_back(cut);
+    end else begin
+      cuts = '{1, 2, 3, done_offset - 1, done_offset, done_offset + 1};
+      cuts.push_back($urandom_range(4, done_offset - 2));
+    end
+    foreach (cuts[i]) begin
+      abort_mid_prep(level, a, cuts[i]);
+      run_case(levels[$urandom_range(4)], $urandom_range(AMax, AMin), FillRandom, 1'b0);
+    end
+  endtask
+
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     verbose = $test$plusargs("verbose");
     prep_req = '0;
+    abort = 1'b0;
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
     #0.5 rst_n = 1'b1;
@@ -296,7 +350,14 @@ module tb_rate_rec;
       run_case(levels[$urandom_range(4)], $urandom_range(AMax, AMin), FillRandom, 1'b0);
     end
 
-    $display("rate_rec: %0d cases, %0d errors", cases, errors);
+    // aborts in every phase: request, reads, drain, shortening fill and done
+    foreach (levels[l]) begin
+      abort_cases(levels[l], 40, 1'b1);
+      abort_cases(levels[l], levels[l] == 1 ? 84 : 140, 1'b0);
+    end
+    abort_cases(2, 108, 1'b1);
+
+    $display("rate_rec: %0d cases, %0d aborts, %0d errors", cases, aborts, errors);
     if (errors == 0) $display("TEST PASSED");
     else $error("TEST FAILED");
     $finish;

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Input LLRs of the core unit test: coded DCIs over QPSK in AWGN, and noise alone."""
+"""Input LLRs of the core unit test, coded DCIs over QPSK in AWGN and noise alone, each with the
+attempts that the Python fixed-point SC-flip decoder makes on it."""
 import argparse
 import pathlib
 import sys
@@ -14,8 +15,9 @@ import nr_polar  # noqa: E402
 
 NUM_RNTI = 8
 
-# level, A, kind, Es/N0 in dB; kind: dci (enabled RNTI), stranger (RNTI not enabled), noise, and
-# flip (a DCI whose first attempt fails and whose first retry passes)
+# level, A, kind, Es/N0 in dB; kind: dci (enabled RNTI), stranger (RNTI not enabled), noise, flip
+# (a DCI whose first attempt fails and whose first retry passes) and deep (a DCI that passes on
+# retry 3 or later)
 CASES = [
     (1, 12, "dci", 6.0),
     (1, 40, "dci", 8.0),
@@ -40,6 +42,10 @@ CASES = [
     (2, 40, "flip", 0.0),
     (1, 24, "flip", 2.0),
     (8, 64, "flip", -4.0),
+    (2, 40, "deep", 0.0),
+    (1, 24, "deep", 2.0),
+    (4, 64, "deep", -5.0),
+    (8, 40, "deep", -8.0),
 ]
 FLIP_BATCH = 400
 FLIP_TRIES = 20
@@ -57,29 +63,54 @@ def random_cases(rng, count):
     return cases
 
 
-def flip_case(code, rntis, enabled, target, esn0, rng):
-    """Searches noisy codewords for one that the first retry decodes."""
+def flip_case(code, rntis, enabled, target, esn0, rng, retries, deep):
+    """Searches noisy codewords for one that the first retry decodes, or for a deep case one that
+    a retry from the third on decodes."""
     for _ in range(FLIP_TRIES):
         payload = rng.integers(0, 2, (FLIP_BATCH, code.a)).astype(np.uint8)
         bits = np.stack([code.encode(p, rntis[target]) for p in payload])
         llr = channel.quantize(channel.transmit(bits, esn0, rng))
         alpha = decoder.rate_recover(code, llr, True)
-        result = decoder.sc_flip(code, alpha, rntis, enabled, 1, True)
-        wins = np.flatnonzero((result["attempts"] == 2) & result["found"])
+        if deep:
+            result = decoder.sc_flip(code, alpha, rntis, enabled, retries, True)
+            wins = np.flatnonzero((result["attempts"] >= 4) & result["found"])
+        else:
+            result = decoder.sc_flip(code, alpha, rntis, enabled, 1, True)
+            wins = np.flatnonzero((result["attempts"] == 2) & result["found"])
         if wins.size:
             return llr[wins[0]]
     raise RuntimeError(f"no retry win for L {code.level} A {code.a}")
+
+
+def attempt_lines(code, llr, rntis, enabled, retries):
+    """One line for each attempt of the hypothesis: flipped bit, pass, stop bit, RNTI index,
+    payload and the decisions up to the stop bit."""
+    alpha = decoder.rate_recover(code, llr, True)
+    result = decoder.sc_flip(code, alpha, rntis, enabled, retries, True, trace=True)
+    lines = []
+    for attempt in result["trace"][0]:
+        payload = 0
+        if attempt["passed"]:
+            for j, bit in enumerate(attempt["payload"]):
+                payload |= int(bit) << j
+        decisions = " ".join(f"{i} {v} {info} {m}" for i, v, info, m in attempt["decisions"])
+        lines.append(
+            f"attempt {attempt['flip_bit']} {int(attempt['passed'])} {attempt['stop_bit']} "
+            f"{attempt['rnti_index']} {payload:x} {len(attempt['decisions'])} {decisions}"
+        )
+    return lines
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--random", type=int, default=0, help="random cases after the fixed ones")
+    parser.add_argument("--retries", type=int, default=nr_polar.MAX_RETRIES, help="T")
     parser.add_argument("--out", default="sc_core_vectors.txt")
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
 
-    lines = []
+    lines = [f"retries {args.retries}"]
     for level, a, kind, esn0 in CASES + random_cases(rng, args.random):
         code = nr_polar.dci_code(a, level)
         rntis = [int(value) for value in rng.integers(0, 1 << 16, NUM_RNTI)]
@@ -88,8 +119,9 @@ def main():
         enabled[target] = True
         if kind == "noise":
             quantized = channel.quantize(channel.noise_only((code.e,), esn0, rng))
-        elif kind == "flip":
-            quantized = flip_case(code, rntis, enabled, target, esn0, rng)
+        elif kind in ("flip", "deep"):
+            quantized = flip_case(code, rntis, enabled, target, esn0, rng, args.retries,
+                                  kind == "deep")
         else:
             payload = rng.integers(0, 2, a).astype(np.uint8)
             rnti = rntis[target]
@@ -100,6 +132,7 @@ def main():
         table = " ".join(f"{int(on)} {value:04x}" for on, value in zip(enabled, rntis))
         lines.append(f"case {level} {a} {table}")
         lines.append(" ".join(str(int(v)) for v in quantized))
+        lines.extend(attempt_lines(code, quantized, rntis, enabled, args.retries))
     lines.append("end")
     pathlib.Path(args.out).write_text("\n".join(lines) + "\n")
 

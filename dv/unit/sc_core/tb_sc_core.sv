@@ -12,6 +12,7 @@ module tb_sc_core;
   ff_rnti_t [NumRnti-1:0] rnti;
   logic [RetryWidth-1:0] retries;
   ff_attempt_req_t attempt_req;
+  logic abort;
   ff_attempt_rsp_t attempt_rsp;
   ff_core_mon_t mon;
 
@@ -25,6 +26,7 @@ module tb_sc_core;
       .rnti_i       (rnti),
       .retries_i    (retries),
       .attempt_req_i(attempt_req),
+      .abort_i      (abort),
       .attempt_rsp_o(attempt_rsp),
       .mon_o        (mon)
   );
@@ -42,15 +44,33 @@ module tb_sc_core;
     end
   end
 
-  // cases read from the vector file
+  // cases read from the vector file, each with the attempts of the generator's decoder
+  int retries_t;
   int case_level[$];
   int case_a[$];
   ff_rnti_t [NumRnti-1:0] case_rnti[$];
   int case_base[$];
   byte llr_flat[$];
   ff_model_code case_code[$];
-  ff_model_attempt case_expect[$];
-  ff_model_attempt case_retry[$];
+
+  int py_base[$];
+  int py_count[$];
+  int py_flip[$];
+  bit py_pass[$];
+  int py_stop[$];
+  int py_rnti[$];
+  logic [AMax-1:0] py_payload[$];
+  int py_dec_base[$];
+  int py_dec_count[$];
+  int py_dec_index[$];
+  int py_dec_value[$];
+  int py_dec_info[$];
+  int py_dec_mag[$];
+
+  // attempts of each case from the reference model, first attempt then retry j in order
+  ff_model_attempt model_att[$];
+  int model_base[$];
+  int model_count[$];
 
   task automatic read_cases(input string path);
     int fd;
@@ -58,37 +78,73 @@ module tb_sc_core;
     string word;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "cannot open %s", path);
+    retries_t = MaxRetries;
     forever begin
-      int level;
-      int a;
-      ff_rnti_t [NumRnti-1:0] table_entries;
       count = $fscanf(fd, "%s", word);
       if (count != 1 || word == "end") break;
-      count = $fscanf(fd, "%d %d", level, a);
-      for (int r = 0; r < NumRnti; r++) begin
-        int enable;
-        int value;
-        count = $fscanf(fd, "%d %h", enable, value);
-        table_entries[r].enable = enable[0];
-        table_entries[r].rnti = value[RntiWidth-1:0];
-      end
-      case_level.push_back(level);
-      case_a.push_back(a);
-      case_rnti.push_back(table_entries);
-      case_base.push_back(llr_flat.size());
-      for (int i = 0; i < CceLlrs * level; i++) begin
-        int value;
-        count = $fscanf(fd, "%d", value);
-        llr_flat.push_back(byte'(value));
+      if (word == "retries") begin
+        count = $fscanf(fd, "%d", retries_t);
+      end else if (word == "case") begin
+        int level;
+        int a;
+        ff_rnti_t [NumRnti-1:0] table_entries;
+        count = $fscanf(fd, "%d %d", level, a);
+        for (int r = 0; r < NumRnti; r++) begin
+          int enable;
+          int value;
+          count = $fscanf(fd, "%d %h", enable, value);
+          table_entries[r].enable = enable[0];
+          table_entries[r].rnti = value[RntiWidth-1:0];
+        end
+        case_level.push_back(level);
+        case_a.push_back(a);
+        case_rnti.push_back(table_entries);
+        case_base.push_back(llr_flat.size());
+        py_base.push_back(py_flip.size());
+        py_count.push_back(0);
+        for (int i = 0; i < CceLlrs * level; i++) begin
+          int value;
+          count = $fscanf(fd, "%d", value);
+          llr_flat.push_back(byte'(value));
+        end
+      end else if (word == "attempt") begin
+        int flip;
+        int pass;
+        int stop;
+        int rnti_idx;
+        logic [AMax-1:0] payload;
+        int decisions;
+        count = $fscanf(fd, "%d %d %d %d %h %d", flip, pass, stop, rnti_idx, payload, decisions);
+        py_flip.push_back(flip);
+        py_pass.push_back(pass[0]);
+        py_stop.push_back(stop);
+        py_rnti.push_back(rnti_idx);
+        py_payload.push_back(payload);
+        py_dec_base.push_back(py_dec_index.size());
+        py_dec_count.push_back(decisions);
+        for (int d = 0; d < decisions; d++) begin
+          int index;
+          int value;
+          int info;
+          int magnitude;
+          count = $fscanf(fd, "%d %d %d %d", index, value, info, magnitude);
+          py_dec_index.push_back(index);
+          py_dec_value.push_back(value);
+          py_dec_info.push_back(info);
+          py_dec_mag.push_back(magnitude);
+        end
+        py_count[py_count.size()-1]++;
+      end else begin
+        $fatal(1, "unknown word %s in %s", word, path);
       end
     end
     $fclose(fd);
   endtask
 
-  // expected results from the reference model
+  // the model's attempts of one case, checked against the generator's
   task automatic predict(input int c);
     ff_model_code code;
-    ff_model_attempt expect_attempt;
+    ff_model_attempt first;
     ff_model_llrs_t y;
     byte e_llrs[$];
     code = new(case_level[c], case_a[c]);
@@ -96,13 +152,47 @@ module tb_sc_core;
       $fatal(1, "case %0d: L %0d A %0d is not a valid code", c, case_level[c], case_a[c]);
     for (int i = 0; i < code.e; i++) e_llrs.push_back(llr_flat[case_base[c]+i]);
     ff_model_rate_recover(code, e_llrs, y);
-    expect_attempt = ff_model_decode(code, y, case_rnti[c], -1, MaxRetries);
     case_code.push_back(code);
-    case_expect.push_back(expect_attempt);
-    if (!expect_attempt.pass && expect_attempt.flip_idx.size() > 0) begin
-      case_retry.push_back(ff_model_decode(code, y, case_rnti[c], expect_attempt.flip_idx[0], 0));
-    end else begin
-      case_retry.push_back(null);
+
+    model_base.push_back(model_att.size());
+    first = ff_model_decode(code, y, case_rnti[c], -1, retries_t);
+    model_att.push_back(first);
+    for (int j = 1; j <= retries_t && j <= first.flip_idx.size() && !model_att[$].pass; j++) begin
+      model_att.push_back(ff_model_decode(code, y, case_rnti[c], first.flip_idx[j-1], 0));
+    end
+    model_count.push_back(model_att.size() - model_base[c]);
+
+    if (model_count[c] != py_count[c]) begin
+      $error("case %0d: the model makes %0d attempts, the generator %0d", c, model_count[c],
+             py_count[c]);
+      errors++;
+      return;
+    end
+    for (int j = 0; j < model_count[c]; j++) begin
+      ff_model_attempt at;
+      int p;
+      at = model_att[model_base[c]+j];
+      p  = py_base[c] + j;
+      if (at.flip_bit != py_flip[p] || at.pass != py_pass[p] || at.stop_bit != py_stop[p] ||
+          (at.pass && (at.rnti_idx != py_rnti[p] || at.payload != py_payload[p])) ||
+          at.decisions.size() != py_dec_count[p]) begin
+        $error("case %0d attempt %0d: model flip %0d pass %0d stop %0d, generator %0d %0d %0d", c,
+               j, at.flip_bit, at.pass, at.stop_bit, py_flip[p], py_pass[p], py_stop[p]);
+        errors++;
+        continue;
+      end
+      for (int d = 0; d < py_dec_count[p]; d++) begin
+        ff_model_decision_t m;
+        int q;
+        m = at.decisions[d];
+        q = py_dec_base[p] + d;
+        if (m.bit_index != py_dec_index[q] || m.bit_value != py_dec_value[q] ||
+            m.bit_info != py_dec_info[q] || m.magnitude != py_dec_mag[q]) begin
+          $error("case %0d attempt %0d decision %0d: model and generator differ", c, j, d);
+          errors++;
+          break;
+        end
+      end
     end
   endtask
 
@@ -223,14 +313,24 @@ module tb_sc_core;
 
   // attempts
   int expect_case [$];
-  bit expect_retry[$];
+  int expect_retry[$];
+  int expect_abort[$];
   int sent;
   int finished;
 
-  task automatic run_attempt(input int c, input bit set, input bit retry);
+  function automatic int chain_length(input int c);
+    return model_count[c];
+  endfunction
+
+  // an attempt from the next posedge, or from this one when chained right after an abort; an
+  // abort at offset abort_at (1 or more) is raised in that cycle of the attempt, and the task
+  // returns at the start of the cycle after it
+  task automatic run_attempt(input int c, input bit set, input int retry, input int abort_at = -1,
+                             input bit chained = 1'b0);
     expect_case.push_back(c);
     expect_retry.push_back(retry);
-    @(posedge clk);
+    expect_abort.push_back(abort_at);
+    if (!chained) @(posedge clk);
     rnti <= case_rnti[c];
     attempt_req <= '0;
     attempt_req.valid <= 1'b1;
@@ -241,13 +341,164 @@ module tb_sc_core;
     @(posedge clk);
     attempt_req <= '0;
     sent++;
+    if (abort_at > 0) begin
+      repeat (abort_at - 1) @(posedge clk);
+      abort <= 1'b1;
+      @(posedge clk);
+      abort <= 1'b0;
+    end
     while (finished < sent) @(negedge clk);
+  endtask
+
+  // every attempt of up to two hypotheses at a time, one per set, alternating between the sets
+  // while both hold one and loading a free set while the other runs
+  task automatic run_chains(input int first_case, input int last_case);
+    int slot_case [NumSets];
+    int slot_next [NumSets];
+    int next_case;
+    int turn;
+    slot_case = '{-1, -1};
+    slot_next = '{0, 0};
+    next_case = first_case;
+    load_set(next_case, 1'b0);
+    slot_case[0] = next_case;
+    next_case++;
+    turn = 0;
+    while (slot_case[0] >= 0 || slot_case[1] >= 0) begin
+      int s;
+      int other;
+      int c;
+      int j;
+      bit load;
+      s = (slot_case[turn] >= 0) ? turn : 1 - turn;
+      other = 1 - s;
+      c = slot_case[s];
+      j = slot_next[s];
+      load = (slot_case[other] < 0) && (next_case <= last_case);
+      if (load) begin
+        slot_case[other] = next_case;
+        slot_next[other] = 0;
+        next_case++;
+      end
+      fork
+        run_attempt(c, 1'(s), j);
+        if (load) load_set(slot_case[other], 1'(other));
+      join
+      if (j + 1 < chain_length(c)) slot_next[s] = j + 1;
+      else slot_case[s] = -1;
+      turn = other;
+      repeat ($urandom_range(0, RepeatLimit)) @(posedge clk);
+    end
+  endtask
+
+  // an abort during the attempt on set 1 while set 0 holds a pending retry, which must still
+  // decode exactly in the first cycle after the abort; cut picks the abort offset: the prime
+  // cycle, the cycle that would have been the last, or one in between
+  task automatic abort_pair(input int a_case, input int b_case, input int cut);
+    int length;
+    int offset;
+    int next_a;
+    int next_b;
+    load_set(a_case, 1'b0);
+    load_set(b_case, 1'b1);
+    run_attempt(a_case, 1'b0, 0);
+
+    length = model_att[model_base[b_case]].length;
+    case (cut)
+      0: offset = 1;
+      1: offset = length - 1;
+      default: offset = $urandom_range(2, length - 2);
+    endcase
+    run_attempt(b_case, 1'b1, 0, offset);
+    run_attempt(a_case, 1'b0, chain_length(a_case) > 1 ? 1 : 0, -1, 1'b1);
+    next_a = chain_length(a_case) > 1 ? 2 : 1;
+
+    // the list of set 1 is built again by a complete first attempt
+    run_attempt(b_case, 1'b1, 0);
+    next_b = 1;
+
+    // an aborted retry leaves its own list as it was
+    if (next_a < chain_length(a_case)) begin
+      length = model_att[model_base[a_case]+next_a].length;
+      run_attempt(a_case, 1'b0, next_a, $urandom_range(2, length - 1));
+      if (next_b < chain_length(b_case)) begin
+        run_attempt(b_case, 1'b1, next_b, -1, 1'b1);
+        next_b++;
+      end else begin
+        run_attempt(b_case, 1'b1, 0, -1, 1'b1);
+      end
+    end
+
+    while (next_a < chain_length(
+        a_case
+    ) || next_b < chain_length(
+        b_case
+    )) begin
+      if (next_a < chain_length(a_case)) begin
+        run_attempt(a_case, 1'b0, next_a);
+        next_a++;
+      end
+      if (next_b < chain_length(b_case)) begin
+        run_attempt(b_case, 1'b1, next_b);
+        next_b++;
+      end
+    end
+
+    // an abort of an idle core changes nothing
+    @(posedge clk);
+    abort <= 1'b1;
+    @(posedge clk);
+    abort <= 1'b0;
+  endtask
+
+  // an aborted prep into set 0: writes up to the cycle before the abort of the attempt on set 1,
+  // then the full prep of c_case, whose attempts must be exact
+  task automatic abort_prep(input int c_case, input int b_case, input int junk_case);
+    int length;
+    int offset;
+    int writes;
+    load_set(b_case, 1'b1);
+    length = model_att[model_base[b_case]].length;
+    offset = $urandom_range(12, length - 1);
+    writes = 8;
+    fork
+      run_attempt(b_case, 1'b1, 0, offset);
+      begin
+        @(posedge clk);
+        repeat (offset - writes) @(posedge clk);
+        for (int w = 0; w < writes; w++) begin
+          chan_wr <= '0;
+          chan_wr.valid <= 1'b1;
+          chan_wr.set <= 1'b0;
+          chan_wr.init <= w == 0;
+          chan_wr.accumulate <= 1'b1;
+          chan_wr.quad_en <= '1;
+          for (int q = 0; q < WriteQuads; q++) chan_wr.quad[q] <= QuadWidth'(WriteQuads * w + q);
+          for (int j = 0; j < PairLlrs; j++) begin
+            chan_wr.llr[j] <= llr_t'(llr_flat[case_base[junk_case]+PairLlrs*w+j]);
+          end
+          setup_wr <= '0;
+          setup_wr.valid <= 1'b1;
+          setup_wr.set <= 1'b0;
+          setup_wr.field <= setup_field_e'(w % 3);
+          setup_wr.index <= SetupIdxWidth'(w % MaskWords);
+          setup_wr.data <= {$urandom, $urandom};
+          @(posedge clk);
+        end
+        chan_wr  <= '0;
+        setup_wr <= '0;
+      end
+    join
+    load_set(c_case, 1'b0);
+    for (int j = 0; j < chain_length(c_case); j++) run_attempt(c_case, 1'b0, j);
   endtask
 
   // monitor and scoreboard
   bit active;
-  bit current_retry;
+  int current_retry;
+  int current_abort;
   int retries_done;
+  int aborts_done;
   int current;
   int start_cycle;
   int next_decision;
@@ -265,6 +516,7 @@ module tb_sc_core;
         end
         current = expect_case.pop_front();
         current_retry = expect_retry.pop_front();
+        current_abort = expect_abort.pop_front();
         active = 1'b1;
         start_cycle = cycle;
         next_decision = 0;
@@ -276,91 +528,141 @@ module tb_sc_core;
 
       if (active) begin
         ff_model_attempt at;
+        ff_model_attempt first;
         int stop_offset;
         int last_offset;
-        at = current_retry ? case_retry[current] : case_expect[current];
+        int p;
+        at = model_att[model_base[current]+current_retry];
+        first = model_att[model_base[current]];
+        p = py_base[current] + current_retry;
         offset = cycle - start_cycle;
         stop_offset = 1 + at.steps;
         last_offset = at.length - 1;
 
-        if (mon.decision && offset <= stop_offset) begin
-          if (next_decision >= at.decisions.size()) begin
-            $error("case %0d: extra decision of bit %0d at offset %0d", current, mon.bit_index,
-                   offset);
+        if (current_abort > 0 && offset == current_abort && current_abort <= last_offset) begin
+          // decisions of the abort cycle belong to no attempt
+          if (!mon.attempt_abort || attempt_rsp.valid || mon.attempt_stop) begin
+            $error("case %0d: abort at offset %0d shows abort %0d rsp %0d stop %0d", current,
+                   offset, mon.attempt_abort, attempt_rsp.valid, mon.attempt_stop);
             errors++;
-          end else begin
-            ff_model_decision_t d;
-            d = at.decisions[next_decision];
-            if (offset != 1 + d.step || mon.bit_index != d.bit_index || mon.bit_value != d.bit_value
-                || mon.bit_info != d.bit_info || mon.magnitude != d.magnitude) begin
-              $error(
-                  "case %0d: decision %0d got bit %0d value %0d info %0d mag %0d at offset %0d, model bit %0d value %0d info %0d mag %0d at offset %0d",
-                  current, next_decision, mon.bit_index, mon.bit_value, mon.bit_info, mon.magnitude,
-                  offset, d.bit_index, d.bit_value, d.bit_info, d.magnitude, 1 + d.step);
+          end
+          $display("case %0d%s: aborted at offset %0d of %0d", current,
+                   current_retry != 0 ? $sformatf(" retry %0d", current_retry) : "", offset,
+                   at.length);
+          aborts_done++;
+          active = 1'b0;
+          finished++;
+        end else begin
+          if (mon.attempt_abort) begin
+            $error("case %0d: abort shown at offset %0d", current, offset);
+            errors++;
+          end
+
+          if (mon.decision && offset <= stop_offset) begin
+            if (next_decision >= at.decisions.size()) begin
+              $error("case %0d: extra decision of bit %0d at offset %0d", current, mon.bit_index,
+                     offset);
+              errors++;
+            end else begin
+              ff_model_decision_t d;
+              int q;
+              d = at.decisions[next_decision];
+              q = py_dec_base[p] + next_decision;
+              if (offset != 1 + d.step || mon.bit_index != d.bit_index ||
+                  mon.bit_value != d.bit_value || mon.bit_info != d.bit_info ||
+                  mon.magnitude != d.magnitude) begin
+                $error(
+                    "case %0d: decision %0d got bit %0d value %0d info %0d mag %0d at offset %0d, model bit %0d value %0d info %0d mag %0d at offset %0d",
+                    current, next_decision, mon.bit_index, mon.bit_value, mon.bit_info,
+                    mon.magnitude, offset, d.bit_index, d.bit_value, d.bit_info, d.magnitude,
+                    1 + d.step);
+                errors++;
+              end
+              if (next_decision < py_dec_count[p] &&
+                  (mon.bit_index != py_dec_index[q] || mon.bit_value != py_dec_value[q] ||
+                   mon.bit_info != py_dec_info[q] || mon.magnitude != py_dec_mag[q])) begin
+                $error("case %0d: decision %0d differs from the generator's", current,
+                       next_decision);
+                errors++;
+              end
+              next_decision++;
+              checked_decisions++;
+            end
+          end else if (!mon.decision && next_decision < at.decisions.size()
+                       && offset == 1 + at.decisions[next_decision].step) begin
+            $error("case %0d: decision of bit %0d missing at offset %0d", current,
+                   at.decisions[next_decision].bit_index, offset);
+            errors++;
+            next_decision++;
+          end
+
+          if (attempt_rsp.valid || mon.attempt_stop) begin
+            logic [AMax-1:0] payload;
+            logic [BitIdxWidth-1:0] flip_bit;
+            logic next_flip;
+            payload   = at.pass ? at.payload : '0;
+            flip_bit  = current_retry != 0 ? BitIdxWidth'(at.flip_bit) : '0;
+            next_flip = (first.flip_idx.size() > current_retry) && (current_retry < retries_t);
+            if (!attempt_rsp.valid || !mon.attempt_stop || offset != last_offset) begin
+              $error("case %0d: stop at offset %0d (rsp %0d mon %0d), model last offset %0d",
+                     current, offset, attempt_rsp.valid, mon.attempt_stop, last_offset);
               errors++;
             end
-            next_decision++;
-            checked_decisions++;
+            if (attempt_rsp.pass != at.pass || attempt_rsp.stop_bit != BitIdxWidth'(at.stop_bit)
+                || attempt_rsp.rnti_idx != RntiIdxWidth'(at.rnti_idx)
+                || attempt_rsp.payload != payload || attempt_rsp.seq != SeqWidth'(current)
+                || attempt_rsp.retry != RetryWidth'(current_retry)
+                || attempt_rsp.flip_bit != flip_bit || attempt_rsp.next_flip != next_flip) begin
+              $error(
+                  "case %0d retry %0d: response pass %0d stop %0d rnti %0d flip %0d next %0d, model pass %0d stop %0d rnti %0d flip %0d next %0d%s",
+                  current, current_retry, attempt_rsp.pass, attempt_rsp.stop_bit,
+                  attempt_rsp.rnti_idx, attempt_rsp.flip_bit, attempt_rsp.next_flip, at.pass,
+                  at.stop_bit, at.rnti_idx, flip_bit, next_flip,
+                  attempt_rsp.payload != payload ? ", payload differs" : "");
+              errors++;
+            end
+            if (attempt_rsp.pass != py_pass[p] || attempt_rsp.stop_bit != BitIdxWidth'(py_stop[p])
+                || (py_pass[p] && (attempt_rsp.rnti_idx != RntiIdxWidth'(py_rnti[p])
+                                   || attempt_rsp.payload != py_payload[p]))
+                || (current_retry != 0 && attempt_rsp.flip_bit != BitIdxWidth'(py_flip[p]))) begin
+              $error("case %0d retry %0d: response differs from the generator's", current,
+                     current_retry);
+              errors++;
+            end
+            if (mon.pass != at.pass || mon.stop_bit != BitIdxWidth'(at.stop_bit)) begin
+              $error("case %0d: monitor pass %0d stop %0d", current, mon.pass, mon.stop_bit);
+              errors++;
+            end
+            if (next_decision != at.decisions.size()) begin
+              $error("case %0d: %0d of %0d decisions seen", current, next_decision,
+                     at.decisions.size());
+              errors++;
+            end
+            if (current_abort > 0 && current_abort <= last_offset) begin
+              $error("case %0d: verdict although an abort was due at offset %0d", current,
+                     current_abort);
+              errors++;
+            end
+            $display("case %0d%s: L %0d A %0d N %0d %s at bit %0d, %0d cycles (full %0d)%s",
+                     current, current_retry != 0 ? $sformatf(" retry %0d flipping bit %0d",
+                                                             current_retry, at.flip_bit) : "",
+                     case_level[current], case_a[current], case_code[current].n,
+                     at.pass ? "pass" : "fail", at.stop_bit, at.length, case_code[current].l_full,
+                     at.pass ? $sformatf(", rnti %0d", at.rnti_idx) : "");
+            if (at.pass) passes++;
+            if (current_retry != 0) retries_done++;
+            if (at.length < case_code[current].l_full) early_stops++;
+            active = 1'b0;
+            finished++;
+          end else if (offset >= last_offset) begin
+            $error("case %0d: no stop by offset %0d", current, offset);
+            errors++;
+            active = 1'b0;
+            finished++;
           end
-        end else if (!mon.decision && next_decision < at.decisions.size()
-                     && offset == 1 + at.decisions[next_decision].step) begin
-          $error("case %0d: decision of bit %0d missing at offset %0d", current,
-                 at.decisions[next_decision].bit_index, offset);
-          errors++;
-          next_decision++;
         end
-
-        if (attempt_rsp.valid || mon.attempt_stop) begin
-          logic [AMax-1:0] payload;
-          logic [BitIdxWidth-1:0] flip_bit;
-          logic next_flip;
-          payload   = at.pass ? at.payload : '0;
-          flip_bit  = current_retry ? BitIdxWidth'(at.flip_bit) : '0;
-          next_flip = case_expect[current].flip_idx.size() > int'(current_retry);
-          if (!attempt_rsp.valid || !mon.attempt_stop || offset != last_offset) begin
-            $error("case %0d: stop at offset %0d (rsp %0d mon %0d), model last offset %0d",
-                   current, offset, attempt_rsp.valid, mon.attempt_stop, last_offset);
-            errors++;
-          end
-          if (attempt_rsp.pass != at.pass || attempt_rsp.stop_bit != BitIdxWidth'(at.stop_bit)
-              || attempt_rsp.rnti_idx != RntiIdxWidth'(at.rnti_idx)
-              || attempt_rsp.payload != payload || attempt_rsp.seq != SeqWidth'(current)
-              || attempt_rsp.retry != RetryWidth'(current_retry)
-              || attempt_rsp.flip_bit != flip_bit || attempt_rsp.next_flip != next_flip) begin
-            $error(
-                "case %0d: response pass %0d stop %0d rnti %0d, model pass %0d stop %0d rnti %0d%s",
-                current, attempt_rsp.pass, attempt_rsp.stop_bit, attempt_rsp.rnti_idx, at.pass,
-                at.stop_bit, at.rnti_idx,
-                attempt_rsp.payload != payload ? ", payload differs" : "");
-            errors++;
-          end
-          if (mon.pass != at.pass || mon.stop_bit != BitIdxWidth'(at.stop_bit)) begin
-            $error("case %0d: monitor pass %0d stop %0d", current, mon.pass, mon.stop_bit);
-            errors++;
-          end
-          if (next_decision != at.decisions.size()) begin
-            $error("case %0d: %0d of %0d decisions seen", current, next_decision,
-                   at.decisions.size());
-            errors++;
-          end
-          $display("case %0d%s: L %0d A %0d N %0d %s at bit %0d, %0d cycles (full %0d)%s", current,
-                   current_retry ? $sformatf(" retry 1 flipping bit %0d", at.flip_bit) : "",
-                   case_level[current], case_a[current], case_code[current].n,
-                   at.pass ? "pass" : "fail", at.stop_bit, at.length, case_code[current].l_full,
-                   at.pass ? $sformatf(", rnti %0d", at.rnti_idx) : "");
-          if (at.pass) passes++;
-          if (current_retry) retries_done++;
-          if (at.length < case_code[current].l_full) early_stops++;
-          active = 1'b0;
-          finished++;
-        end else if (offset >= last_offset) begin
-          $error("case %0d: no stop by offset %0d", current, offset);
-          errors++;
-          active = 1'b0;
-          finished++;
-        end
-      end else if (mon.decision || attempt_rsp.valid) begin
-        $error("decision or response outside an attempt");
+      end else if (mon.decision || attempt_rsp.valid || mon.attempt_abort) begin
+        $error("decision, response or abort outside an attempt");
         errors++;
       end
     end
@@ -369,6 +671,7 @@ module tb_sc_core;
   initial begin
     string path;
     int num_cases;
+    int listed[$];
     errors = 0;
     cycle = 0;
     sent = 0;
@@ -377,16 +680,18 @@ module tb_sc_core;
     passes = 0;
     early_stops = 0;
     checked_decisions = 0;
+    retries_done = 0;
+    aborts_done = 0;
     rst_n = 1'b0;
     chan_wr = '0;
     setup_wr = '0;
     rnti = '0;
-    retries = RetryWidth'(MaxRetries);
-    retries_done = 0;
+    abort = 1'b0;
     attempt_req = '0;
 
     if (!$value$plusargs("vectors=%s", path)) path = "sc_core_vectors.txt";
     read_cases(path);
+    retries   = RetryWidth'(retries_t);
     num_cases = case_level.size();
     for (int c = 0; c < num_cases; c++) predict(c);
 
@@ -394,28 +699,38 @@ module tb_sc_core;
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
 
-    for (int round = 0; round < 2; round++) begin
-      load_set(0, 1'b0);
-      for (int c = 0; c < num_cases; c++) begin
-        fork
-          begin
-            run_attempt(c, 1'(c), 1'b0);
-            if (round == 1 && case_retry[c] != null) run_attempt(c, 1'(c), 1'b1);
-          end
-          if (c + 1 < num_cases) load_set(c + 1, 1'(c + 1));
-        join
-        if (round == 1) repeat ($urandom_range(0, RepeatLimit)) @(posedge clk);
-      end
-      if (round == 0) begin
-        // back to back on one set: the same case again right after its own stop
-        run_attempt(num_cases - 1, 1'((num_cases - 1)), 1'b0);
-      end
+    // first attempts, each set loaded while the other decodes
+    load_set(0, 1'b0);
+    for (int c = 0; c < num_cases; c++) begin
+      fork
+        run_attempt(c, 1'(c), 0);
+        if (c + 1 < num_cases) load_set(c + 1, 1'(c + 1));
+      join
     end
+
+    // back to back on one set: the same case again right after its own stop
+    run_attempt(num_cases - 1, 1'((num_cases - 1)), 0);
+
+    // every attempt of every case, retries of the two sets interleaved
+    run_chains(0, num_cases - 1);
+
+    // aborts, on hypotheses with retries where there are enough
+    for (int c = 0; c < num_cases; c++) begin
+      if (chain_length(c) > 2) listed.push_back(c);
+    end
+    for (int c = 0; c < num_cases && listed.size() < 6; c++) begin
+      if (chain_length(c) <= 2) listed.push_back(c);
+    end
+    for (int i = 0; i + 1 < listed.size(); i += 2) begin
+      abort_pair(listed[i], listed[i+1], i / 2);
+    end
+    abort_prep(listed[0], listed[1], listed[2]);
 
     // reset in mid-attempt, then the same set again from idle
     load_set(0, 1'b0);
     expect_case.push_back(0);
-    expect_retry.push_back(1'b0);
+    expect_retry.push_back(0);
+    expect_abort.push_back(-1);
     @(posedge clk);
     rnti <= case_rnti[0];
     attempt_req <= '0;
@@ -429,17 +744,20 @@ module tb_sc_core;
     active = 1'b0;
     expect_case.delete();
     expect_retry.delete();
+    expect_abort.delete();
     rst_n <= 1'b1;
     load_set(0, 1'b0);
-    run_attempt(0, 1'b0, 1'b0);
+    run_attempt(0, 1'b0, 0);
 
     repeat (5) @(posedge clk);
-    if (passes == 0 || early_stops == 0) begin
-      $error("cases lack a pass (%0d) or an early stop (%0d)", passes, early_stops);
+    if (passes == 0 || early_stops == 0 || aborts_done == 0) begin
+      $error("cases lack a pass (%0d), an early stop (%0d) or an abort (%0d)", passes, early_stops,
+             aborts_done);
       errors++;
     end
-    $display("%0d attempts (%0d retries), %0d decisions checked, %0d passes, %0d early stops",
-             finished, retries_done, checked_decisions, passes, early_stops);
+    $display(
+        "%0d attempts (%0d retries, %0d aborted), %0d decisions checked, %0d passes, %0d early stops",
+        finished, retries_done, aborts_done, checked_decisions, passes, early_stops);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;

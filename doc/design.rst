@@ -1,30 +1,31 @@
 Flatfish-SCF design
 ===================
 
-The single-core build ``ff_scf_ue`` is a chain of units on one clock with one active-low asynchronous
-reset. ``ff_llr_buf`` takes the stream into two LLR banks, ``ff_csr`` holds the working and shadow
-sets, ``ff_hyp_sched`` walks the hypotheses of the running occasion and hands each to the prep stage,
-where ``ff_rate_rec`` and ``ff_frozen`` fill a free input set of ``ff_sc_core`` side by side. The core
-decodes one attempt at a time, the scheduler writes each outcome into its reorder buffer, and
-``ff_dci_out`` moves retired records into the FIFO that software reads. Every rule visible at the
-ports is in the interface specification, which this document refers to by section title.
+Both builds are a chain of units on one clock with one active-low asynchronous reset, held in one
+body ``ff_scf``. ``ff_llr_buf`` takes the stream into two LLR banks, ``ff_csr`` holds the working and
+shadow sets, ``ff_hyp_sched`` walks the hypotheses of the running occasion and hands each to the prep
+stage, where ``ff_rate_rec`` and ``ff_frozen`` fill a free input set of a core side by side. Each core
+(``ff_sc_core``, one in ``ff_scf_ue`` and two in ``ff_scf_ue2``) decodes one attempt at a time, the
+scheduler writes each outcome into its reorder buffer, and ``ff_dci_out`` passes retired records
+through the duplicate check into the FIFO that software reads (ue) or the AXI4 ring writer (ue2).
+Every rule visible at the ports is in the interface specification, which this document refers to by
+section title.
 
 .. code-block:: text
 
    AXI4-Stream --> ff_llr_buf --pairs--> ff_rate_rec --+
-                     |    ^                             +--> ff_sc_core
+                     |    ^                             +--> ff_sc_core (x1 or x2)
                 full |    | take, release  ff_frozen --+       ^     |
                      v    |                   ^ prep       req |     | rsp
    APB <--> ff_csr --shadow--> ff_hyp_sched --+----------------+     |
-              ^                (ff_hyp_iter, ff_rob) <----------------+
-              | window                 | rec
-              +------ ff_dci_out <-----+
+              ^    abort      (ff_dispatch, ff_hyp_iter, ff_rob) <---+
+              | window, ring           | rec
+              +------ ff_dci_out <-----+ (ff_dup, then ff_rec_fifo or ff_ring_wr --> AXI4)
 
-The build is set by one ``ff_cfg_t`` parameter (``CfgUe``: one core, FIFO sink, 32 records, 8 reorder
-slots), and the bus structs are type parameters with the defaults of ``ff_pkg``. Arrays over 4,096
-bits are SRAM macros behind the project's RAM wrappers, and every other array is flops. The scheduler
-and the reorder buffer are written for two cores, and in this build the second core's entries are tied
-off. The top also drives ``mon`` (``ff_mon_t``) for the testbench, which carries no function.
+The build is set by one ``ff_cfg_t`` parameter (``CfgUe`` and ``CfgUe2``), and the bus structs are
+type parameters with the defaults of ``ff_pkg``. Arrays over 4,096 bits are SRAM macros behind the
+project's RAM wrappers, and every other array is flops. The tops also drive ``mon`` (``ff_mon_t``) for
+the testbench, which carries no function.
 
 Internal interfaces
 -------------------
@@ -44,8 +45,54 @@ Struct                 From, to                  Content
 ``ff_attempt_rsp_t``   core, scheduler           verdict in the attempt's last cycle: pass, RNTI index, stop
                                                  bit, retry, flipped bit, next flip, payload
 ``ff_rec_t``           scheduler, ff_dci_out     complete ``ff_record_t`` and a last-of-occasion flag
+``ff_occ_ref_t``       ff_csr, scheduler         abort request (w + 1), and back the occasion an abort may name
+``ff_ring_cfg_t``      ff_csr, ff_dci_out        RING_BASE, RING_SIZE, RING_RD and the halt flag (ERR.RING_ERROR)
+``ff_ring_status_t``   ff_dci_out, ff_csr        RING_WR, error event, writer empty
 ``ff_win_req_t``       ff_csr, ff_dci_out        record window read of one word, answered by ``ff_win_rsp_t``
 =====================  ========================  ==================================================================
+
+Tops
+----
+
+Both builds are one body, ``ff_scf``, which holds every unit and both port groups of the record sink.
+Its parameters are the configuration ``Cfg`` and the bus structs of the stream, the APB completer and
+the AXI4 manager. ``ff_scf_ue`` and ``ff_scf_ue2`` are thin tops that fix ``Cfg`` to ``CfgUe`` and
+``CfgUe2``, pass their ports through and declare ``mon`` (``ff_mon_t``), which the body drives for the
+testbench. ``ff_scf_ue`` ties the AXI4 response to zero and leaves the request unread, so its ports are
+those of the single-core build alone. Each top has its own file list (``rtl/ff_scf_ue.f``,
+``rtl/ff_scf_ue2.f``), and both lists name every unit, because ``ff_dci_out`` chooses its sink by a
+generate branch.
+
+The configuration reaches the units as follows.
+
+=====================  ===================================================================
+Field                  Effect
+=====================  ===================================================================
+``num_cores``          cores instantiated; the inputs of a missing core are tied to zero
+``sink``               FIFO or ring writer in ``ff_dci_out``, register decode in ``ff_csr``
+``fifo_records``       FIFO depth, and BUILD bits 15:8
+``rob_depth``          reorder slots, and BUILD bits 23:16
+``ring_outstanding``   bursts in flight, and BUILD bits 27:24
+``dup_entries``        entries of the duplicate check
+=====================  ===================================================================
+
+The abort runs from ``ff_csr`` to the scheduler and from there to the datapath. The register file
+registers an accepted ABORT as ``abort_o`` (valid in w + 1). The scheduler registers it again and drives
+one ``abort_o`` in ta = w + 2, which goes to every core, ``ff_rate_rec`` and ``ff_frozen``. The
+scheduler also drives ``abortable_o``, the running occasion that an ABORT may name, back to the register
+file. The ring configuration and status run between ``ff_csr`` and ``ff_dci_out`` as
+``ff_ring_cfg_t`` and ``ff_ring_status_t``. STATUS.IDLE is QUIESCE AND the scheduler's drained flag
+AND NOT the sink's busy flag, which covers the duplicate check, staged records and outstanding bursts.
+
+The body ends with the assertions that belong to the ports: TREADY, PREADY and ``irq_o`` low in
+reset, PREADY only in an access phase and PSLVERR only with PREADY. In the ring build, AWVALID and
+WVALID are checked low in reset and in the first cycle after it (a flop that sets one edge after
+reset marks that cycle), BREADY high out of reset, AW and W held with a stable payload until ready,
+and two counters track W beats against AW handshakes and bursts against responses, so that a W beat
+never comes before its burst, a burst is not issued before the W beats of the previous one have all
+been accepted, and no more than ``ring_outstanding`` bursts await a response. A further check holds
+``(RING_WR - RING_RD) mod 65536`` at or under ``2^RING_SIZE``. In the FIFO build the AXI4 request and
+the ring status must stay zero.
 
 ff_csr
 ------
@@ -62,6 +109,39 @@ cycle and returns the macro's word in the second. ERR takes a stream error at th
 that accepted its beat, because ``ff_llr_buf`` registers its error flags. PREADY, PSLVERR and PRDATA
 are combinational from the request in the access cycle, so the APB input and output delays share one
 cycle, and the write checks (strobe, range, ARMED, arm refusal) sit on that path.
+
+
+ABORT is accepted in its access cycle when ``abortable_i`` is valid and names the occasion written
+in bits 7:0. The compare uses the scheduler's view of that cycle, so an occasion that starts in the
+cycle of the write is not yet abortable, and one that finishes in it no longer is. An accepted write
+sets the registered ``abort_o`` for one cycle with the occasion number, and any other ABORT write with
+a full strobe sets ERR.ABORT_IGNORED in its access cycle. Neither case returns PSLVERR.
+
+The ring registers are decoded only when ``Cfg.sink`` is the ring, and the record window only when
+it is the FIFO, so the other build answers both ranges as unmapped. RING_BASE (bits 31:5), RING_SIZE
+(reset 2) and RING_RD are flops that drive ``ring_cfg_o`` directly, and RING_WR reads the writer's
+pointer. Like every other register, a ring register is read into the setup-phase register, so a read
+returns the value of the cycle before the access. The refusal checks use the values of the access
+cycle.
+
+==============  =====================================================================================
+Write           Refused with PSLVERR when
+==============  =====================================================================================
+RING_BASE       the writer holds a staged record or an outstanding burst, or RING_WR differs from
+                RING_RD
+RING_SIZE       as RING_BASE, or bits 3:0 are outside 2 to 12
+RING_RD         ``(v - RING_RD) mod 65536`` exceeds ``(RING_WR - RING_RD) mod 65536``
+RING_WR         always (read-only)
+==============  =====================================================================================
+
+The RING_RD check is two 16-bit subtractions and a compare on the PSLVERR path. ERR has eight bits. Bit 7 (RING_ERROR) is set by ``ring_status_i.error``
+and is also ``ring_cfg_o.halt``, so a W1C of the bit releases the writer from the next cycle, and an
+error response in the clearing cycle keeps it set and the writer halted. BUILD is built from ``Cfg``
+and reads 0x0008_2001 in ``ff_scf_ue`` and 0x0208_0006 in ``ff_scf_ue2``. STATUS.FIFO_LEVEL is forced
+to zero in the ring build. PSLVERR and PRDATA are gated by PREADY, which keeps PSLVERR low while
+``rst_ni`` is low. The module's own assertions cover the interrupt (it
+follows IRQ_STATUS AND IRQ_ENABLE of the previous cycle), the abort (only after an ABORT write that
+named the abortable occasion), RING_SIZE in range and a ring that moves only while the writer is idle.
 
 ff_llr_buf
 ----------
@@ -85,16 +165,67 @@ ff_hyp_sched
 ------------
 
 The scheduler keeps the occasion context (number, stamp, bank, C, a 20-bit saturating counter), the
-prep stage (idle, decide, prep, done) with a countdown of ``P(L) - 2`` after the decision cycle, and
-per core and input set its free and ready flags, sequence number, hypothesis and the latest start
-cycle ``deadline - L_full``. That last value is captured when ``ff_frozen`` reports done, so dispatch
-compares the counter with one register instead of adding L_full in the dispatch cycle. Occasion start
-is one combinational term of ARMED, the next full bank, QUIESCE and ``finished``, and it is also the
-bank take. The record of each hypothesis is built in the decision cycle with every field known then
-(occasion, hypothesis, size index, L, start CCE, A, stamp, cycle) and allocated in the reorder buffer.
-An attempt's verdict writes status, attempts, RNTI index, stop bit, completion cycle and payload into
-the slot in its last cycle, and the slot is marked done a cycle later, which is the record write of
-the interface specification, section Results and the reorder buffer.
+prep stage (idle, decide, prep, done) with a countdown of ``P(L) - 2`` after the decision cycle, the
+abort state and one ``ff_dispatch`` per core of the build. Occasion start is one combinational term of
+ARMED, the next full bank, QUIESCE and ``finished``, and it is also the bank take. The occasion has
+finished when the prep stage is done and every core is idle, which means both its sets are free and no
+verdict record waits for its write cycle.
+
+The prep stage decides on the current hypothesis of ``ff_hyp_iter`` when the reorder buffer has room,
+and takes the first branch that holds in the order of the interface specification, section Prep stage.
+A prep goes to the core with more free sets, core 0 on equal counts, and into set 0 when it is free and
+set 1 otherwise. The record of every hypothesis is built in the decision cycle with every field known
+then (occasion, hypothesis, size index, L, start CCE, A, stamp, cycle) and allocated in the reorder
+buffer. An ABORTED, INVALID or DEADLINE_SKIPPED decision allocates a slot that is done at once.
+
+Beside the counter the scheduler keeps ``remaining``, equal to ``max(0, DEADLINE - counter)``. It is
+loaded with ``DEADLINE - 2`` in occasion cycle 1, the first cycle in which the shadow set is valid, and
+counts down to zero. No set can be ready before cycle 73, so the first two cycles are never read. The
+dispatch units compare ``remaining`` with L_full, which is an 11-bit compare and no 20-bit sum.
+
+An ABORT request from ``ff_csr`` arrives in cycle w + 1. It is compared with the running occasion in
+that cycle and the match is registered. The abort takes effect in the next cycle, ta, when the occasion
+has not finished by then and is not being aborted already, and ``abort_o`` then goes to every core, to
+``ff_rate_rec`` and ``ff_frozen``, to the dispatch units and to the reorder buffer. From ta the prep
+stage takes the abort branch of its decision, and a prep in flight ends in ta. The bank is released in
+ta unless the occasion released it before, and a later release by the prep stage is suppressed.
+``abortable_o`` is high from the cycle after occasion start until the occasion has finished.
+
+The monitor shows one record write a cycle. A verdict record (core 0 before core 1) comes first, then a
+skip or cut at dispatch (core 0 before core 1), then the record of the prep stage. The ABORTED records
+of the held sets are not shown, and ``occ_abort`` marks their cycle.
+
+ff_dispatch
+-----------
+
+``ff_dispatch`` holds the two input sets of one core and the core's attempt control. A set is free or
+holds a hypothesis, with its sequence number, hypothesis index, retry count, the stop bit and flipped
+bit of its last attempt, and its L_full. The set is taken when the prep is decided and becomes ready in
+the cycle after the prep's last cycle, or in the cycle after a failed attempt whose verdict carries
+``next_flip``. One bit per core records which set became ready first. When both become ready in one
+cycle it points at the set with the earlier hypothesis, which is always the retry. A free core takes
+that set when both are ready, or the only ready set.
+
+Each set has a flag ``fits`` that tells whether an attempt started in the current cycle ends by the
+deadline. It is registered from ``L_full < remaining`` of the cycle before, which equals
+``t + L_full <= DEADLINE`` in cycle t and holds through counter saturation, because ``remaining`` is
+then zero. The launch decision therefore reads one flop behind a two-way select. A set that fits
+starts its attempt with ``retry`` equal to its retry count. Otherwise the hypothesis ends in that
+cycle, with DEADLINE_SKIPPED for a retry count of 0 and RETRIES_CUT for any other, carrying the
+attempts made and the stop and flipped bit of the last attempt, and the set is free from the next
+cycle.
+
+A verdict that passes, or fails without ``next_flip``, writes status, attempts, RNTI index, stop bit,
+flipped bit, completion cycle and payload into the slot in the attempt's last cycle, frees the set,
+and marks the slot done a cycle later. That mark is the record write of the interface specification,
+section Results and the reorder buffer. A failed verdict with ``next_flip`` increments the retry count,
+keeps the stop and flipped bit and makes the set ready. In the cycle an abort takes effect the verdict
+is ignored, no attempt starts, the core becomes idle and both sets are free from the next cycle. A
+verdict of the cycle before keeps its mark, so a record that the abort does not cover is still written
+in ta.
+
+ff_hyp_iter
+-----------
 
 ``ff_hyp_iter`` gives the current hypothesis and whether it is the last. It searches the 64
 candidates' size masks for the first and the next set bit in two levels of eight, and it computes the
@@ -102,11 +233,44 @@ validity of every candidate and size in parallel, so the current hypothesis only
 cycle after occasion start it returns the first and the second position at once, and an advance in
 that cycle is taken through a skip flag to keep it off the search path.
 
+ff_rob
+------
+
 ``ff_rob`` has eight slots of 256-bit records and a free-running 4-bit sequence number. A slot counts
 from its allocation to its retire cycle. The allocated record is written one cycle after the decision
 to keep the decision off the write enables of the whole array, and the head bypasses that register
-when the slot retires in the next cycle. Records retire in sequence order through a valid and ready
-pair, and the payload is masked to A bits on the result write.
+when the slot retires in the next cycle. Results of both cores can arrive in one cycle, each for its
+own slot, and the payload is masked to A bits on the result write.
+
+An abort ends the slots of all held sets in one cycle. The scheduler passes the held flag and the
+sequence number of every set, and each such slot gets status ABORTED, attempts, RNTI index, stop bit,
+flipped bit and payload zero, and completion cycle ta, and is done at once. This write follows the late
+allocation write in the same cycle, so it also covers a hypothesis whose prep was decided in ta - 1.
+Records retire in sequence order through a valid and ready pair.
+
+Scheduler assertions
+~~~~~~~~~~~~~~~~~~~~
+
+Every assertion of ff_hyp_sched, ff_dispatch and ff_rob is named. Beside the handshake and ordering checks they cover the
+rules that the retry and abort logic must keep.
+
+==============================  ===========================================================================
+Assertion                       Rule
+==============================  ===========================================================================
+``a_free_not_ready``            a set is never both free and ready
+``a_retry_limit``               the retry count of a ready set never exceeds T
+``a_fits_rule``                 ``fits`` of the considered set equals ``t + L_full <= DEADLINE``
+``a_launch_fits``               no attempt is launched that would end after the deadline
+``a_no_launch_in_abort``        no attempt starts in ta
+``a_no_attempt_after_abort``    no attempt or prep starts from ta until the occasion has finished
+``a_abort_frees``               every set is free and the core idle in ta + 1
+``a_remaining``                 ``remaining`` equals ``max(0, DEADLINE - counter)`` from cycle 2
+``a_bank_released_once``        the bank of an occasion is released at most once
+``a_finished_released``         a finished occasion owns no bank
+``a_one_end_per_slot``          no slot receives two records in one cycle
+``a_result_open_slot``          a record goes only to an allocated slot that is not done
+``a_abort_open_slots``          an abort ends only allocated slots that are not done or ending
+==============================  ===========================================================================
 
 ff_rate_rec
 -----------
@@ -140,6 +304,31 @@ the shortest prep of 72 cycles.
 Storage is pipeline registers only (1,385 flops over the five modules). The widest logic is the
 16-lane prefix count of the scan and the 127-bit population count of the length unit, each in its own
 stage.
+
+Prep units at an abort
+----------------------
+
+``ff_rate_rec`` and ``ff_frozen`` take ``abort_i`` into every stage that holds a valid bit. Their
+outputs are registered, so the value prepared in ta - 1 is gated with ``abort_i`` at the port, and
+no bank read, channel write, setup write or done pulse leaves in ta. From ta + 1 every stage is
+empty and a new request is taken in that cycle.
+
+In ``ff_rate_rec`` the abort returns the sequencer to idle, clears the registered read request, the
+two-entry read latency pipe, the registered channel write and done. Bank data that was requested
+before ta still arrives from ``ff_llr_buf`` but finds no valid bit in the pipe and is dropped.
+
+In ``ff_frozen`` the abort returns the state to idle and stops the derived start. Each sub-module
+clears its own valid bits: the scan's fetch, eligibility and count stages and its done flag, the role
+filter, its packing ring pointers and word valid, the mask pass and its word and done flags, and the
+three stages of the length unit. The packing ring pointers are cleared too, because a ring left
+half full would emit words with no prep running. The scan, role and length done flags each arrive
+once per prep in a fixed state of ``ff_frozen``, and assertions check this, since a stale done from
+an aborted prep is otherwise hidden whenever the threshold of the next scan is found early.
+
+``ff_llr_buf`` needs no change. The scheduler may release the owned bank in ta, and the last read of
+the aborted prep is in ta - 1, so its data leaves the macro in ta while the bank is still owned. A
+held first beat opens the bank from ta + 1 and writes its first pair two cycles later. An added
+assertion requires that no read of a bank is requested in the cycle of its release.
 
 ff_sc_core
 ----------
@@ -185,8 +374,7 @@ roles two bits ahead and precomputes for the next bit its CRC column (``FF_CRC_C
 select and the RNTI bits, so the decision cycle is one AND-XOR reduction, the mask update and the stop
 test. Payload bits are written by role, which places the payload in order without a deinterleaving
 pass. ``ff_flip`` is an eight-entry sorted list of (index, magnitude) with one insertion a cycle by
-parallel compares and a shift. It is filled during attempts with retry 0 and read at prime for a
-retry, but the scheduler issues retry 0 only, so no flip is injected in this build.
+parallel compares and a shift.
 
 Two paths set the core's timing. The step loop runs from the stage memory through the read select,
 one PE (two 9-bit adders, saturation and the late select) and, in a merged cycle, a second PE back to
@@ -194,15 +382,153 @@ the stage memory, with the partial sum arriving through the read-side fold. The 
 from the core's registered write through three 7-bit quad decodes over 128 quads and a saturating add
 into the set's flops.
 
+Flip lists and retries
+~~~~~~~~~~~~~~~~~~~~~~
+
+The core keeps one ``ff_flip`` list for each input set. A list is cleared when a first attempt on its
+set passes its prime cycle, and only a first attempt on that set inserts into it. The clear waits for
+the prime cycle because the start request already drives the Rate-0 flags, the walk state and the
+CRC, and the first insertion cannot come before the first step's decision two cycles later. Retries
+read the list of their own set and never write it, so an attempt on the other set may run between a
+first attempt and each of its retries, as the alternation of Dispatch and deadline requires.
+
+In the prime cycle of retry r the core selects entry r of the attempt's list and registers the flip
+index and an enable. ``ff_psum`` inverts the leaf decision when its index equals the flip index, and
+that inverted bit is the one that enters the pending partial sum, the information bit register
+towards ``ff_crc`` and ``mon.bit_value``. In the attempt's last cycle the core reads entry r + 1 of the
+same list for ``next_flip``, which is high when that entry is present and r + 1 <= T. ``flip_bit`` is
+the registered flip index for a retry and 0 for a first attempt.
+
+The two lists add 136 flops, and the select is a two-way multiplexer after the list read, off the
+step loop.
+
+The start request of an attempt is the core's widest fan-out, and it arrives from the scheduler late
+in its cycle. The list clears therefore use the registered set and retry of the prime cycle, and
+``ff_crc`` loads its syndrome, RNTI mask and payload in its prime cycle only, so the start request
+clears nothing but the pass flag there. The first decision reaches ``ff_crc`` two cycles after the
+prime cycle, so both moves are free.
+
+Abort
+~~~~~
+
+``abort_i`` is high in cycle ta. In that cycle the core withholds the verdict (``finish`` is gated, so
+``attempt_rsp_o.valid`` and ``mon.attempt_stop`` stay low even when ta would have been the last
+cycle), raises ``mon.attempt_abort`` when it was in prime or run, halts the step controller and
+returns to idle at the end of ta. The controller's halt input takes the OR of the verdict and the
+abort, so no step is issued in ta and no leaf appears in ta + 1. A decision of cycle ta is shown on the
+monitor but is not passed to the CRC or the flip lists, which keeps a stale insertion from meeting the
+clear of a first attempt that starts in ta + 1. The CRC, the partial sums and the walk state are left
+as they are, since the next start sets all of them up again. An aborted retry leaves its list
+unchanged, and an aborted first attempt leaves a partial list that the next first attempt on that
+set clears.
+
+The core's registered channel write can still carry a write issued by rate recovery in ta - 1, which
+lands in the set at the end of ta. The set is free only from ta + 1, and any later prep of it starts
+with an ``init`` write that clears all 512 LLRs and rewrites every setup word, so nothing of the
+dropped prep is read. An assertion requires that no channel or setup write arrives in ta.
+
+ff_dup
+------
+
+The duplicate check sits in ``ff_dci_out`` between the reorder buffer and the sink. It holds one
+record (``ff_rec_t``) and a table of ``Cfg.dup_entries`` (16) entries in flops, each with the
+hypothesis index, size index, RNTI index, 140 payload bits, L and start CCE of a FOUND record. Its
+state is empty, compare or offer.
+
+========  ====================================================================================
+Cycle     Action
+========  ====================================================================================
+x         ``rec_ready_o`` is high, the record is taken into the holding register
+x + 1     every entry is compared in parallel and the 16 match bits and the full flag are
+          registered; a record of another occasion than the previous one empties the table
+x + 2     the first matching entry in table order gives the kept hypothesis, and the record is
+          offered with ``rec_valid_o``
+y         the sink accepts it, a FOUND record that was neither a duplicate nor unchecked is
+          written at the end of the table, and ``rec_ready_o`` is high again from y + 1
+========  ====================================================================================
+
+An entry matches when it is valid (below the entry count), its size index, RNTI index and payload
+equal the record's, its L differs, and the CCE ranges overlap, that is ``s_e < s_r + L_r`` and
+``s_r < s_e + L_e`` on 8-bit sums. The compare cycle holds one 140-bit equality and two 8-bit
+additions per entry, and the offer cycle a 16-bit priority select and a 6-bit multiplexer in front of
+the sink's own register. A table holding 16 entries sets the unchecked flag on every FOUND record of
+the occasion and checks none. Records of other statuses pass unchanged but still update the previous
+occasion number. ``busy_o`` is high from x + 1 to y.
+
 ff_dci_out
 ----------
 
-The sink holds one record in a 256-bit register and writes it as eight words into an ``ff_ram_256x32``
-macro (32 records of 8 words), one word in each cycle in which the FIFO has room and no window request
-is present. It takes the next record in the cycle after the last word. Its state is the write and read
-pointers, the level, the word count and the registered RECORD and OCC_DONE events. A window read uses
-the macro port in its request cycle and answers in the next. Payload deinterleaving is done in
-``ff_crc``, and duplicate suppression is not built.
+The record sink is ``ff_dup`` followed by one of two sinks, chosen by ``Cfg.sink``: ``ff_rec_fifo``
+in ``ff_scf_ue`` and ``ff_ring_wr`` in ``ff_scf_ue2``. Both sinks take ``ff_rec_t`` through the same
+valid and ready pair, so the duplicate check sees no difference between the builds. The outputs of the
+sink that is not built are tied off. In ``ff_scf_ue2`` a window request is answered one cycle later as
+empty and ``level_o`` is zero, and in ``ff_scf_ue`` the ring status and every AXI4 output are zero.
+``busy_o`` is the OR of the busy flags of the duplicate check and the sink, and it is the sink's part
+of STATUS.IDLE.
+
+The FIFO sink holds one record in a 256-bit register and writes it as eight words into an
+``ff_ram_256x32`` macro (32 records of 8 words), one word in each cycle in which the FIFO has room and
+no window request is present. It takes the next record in the cycle after the last word. Its state is
+the write and read pointers, the level, the word count and the registered RECORD and OCC_DONE events.
+A window read uses the macro port in its request cycle and answers in the next. Payload deinterleaving
+is done in ``ff_crc``.
+
+Ring writer
+~~~~~~~~~~~
+
+``ff_ring_wr`` stages two records in flops (``stage_data_q``, 512 bits) as a two-entry queue with a
+head index and a count. A record is taken whenever the count is below two, and an entry is freed only
+by the OKAY response of its burst, so ``rec_ready_o`` depends on registered state alone. The count
+``issued_q`` says how many entries from the head have a burst that will be answered. The issue pointer
+I is kept as its own register rather than as RING_WR plus ``issued_q``, so that the ring-full test is
+one 16-bit subtraction of RING_RD and a mask of the bits at and above RING_SIZE.
+
+The issue decision is combinational from registers in the same cycle, and AWVALID is that decision,
+so a burst is issued in exactly the cycle in which the rules of the interface specification, section
+Ring writer, hold. The decision never reads an AXI4 input of the same cycle, which makes these
+readings of the rules exact:
+
+- a burst counts as outstanding up to and including the cycle of its write response, so a response
+  frees room for a new issue from the next cycle;
+- the W beats of the previous burst count as accepted from the cycle after the handshake of the last
+  beat;
+- a burst may be issued in the cycle of an error response, and it then counts among the bursts still
+  outstanding at that point.
+
+AWADDR is ``RING_BASE + 32 (I mod 2^RING_SIZE)``, formed by a 27-bit addition on the slot address.
+The address and the entry of a burst are registered in its issue cycle and shown from those registers
+while AWVALID waits for AWREADY, because an error response in that time moves I back to RING_WR. The
+AW channel and the W channel never overlap. The W beats run from the cycle after the AW handshake,
+with a 2-bit beat counter selecting 64 bits of the staged record, and WLAST marks beat 3. With AWREADY
+and WREADY high, a burst takes five cycles from issue to the cycle in which the next one may be
+issued, which is slower than the duplicate check can deliver records and far faster than an occasion
+needs.
+
+Write responses are matched in order. ``stale_q`` counts the outstanding responses that belong to
+bursts issued before an error. A response that is not stale and is OKAY or EXOKAY advances RING_WR and
+the head, and raises ``record_event_o`` and, for the last record of an occasion,
+``occ_done_event_o``. A response that is not stale and is SLVERR or DECERR raises
+``ring_status_o.error``, clears ``issued_q``, sets I to RING_WR and marks every burst still
+outstanding as stale, including one issued in that cycle. The three events are combinational from the
+B channel, so ERR.RING_ERROR and IRQ_STATUS.RECORD are set at the edge that ends the response cycle,
+in the same cycle in which RING_WR shows the new value. The register file returns ERR.RING_ERROR as
+``ring_cfg_i.halt``, and the writer issues again once that bit is clear and ``stale_q`` is zero, from
+the head, which holds the failed record.
+
+BREADY is driven from ``rst_ni`` so that it is high from the first cycle after reset and low while
+the reset is asserted. The staging count is zero in that first cycle, so AWVALID and WVALID stay low
+without a gate of their own. Reset drops the staged records and the outstanding bursts, which is safe
+only because the subordinate is reset with the block or the block was idle.
+
+The assertions at the end of the module cover the AXI4 handshakes (AWVALID and WVALID held with a
+stable payload, no W beat together with AWVALID, WLAST on beat 3 only, BREADY high), the limits
+(two staged records, ``Cfg.ring_outstanding`` bursts, no response without an outstanding burst) and
+the pointers (I minus RING_WR equals ``issued_q``, RING_WR and I never more than 2^RING_SIZE records
+ahead of RING_RD, no issue while halted).
+
+The latest path of the sink starts at the RING_BASE and RING_SIZE registers of ``ff_csr`` and runs
+through the mask and the slot addition to AWADDR. The B channel reaches the register file through two
+gates to the ERR and IRQ_STATUS flops.
 
 RAM wrappers and tables
 -----------------------
@@ -213,6 +539,16 @@ after a read request. Their simulation models in ``dv/models`` check that the en
 constant tables of ``ff_tables_pkg`` (reliability sequence, sub-block pattern, DCI interleaver, CRC
 columns and ones constants) are generated by ``scripts/gen_tables.py``, and ``ff_frozen_pkg`` derives
 the per-N reliability order and the mask table from them at elaboration.
+
+Constraints
+-----------
+
+One SDC serves every synthesized top. It gives the stream, APB, stamp and interrupt ports a maximum
+delay of 30% of the 2,083 ps period and a minimum of 20 ps. The AXI4 ports get their own variables,
+at the same values, so that the interconnect's share can be changed alone. The AXI4 port lists
+are taken with ``get_ports -quiet`` and are empty in ``ff_scf_ue`` and ``ff_sc_core``, so those tops
+skip the two AXI4 groups without a warning. ``make synth`` builds ``ff_scf_ue``, ``ff_scf_ue2`` and
+``ff_sc_core``.
 
 Storage
 -------
@@ -225,7 +561,8 @@ Unit                                   Flops        Macro bits
 =====================================  ===========  ===========================================
 ff_csr                                 2,498
 ff_llr_buf                             377          319,488 (4 x 2048 x 39), 124,416 used
-ff_hyp_sched                           254
+ff_hyp_sched                           94
+ff_dispatch, per core                  106
 ff_hyp_iter                            20
 ff_rob                                 2,340
 ff_rate_rec                            179
@@ -236,13 +573,11 @@ ff_sc_ctrl                             1,062
 ff_sc_dp                               5,227
 ff_psum                                540
 ff_crc                                 275
-ff_flip                                136
-ff_dci_out                             281          8,192 (256 x 32)
-Total                                  27,814       327,680
+ff_flip, two lists                     272
+ff_dup                                 2,897
+ff_rec_fifo (ue)                       281          8,192 (256 x 32)
+ff_ring_wr (ue2)                       593
 =====================================  ===========  ===========================================
 
-Of the scheduler's flops, 91 belong to the second core's sets and are constant in this build. The core
-holds 20,480 of the flops. Its largest arrays are one set's channel LLRs (4,096 bits) and the stage
+The core figures are per core, and ``ff_scf_ue2`` holds two. A core holds about 20,600 flops. Its largest arrays are one set's channel LLRs (4,096 bits) and the stage
 memory (4,080 bits), both at or under the macro threshold.
-
-

@@ -26,6 +26,7 @@ RUNNER = REPO / "scripts" / "run_tests.sh"
 COLUMNS = ["id", "draw", "unit", "kind", "operator", "file", "line", "old", "new", "test", "waiver"]
 
 UNITS = [
+    "ff_scf",
     "ff_csr",
     "ff_llr_buf",
     "ff_hyp_sched",
@@ -51,6 +52,7 @@ SKIPPED_LINE = re.compile(
     r"unique\b|priority\b|default\s*:|end\b|begin\b|for\b|\)|\.)"
 )
 DEFAULT_FILL = re.compile(r"^\s*[\w.\[\]:+]+\s*=\s*'[01]\s*;")
+GENERATE_CONDITION = re.compile(r"^\s*(else\s+)?if\s*\(.*\bbegin\s*:\s*\w+")
 RESET_BRANCH = re.compile(r"\bif\s*\(\s*!\s*rst_ni\s*\)")
 ASSERTION_START = re.compile(r"\b(assert|assume|cover|property|sequence)\b|`ifndef\s+SYNTHESIS")
 
@@ -152,7 +154,7 @@ def unit_of_files(files):
         while current not in UNITS and current in parents and current not in seen:
             seen.add(current)
             current = parents[current]
-        units[name] = current if current in UNITS else "ff_scf_ue"
+        units[name] = current if current in UNITS else "ff_scf"
     return units
 
 
@@ -170,7 +172,8 @@ def candidate_lines(path):
             continue
         if in_reset and re.search(r"\belse\b", text):
             in_reset = False
-        if in_assertions or in_reset or SKIPPED_LINE.match(text) or DEFAULT_FILL.match(text) or not text.strip():
+        skipped = SKIPPED_LINE.match(text) or DEFAULT_FILL.match(text) or GENERATE_CONDITION.match(text)
+        if in_assertions or in_reset or skipped or not text.strip():
             continue
         code = text.split("//", 1)[0]
         if any(pattern.search(code) for _, pattern, _ in operators()):
@@ -215,16 +218,22 @@ def list_sources(list_path, seen=None):
     return sources
 
 
-def catching_test(file_name):
-    """The test with the fewest sources that compiles this file and is not an expected failure."""
+def catching_test(file_name, unit):
+    """A test that compiles this file and is not an expected failure: first one named after the
+    file (ring_wr_* for ff_ring_wr), then one named after its unit, then any; fewest sources first."""
+    short_names = [Path(file_name).stem.removeprefix("ff_") + "_", unit.removeprefix("ff_") + "_"]
     best = None
-    for line in test_lines(TEST_LIST):
+    for order, line in enumerate(test_lines(TEST_LIST)):
         words = line.split()
         if "xfail" in words:
             continue
         sources = list_sources(REPO / words[1])
-        if file_name in sources and (best is None or len(sources) < best[0]):
-            best = (len(sources), words[0])
+        if file_name not in sources:
+            continue
+        tier = next((index for index, prefix in enumerate(short_names) if words[0].startswith(prefix)), 2)
+        key = (tier, len(sources), order)
+        if best is None or key < best[0]:
+            best = (key, words[0])
     return best[1] if best else "none"
 
 
@@ -289,7 +298,7 @@ def draw(arguments):
                 "line": number,
                 "old": text,
                 "new": new_text,
-                "test": catching_test(name),
+                "test": catching_test(name, units[Path(name).stem]),
                 "waiver": "",
             }
             next_id += 1
@@ -338,16 +347,18 @@ def mirror(root, row):
     shutil.copytree(REPO / "rtl", root / "rtl", symlinks=False)
 
     path = root / row["file"]
-    lines = path.read_text().split("\n")
+    lines = path.read_text().split("\n") if path.exists() else []
     number = int(row["line"]) - 1
     if not (0 <= number < len(lines) and lines[number] == row["old"]):
-        matches = [index for index, text in enumerate(lines) if text == row["old"]]
-        if len(matches) != 1:
-            return False
-        number = matches[0]
+        matches = [index + 1 for index, text in enumerate(lines) if text == row["old"]]
+        if not matches:
+            return "line gone"
+        if len(matches) > 1:
+            return f"line moved to one of {', '.join(map(str, matches))}"
+        number = matches[0] - 1
     lines[number] = row["new"]
     path.write_text("\n".join(lines))
-    return True
+    return None
 
 
 def run_mutant(row, simulator, compile_only, timeouts):
@@ -355,8 +366,11 @@ def run_mutant(row, simulator, compile_only, timeouts):
     line = test_line(row["test"])
     if line is None:
         return row, "no test", f"test {row['test']} is not in the list"
-    if not mirror(root / "tree", row):
+    problem = mirror(root / "tree", row)
+    if problem == "line gone":
         return row, "line gone", f"{row['file']} no longer holds the line"
+    if problem:
+        return row, "line moved", problem
     status, reason, _ = run_test(root / "tree", line, root / "compile", compile_only + " && echo 'TEST PASSED'", 600)
     if status != "pass":
         return row, "no build", reason
@@ -430,8 +444,9 @@ def mirror_one(arguments):
     rows = [row for row in read_table() if row["id"] == arguments.id]
     if not rows:
         sys.exit(f"no mutant {arguments.id}")
-    if not mirror(Path(arguments.out).resolve(), rows[0]):
-        sys.exit(f"{rows[0]['file']} no longer holds the line of {arguments.id}")
+    problem = mirror(Path(arguments.out).resolve(), rows[0])
+    if problem:
+        sys.exit(f"{arguments.id}: {problem} in {rows[0]['file']}")
 
 
 def show(_arguments):

@@ -15,6 +15,42 @@ module ff_scf_ue_tb;
   ff_stamp_t    stamp;
   logic         irq;
 
+`ifdef FF_TB_UE2
+  localparam ff_cfg_t TbCfg = CfgUe2;
+
+  // the responder follows the block's reset unless a test keeps it live or resets it alone
+  ff_axi_req_t axi_req;
+  ff_axi_rsp_t axi_rsp;
+  logic        mem_rst_n;
+  bit          mem_live;
+  bit          mem_reset;
+
+  assign mem_rst_n = (rst_n || mem_live) && !mem_reset;
+
+  ff_scf_ue2 #(
+      .Cfg(CfgUe2)
+  ) dut (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .llr_req_i(axis_req),
+      .llr_rsp_o(axis_rsp),
+      .apb_req_i(apb_req),
+      .apb_rsp_o(apb_rsp),
+      .stamp_i  (stamp),
+      .irq_o    (irq),
+      .axi_req_o(axi_req),
+      .axi_rsp_i(axi_rsp)
+  );
+
+  ff_tb_axi_mem mem (
+      .clk_i    (clk),
+      .rst_ni   (mem_rst_n),
+      .axi_req_i(axi_req),
+      .axi_rsp_o(axi_rsp)
+  );
+`else
+  localparam ff_cfg_t TbCfg = CfgUe;
+
   ff_scf_ue #(
       .Cfg(CfgUe)
   ) dut (
@@ -27,6 +63,7 @@ module ff_scf_ue_tb;
       .stamp_i  (stamp),
       .irq_o    (irq)
   );
+`endif
 
   ff_tb_axis_source source (
       .clk_i  (clk),
@@ -48,25 +85,33 @@ module ff_scf_ue_tb;
       .stamp_o(stamp)
   );
 
-  ff_tb_monitor monitor (
+  ff_tb_monitor #(
+      .NumCores(TbCfg.num_cores)
+  ) monitor (
       .clk_i (clk),
       .rst_ni(rst_n),
       .mon_i (dut.mon)
   );
 
-  ff_tb_scoreboard scoreboard (
+  ff_tb_scoreboard #(
+      .NumCores(TbCfg.num_cores)
+  ) scoreboard (
       .clk_i     (clk),
       .rst_ni    (rst_n),
       .mon_i     (dut.mon),
       .axis_req_i(axis_req),
       .axis_rsp_i(axis_rsp),
+      .apb_req_i (apb_req),
+      .apb_rsp_i (apb_rsp),
       .stamp_i   (stamp)
   );
 
-  // clock and cycle count
+  // clock and cycle count, the clock starting after the reset has fallen so that a design started
+  // from a random state sees the edge of its asynchronous reset before any clock edge
   longint unsigned cycle;
   initial begin
     clk = 1'b0;
+    #2;
     forever #1 clk = ~clk;
   end
   initial cycle = 0;
@@ -74,7 +119,7 @@ module ff_scf_ue_tb;
 
   // errors of the test itself; the scoreboard counts its own
   int unsigned       errors;
-  logic        [6:0] err_caused;
+  logic        [7:0] err_caused;
   ff_set_t           working;
 
   function automatic void fail(string message);
@@ -187,6 +232,7 @@ module ff_scf_ue_tb;
   endfunction
 
   int unsigned reset_epoch;
+  bit          quiesce_on;
 
   // a reset in the middle abandons the programming, since the working set is gone
   task automatic program_set(input ff_set_t set, input bit force_all = 1'b0);
@@ -238,7 +284,7 @@ module ff_scf_ue_tb;
     if (epoch != reset_epoch) return;
     reg_check(RegHypCount, 32'h1FF, 32'(occ.hyps()), "HYP_COUNT");
     if (epoch != reset_epoch) return;
-    reg_write(RegCtrl, 32'h1);
+    reg_write(RegCtrl, {30'h0, quiesce_on, 1'b1});
     if (epoch != reset_epoch || apb.aborted) return;
     scoreboard.arm(occ);
     done = 1'b1;
@@ -254,6 +300,45 @@ module ff_scf_ue_tb;
     end
   endtask
 
+  // write with its access phase in cycle at, after taking the bus from the reader
+  task automatic write_at(input logic [11:0] addr, input logic [31:0] data,
+                          input longint unsigned at, output logic error);
+    logic [31:0] rdata;
+    int unsigned waits;
+    while (reg_busy) @(posedge clk);
+    reg_busy = 1'b1;
+    while (apb.busy) @(posedge clk);
+    @(negedge clk);
+    if (cycle + 1 > at) begin
+      fail($sformatf("write of 0x%03h asked for cycle %0d in cycle %0d", addr, at, cycle));
+    end
+    while (cycle + 2 < at) @(negedge clk);
+    @(posedge clk);
+    apb.access(1'b1, addr, data, 4'hF, rdata, error, waits);
+    reg_busy = 1'b0;
+  endtask
+
+  task automatic abort_at(input int unsigned occasion, input longint unsigned at);
+    logic error;
+    write_at(RegAbort, 32'(occasion), at, error);
+    @(negedge clk);
+    if (error) fail($sformatf("ABORT of occasion %0d answered PSLVERR", occasion));
+    if (scoreboard.abort_writes.size() == 0 || scoreboard.abort_writes[$].cycle != at) begin
+      fail($sformatf(
+           "ABORT of occasion %0d not seen in cycle %0d (last seen in cycle %0d)",
+           occasion,
+           at,
+           scoreboard.abort_writes.size() ? scoreboard.abort_writes[$].cycle : 0
+           ));
+    end
+  endtask
+
+  // start cycle of the n-th occasion since the test began, once it has started
+  task automatic wait_start(input int unsigned index, output longint unsigned start);
+    while (monitor.starts.size() <= index) @(posedge clk);
+    start = monitor.starts[index].cycle;
+  endtask
+
   // the block's reset, aligned to the clock; unless asked otherwise no APB transfer starts from
   // the cycle before it, so none is in its access phase when it ends
   task automatic reset_block(input int unsigned cycles = 5, input bit in_flight = 1'b0);
@@ -267,10 +352,14 @@ module ff_scf_ue_tb;
     repeat (cycles) @(posedge clk);
     rst_n <= 1'b1;
     apb.hold = 1'b0;
+    quiesce_on = 1'b0;
     working = '0;
     working.deadline = 20'hFFFFF;
     err_caused = '0;
     scoreboard.err_expected = '0;
+`ifdef FF_TB_UE2
+    ring_setup();
+`endif
   endtask
 
   // record reader on the window
@@ -287,8 +376,28 @@ module ff_scf_ue_tb;
   int unsigned     max_read_gap;
   bit              stopped;
 
+  // one record from the sink in the build's own way, checked in read order
   task automatic read_record(output bit done);
     record_bits_t bits;
+`ifdef FF_TB_UE2
+    ring_read_record(bits, done);
+`else
+    read_window(bits, done);
+`endif
+    if (done) scoreboard.check_record(bits);
+  endtask
+
+  task automatic records_waiting(output int unsigned count);
+`ifdef FF_TB_UE2
+    ring_pending(count);
+`else
+    logic [31:0] status;
+    reg_read(RegStatus, status);
+    count = apb.aborted ? 0 : status[21:16];
+`endif
+  endtask
+
+  task automatic read_window(output record_bits_t bits, output bit done);
     logic [31:0] word;
     int unsigned epoch;
     done  = 1'b0;
@@ -316,12 +425,11 @@ module ff_scf_ue_tb;
         end
       end
     end
-    scoreboard.check_record(bits);
     done = 1'b1;
   endtask
 
   task automatic reader();
-    logic [31:0] status;
+    int unsigned count;
     bit done;
     forever begin
       @(posedge clk);
@@ -331,9 +439,8 @@ module ff_scf_ue_tb;
         repeat (stop_cycles) @(posedge clk);
         continue;
       end
-      reg_read(RegStatus, status);
-      if (apb.aborted) continue;
-      if (status[21:16] == 0) begin
+      records_waiting(count);
+      if (count == 0) begin
         if (read_mode == ReadRandom) repeat ($urandom_range(max_read_gap)) @(posedge clk);
         continue;
       end
@@ -414,6 +521,8 @@ module ff_scf_ue_tb;
               payload
           );
           occ.peer_status[v[0]] = v[1];
+          occ.peer_attempts[v[0]] = v[2];
+          occ.peer_flip[v[0]] = v[5];
           occ.peer_rnti[v[0]] = v[3];
           occ.peer_stop[v[0]] = v[4];
           occ.peer_full[v[0]] = v[6];
@@ -486,9 +595,12 @@ module ff_scf_ue_tb;
     repeat (40) @(posedge clk);
     reg_read(RegStatus, status);
     if (status[21:16] != 0) fail($sformatf("FIFO holds %0d records at the end", status[21:16]));
+`ifdef FF_TB_UE2
+    ring_finish();
+`endif
     if (status[1]) fail("an occasion still runs at the end");
     if (status[0]) fail("still armed at the end");
-    reg_check(RegErr, 32'h7F, 32'(scoreboard.err_expected | err_caused), "ERR");
+    reg_check(RegErr, 32'hFF, 32'(scoreboard.err_expected | err_caused), "ERR");
     scoreboard.check_drained();
     $display("records %0d (found %0d), attempts %0d, occasions %0d, cycles %0d",
              scoreboard.records_read, scoreboard.records_found, scoreboard.attempt_stops,
@@ -498,6 +610,16 @@ module ff_scf_ue_tb;
         scoreboard.stop_pass, scoreboard.stop_parity, scoreboard.stop_first_crc,
         scoreboard.stop_mask);
     $display("first beats held while filling: %0d", scoreboard.holds);
+    begin
+      int unsigned accepted;
+      accepted = 0;
+      foreach (scoreboard.abort_writes[i]) accepted += scoreboard.abort_writes[i].accepted;
+      $display(
+          "ABORT writes %0d, accepted %0d, taken effect %0d, attempts ended by an abort %0d, records ABORTED %0d, RETRIES_CUT %0d",
+          scoreboard.abort_writes.size(), accepted, monitor.aborts.size(),
+          scoreboard.attempt_aborts, scoreboard.status_count[StatusAborted],
+          scoreboard.status_count[StatusRetriesCut]);
+    end
     if ($test$plusargs("EXPECT_HOLD") && scoreboard.holds == 0) fail("no first beat was held");
     if ($test$plusargs("EXPECT_MASK_EMPTY") && scoreboard.stop_mask == 0) begin
       fail("no attempt stopped on an empty RNTI mask");
@@ -510,6 +632,10 @@ module ff_scf_ue_tb;
     $finish;
   endtask
 
+`ifdef FF_TB_UE2
+  `include "ff_tb_ring.svh"
+  `include "ff_scf_ue2_tb_tests.svh"
+`endif
   `include "ff_scf_ue_tb_tests.svh"
 
   string test;
@@ -526,12 +652,16 @@ module ff_scf_ue_tb;
     errors = 0;
     reset_epoch = 0;
     err_caused = '0;
-    rst_n = 1'b0;
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
     working = '0;
     working.deadline = 20'hFFFFF;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
+`ifdef FF_TB_UE2
+    ring_setup();
+`endif
     fork
       reader();
     join_none

@@ -77,7 +77,7 @@ function automatic ff_model_occasion predict(tb_occasion occ);
   if (m.num_cce > NumCce) m.num_cce = NumCce;
   for (int i = 0; i < m.num_cce * CceLlrs; i++) m.llr[i] = byte'($signed(occ.llr[i]));
   m.set  = occ.set;
-  finish = ff_model_run_occasion(m, retire);
+  finish = ff_model_run_occasion(m, retire, 2_000_000, TbCfg.num_cores);
   return m;
 endfunction
 
@@ -445,6 +445,12 @@ function automatic void plan_random(inout tb_occasion plan[$]);
   read_mode = ReadRandom;
   max_read_gap = 60;
   plan = vectors;
+  if ($test$plusargs("RANDOM_T")) begin
+    foreach (plan[i]) begin
+      plan[i].set.retries = RetryWidth'($urandom_range(MaxRetries));
+      plan[i].has_peer = 1'b0;
+    end
+  end
   if (!$value$plusargs("OCCASIONS=%d", count)) count = 4;
   for (int i = 0; i < int'(count); i++) begin
     tb_occasion  occ;
@@ -603,17 +609,14 @@ function automatic void report_measure();
       max_length = length;
       max_k = scoreboard.started[occ_index].model.set.size[0].a + CrcLen;
     end
-    foreach (monitor.preps[p]) begin
-      if (monitor.preps[p].occ_index == occ_index && monitor.preps[p].hyp == monitor.attempts[i].hyp) begin
-        longint unsigned ready;
-        ready = monitor.attempts[i].stop + 1 -
-            (monitor.preps[p].cycle + prep_cycles(LevelWidth'(level)));
-        if (ready > max_ready) max_ready = ready;
-      end
-    end
+  end
+  foreach (scoreboard.started[o]) begin
+    longint unsigned ready;
+    ready = attempt_latency(o);
+    if (ready > max_ready) max_ready = ready;
   end
   $display(
-      "measured: N = 512 attempt length at most %0d cycles (K = %0d), at most %0d cycles from channel LLRs ready to attempt end (target 1,200)",
+      "measured: N = 512 attempt length at most %0d cycles (K = %0d), at most %0d cycles from channel LLRs ready to attempt end at T = 0 (target 1,200)",
       max_length, max_k, max_ready);
   if (max_ready > 1200) fail($sformatf("N = 512 attempt took %0d cycles from its LLRs", max_ready));
 
@@ -665,7 +668,6 @@ task automatic test_quiesce_irq();
   reg_write(RegIrqEnable, 32'h7);
   reg_check(RegIrqEnable, 32'hFFFF_FFFF, 32'h7, "IRQ_ENABLE");
   reg_write(RegCtrl, 32'h2);
-  scoreboard.set_quiesce(1'b1);
   reg_check(RegCtrl, 32'h3, 32'h2, "CTRL with QUIESCE");
   reg_check(RegStatus, 32'h7, 32'h4, "STATUS idle under QUIESCE");
 
@@ -695,7 +697,6 @@ task automatic test_quiesce_irq();
   // release, decode, and the record and occasion-done sources
   reader_on = 1'b0;
   reg_write(RegCtrl, 32'h0);
-  scoreboard.set_quiesce(1'b0);
   forever begin
     reg_read(RegStatus, status);
     if (status[21:16] == occ.hyps() && !status[1]) break;
@@ -816,6 +817,673 @@ task automatic test_w1c();
   scoreboard.err_expected = '0;
 endtask
 
+// one DCI on candidate 0 at CCE 0 over L CCEs, sent under a random entry of a full table, or
+// under a value one bit away from that entry that no entry holds
+function automatic tb_occasion dci_occasion(int unsigned level, int unsigned a,
+                                            int unsigned retries, bit absent, real mean);
+  ff_model_code            code;
+  tb_occasion              occ;
+  logic         [AMax-1:0] payload;
+  logic         [    15:0] value;
+  bit                      coded   [$];
+  int unsigned             sent;
+  code = new(level, a);
+  occ  = new();
+  occ.enable_rntis(NumRnti);
+  for (int i = 1; i < NumRnti; i++) begin
+    for (int j = 0; j < i; j++)
+    if (occ.set.rnti[j].rnti == occ.set.rnti[i].rnti) occ.set.rnti[i].rnti ^= 16'h8000;
+  end
+  payload = '0;
+  for (int j = 0; j < int'(a); j++) payload[j] = 1'($urandom);
+  sent  = $urandom_range(NumRnti - 1);
+  value = occ.set.rnti[sent].rnti;
+
+  // the flipped RNTI bit is not the one of the last CRC bit, so the mask empties mid-attempt
+  if (absent) begin
+    bit clash;
+    do begin
+      value = occ.set.rnti[sent].rnti ^ (16'h1 << $urandom_range(15, 1));
+      clash = 1'b0;
+      for (int i = 0; i < NumRnti; i++) if (occ.set.rnti[i].rnti == value) clash = 1'b1;
+    end while (clash);
+  end
+  encode_dci(code, payload, value, coded);
+  transmit(coded, mean, occ.llr);
+  occ.set.retries = RetryWidth'(retries);
+  occ.set.size[0] = '{valid: 1'b1, a: AWidth'(a)};
+  occ.set.cand[0] = '{level: LevelWidth'(level), start_cce: 7'd0, size_mask: 4'b0001};
+  if (!absent) occ.word[0][0] = '{valid: 1'b1, rnti_idx: sent, payload: payload};
+  occ.label = $sformatf("L %0d A %0d T %0d mean %.2f", level, a, retries, mean);
+  return occ;
+endfunction
+
+function automatic bit mask_stop(ff_model_hyp h, int j);
+  ff_model_attempt at;
+  at = h.attempts[j];
+  return !at.pass && h.code.role[at.stop_bit] >= h.a + int'(CrcPlainBits) &&
+      at.stop_bit != h.code.info_bits[h.code.info_bits.size()-1];
+endfunction
+
+// the model's outcome of hypothesis 0 shows the case
+function automatic bit case_hit(string kind, ff_model_hyp h, int unsigned retries);
+  ff_model_attempt last;
+  if (!h.valid) return 1'b0;
+  last = h.attempts[h.attempts.size()-1];
+  case (kind)
+    "crc_flip":
+    return h.outcome == StatusFound && h.attempts.size() > 1 && h.code.role[last.flip_bit] >= h.a;
+    "last_bit_flip":
+    return h.outcome == StatusFound && h.attempts.size() > 1 &&
+        last.flip_bit == h.code.info_bits[h.code.info_bits.size()-1];
+    "mask_empty_first": return mask_stop(h, 0);
+    "mask_empty_retry": begin
+      for (int j = 1; j < h.attempts.size(); j++) if (mask_stop(h, j)) return 1'b1;
+      return 1'b0;
+    end
+    "short_list":
+    return h.outcome == StatusFailed && h.attempts.size() > 1 &&
+        h.attempts.size() < int'(retries) + 1;
+    default: $fatal(1, "unknown case %s", kind);
+  endcase
+  return 1'b0;
+endfunction
+
+// channel draws until the model shows the case, with the code and mean LLR of the case unless
+// the plusargs give them
+function automatic tb_occasion search_case(string kind);
+  int unsigned level;
+  int unsigned a;
+  int unsigned draws;
+  real low;
+  real high;
+  bit absent;
+  case (kind)
+    "crc_flip": begin
+      level = 4;
+      a = 40;
+      low = 1.0;
+      high = 4.0;
+    end
+    "last_bit_flip": begin
+      level = 1;
+      a = 24;
+      low = 6.0;
+      high = 20.0;
+    end
+    "short_list": begin
+      level = 8;
+      a = 12;
+      low = 0.0;
+      high = 0.5;
+    end
+    default: begin
+      level = 8;
+      a = 64;
+      low = 1.5;
+      high = 12.0;
+    end
+  endcase
+  absent = kind inside {"mask_empty_first", "mask_empty_retry"};
+  void'($value$plusargs("LEVEL=%d", level));
+  void'($value$plusargs("SIZE=%d", a));
+  if (!$value$plusargs("DRAWS=%d", draws)) draws = 20_000;
+  for (int unsigned d = 0; d < draws; d++) begin
+    tb_occasion occ;
+    ff_model_occasion m;
+    real mean;
+    mean = low + (high - low) * real'($urandom_range(1000)) / 1000.0;
+    occ = dci_occasion(level, a, MaxRetries, absent, mean);
+    m = predict(occ);
+    if (case_hit(kind, m.hyps[0], MaxRetries)) begin
+      $display("case %s after %0d draws: %s, %0d attempts", kind, d + 1, occ.label,
+               m.hyps[0].attempts.size());
+      return occ;
+    end
+  end
+  $fatal(1, "no %s case in %0d draws", kind, draws);
+  return null;
+endfunction
+
+// the case from the vector file when there is one, else from the search
+function automatic tb_occasion case_occasion(string kind);
+  if (vectors.size() != 0) return vectors[0];
+  return search_case(kind);
+endfunction
+
+// first hypothesis whose model outcome shows the case
+function automatic ff_model_hyp case_hyp(string kind, ff_model_occasion m);
+  foreach (m.hyps[i]) if (case_hit(kind, m.hyps[i], int'(m.set.retries))) return m.hyps[i];
+  $fatal(1, "no hypothesis shows the case %s", kind);
+  return null;
+endfunction
+
+// scoreboard counts that show the case happened in the design
+function automatic void expect_case(string kind);
+  int unsigned seen;
+  case (kind)
+    "crc_flip": seen = scoreboard.found_flip_crc;
+    "last_bit_flip": seen = scoreboard.found_flip_last;
+    "mask_empty_first": seen = scoreboard.stop_mask - scoreboard.stop_mask_retry;
+    "mask_empty_retry": seen = scoreboard.stop_mask_retry;
+    "short_list": seen = scoreboard.failed_short_list;
+    default: seen = 0;
+  endcase
+  $display("case %s seen %0d times", kind, seen);
+  if (seen == 0) fail($sformatf("case %s never happened", kind));
+endfunction
+
+// the flip case, then a noise occasion of random candidates at T = 8
+task automatic test_flip();
+  string kind;
+  tb_occasion plan[$];
+  tb_occasion occ;
+  if (!$value$plusargs("CASE=%s", kind)) kind = "crc_flip";
+  plan.push_back(case_occasion(kind));
+  occ = new();
+  occ.noise(16);
+  occ.random_set(16, 6, 0);
+  occ.set.retries = MaxRetries;
+  plan.push_back(occ);
+  run_plan(plan, plan_records(plan));
+  expect_case(kind);
+endtask
+
+// DEADLINE at the passing retry's start plus L_full plus SLACK, so that retry is the last to fit
+task automatic test_flip_deadline();
+  string kind;
+  tb_occasion occ;
+  tb_occasion plan[$];
+  ff_model_occasion m;
+  ff_model_hyp h;
+  ff_model_attempt pass;
+  int slack;
+  int unsigned cut_before;
+  if (!$value$plusargs("CASE=%s", kind)) kind = "last_bit_flip";
+  if (!$value$plusargs("SLACK=%d", slack)) slack = 0;
+  occ = case_occasion(kind);
+  m = predict(occ);
+  h = case_hyp(kind, m);
+  occ.set.retries = RetryWidth'(h.attempts.size() - 1);
+  m = predict(occ);
+  h = m.hyps[h.index];
+  pass = h.attempts[h.attempts.size()-1];
+  occ.set.deadline = cycle_t'(pass.start_cycle + h.code.l_full + slack);
+  $display("retry %0d flips bit %0d and starts in cycle %0d, L_full %0d, DEADLINE %0d", pass.retry,
+           pass.flip_bit, pass.start_cycle, h.code.l_full, occ.set.deadline);
+  plan.push_back(occ);
+  cut_before = scoreboard.retries_cut;
+  run_plan(plan, plan_records(plan));
+  if (slack >= 0) expect_case(kind);
+  else if (scoreboard.retries_cut == cut_before) fail("the last retry was not cut");
+endtask
+
+// every phase of an abort names one occasion cycle for ta, from the model's schedule
+function automatic int abort_cycle(string phase, ff_model_occasion m);
+  case (phase)
+    "prep":  return m.hyps[0].prep_start + 30;
+    "attempt", "filling": begin
+      foreach (m.hyps[i]) begin
+        ff_model_attempt at;
+        at = m.hyps[i].attempts[0];
+        if (at.start_cycle >= 0 && at.length >= 12) return at.start_cycle + at.length / 2;
+      end
+    end
+    "retry", "quiesce": begin
+      foreach (m.hyps[i]) begin
+        foreach (m.hyps[i].attempts[j]) begin
+          ff_model_attempt at;
+          at = m.hyps[i].attempts[j];
+          if (phase == "quiesce" && at.start_cycle < 600) continue;
+          if (j > 0 && at.start_cycle >= 0 && at.length >= 12)
+            return at.start_cycle + at.length / 2;
+        end
+      end
+    end
+    "verdict_end", "verdict_retry", "attempt_end": begin
+      foreach (m.hyps[i]) begin
+        foreach (m.hyps[i].attempts[j]) begin
+          ff_model_attempt at;
+          bit ends;
+          at = m.hyps[i].attempts[j];
+          if (at.start_cycle < 0) continue;
+          ends = j == m.hyps[i].attempts.size() - 1;
+          if (phase == "verdict_end" && ends) return at.last_cycle + 1;
+          if (phase == "verdict_retry" && !ends) return at.last_cycle + 1;
+          if (phase == "attempt_end") return at.last_cycle;
+        end
+      end
+    end
+    default: ;
+  endcase
+  $fatal(1, "no occasion cycle for an abort in phase %s", phase);
+  return 0;
+endfunction
+
+// noise occasion of eight hypotheses at T = 8, small enough that the reorder buffer never fills,
+// so the model's schedule with any sink is the design's
+function automatic tb_occasion abort_occasion();
+  tb_occasion occ;
+  occ = new();
+  occ.noise(32, 12);
+  occ.enable_rntis(8);
+  occ.set.retries = MaxRetries;
+  occ.set.size[0] = '{valid: 1'b1, a: 8'd40};
+  occ.set.size[1] = '{valid: 1'b1, a: 8'd100};
+  occ.set.cand[0] = '{level: 5'd16, start_cce: 7'd0, size_mask: 4'b0011};
+  occ.set.cand[1] = '{level: 5'd8, start_cce: 7'd16, size_mask: 4'b0011};
+  occ.set.cand[2] = '{level: 5'd4, start_cce: 7'd24, size_mask: 4'b0011};
+  occ.set.cand[3] = '{level: 5'd2, start_cce: 7'd28, size_mask: 4'b0011};
+  return occ;
+endfunction
+
+// an abort of the first occasion in one phase, then occasions that decode as usual
+task automatic test_abort();
+  string phase;
+  tb_occasion plan[$];
+  tb_occasion first;
+  ff_model_occasion m;
+  longint unsigned start;
+  int unsigned aborts_before;
+  int x;
+  if (!$value$plusargs("PHASE=%s", phase)) phase = "attempt";
+  first = abort_occasion();
+  m = predict(first);
+  x = abort_cycle(phase, m);
+  $display("abort in %s: ta in occasion cycle %0d, occasion finishes in cycle %0d", phase, x,
+           m.hyps[m.hyps.size()-1].write_cycle + 1);
+  plan.push_back(first);
+  for (int i = 0; i < 2; i++) begin
+    tb_occasion occ;
+    occ = new();
+    occ.noise(phase == "filling" && i == 0 ? NumCce : 24);
+    occ.random_set(24, 8, 0);
+    plan.push_back(occ);
+  end
+  aborts_before = monitor.aborts.size();
+  fork
+    arm_all(plan, 0);
+    begin
+      source.send(plan[0]);
+      if (phase == "filling") source.stall_percent = 85;
+      source.send(plan[1]);
+      source.stall_percent = 0;
+      source.send(plan[2]);
+    end
+    begin
+      wait_start(monitor.starts.size(), start);
+      abort_at(first.number, start + longint'(x) - AbortLatency);
+    end
+  join
+  wait_records(plan_records(plan));
+  if (monitor.aborts.size() != aborts_before + 1) fail("the abort did not take effect");
+  check_abort_phase(phase, monitor.aborts[$].occ_index, monitor.aborts[$].cycle);
+endtask
+
+// what the design did in ta shows the phase, apart from the model
+function automatic void check_abort_phase(string phase, int unsigned occ_index,
+                                          longint unsigned ta);
+  bit hit;
+  hit = 1'b0;
+  foreach (monitor.attempts[i]) begin
+    if (monitor.attempts[i].occ_index != occ_index) continue;
+    if (monitor.attempts[i].aborted && monitor.attempts[i].stop == ta) begin
+      if (phase inside {"attempt", "filling", "attempt_end"} && monitor.attempts[i].retry == 0)
+        hit = 1'b1;
+      if (phase == "retry" && monitor.attempts[i].retry != 0) hit = 1'b1;
+    end
+    if (!monitor.attempts[i].aborted && monitor.attempts[i].stop + 1 == ta &&
+        phase inside {"verdict_end", "verdict_retry"})
+      hit = 1'b1;
+  end
+  if (phase == "prep") begin
+    foreach (monitor.preps[p]) begin
+      if (monitor.preps[p].occ_index == occ_index && monitor.preps[p].cycle < ta &&
+          monitor.preps[p].cycle + 72 > ta)
+        hit = 1'b1;
+    end
+  end
+  if (phase == "filling" && !scoreboard.abort_filling)
+    fail("the next occasion was not filling in ta");
+  if (!hit) fail($sformatf("the abort in occasion cycle %0d was not in phase %s", ta, phase));
+endfunction
+
+// ABORT writes that name no running occasion, and one in the cycle of the last record
+task automatic test_abort_ignored();
+  string phase;
+  if (!$value$plusargs("PHASE=%s", phase)) phase = "idle";
+  case (phase)
+    "start": abort_in_start_cycle();
+    "last_record": abort_at_last_record();
+    default: abort_not_running();
+  endcase
+endtask
+
+// before any start, a later occasion while one runs, and a finished occasion
+task automatic abort_not_running();
+  tb_occasion plan[$];
+  tb_occasion occ;
+  longint unsigned start;
+  bit done;
+  expect_ignored_abort(5, 1'b1);
+  occ = abort_occasion();
+  plan.push_back(occ);
+  fork
+    arm(occ, done);
+    source.send(occ);
+  join
+  wait_start(0, start);
+  expect_ignored_abort(occ.number + 1, 1'b1);
+  wait_records(plan_records(plan));
+  expect_ignored_abort(occ.number, 1'b1);
+endtask
+
+// the last beat is released so that the occasion starts in the access cycle of the ABORT write
+task automatic abort_in_start_cycle();
+  tb_occasion plan[$];
+  tb_occasion occ;
+  longint unsigned start;
+  logic error;
+  bit done;
+  int unsigned starts;
+  occ = abort_occasion();
+  plan.push_back(occ);
+  arm(occ, done);
+  source.hold_last = 1'b1;
+  fork
+    source.send(occ);
+  join_none
+  while (!source.holding) @(posedge clk);
+  source.hold_last = 1'b0;
+  while (reg_busy) @(posedge clk);
+  reg_busy = 1'b1;
+  while (apb.busy) @(posedge clk);
+  starts = monitor.starts.size();
+  @(negedge clk);
+  source.release_last = 1'b1;
+  @(posedge clk);
+  begin
+    logic [31:0] rdata;
+    int unsigned waits;
+    apb.access(1'b1, RegAbort, 32'(occ.number), 4'hF, rdata, error, waits);
+  end
+  reg_busy = 1'b0;
+  wait_start(starts, start);
+  @(negedge clk);
+  if (scoreboard.abort_writes[$].cycle != start) begin
+    fail($sformatf("ABORT in cycle %0d, start in cycle %0d", scoreboard.abort_writes[$].cycle, start
+         ));
+  end
+  check_ignored(1'b1);
+  wait_records(plan_records(plan));
+endtask
+
+// accepted, since the occasion finishes only in the next cycle, and without effect
+task automatic abort_at_last_record();
+  tb_occasion plan[$];
+  tb_occasion occ;
+  ff_model_occasion m;
+  longint unsigned start;
+  int last_write;
+  bit done;
+  occ = abort_occasion();
+  plan.push_back(occ);
+  m = predict(occ);
+  last_write = 0;
+  foreach (m.hyps[i]) if (m.hyps[i].write_cycle > last_write) last_write = m.hyps[i].write_cycle;
+  fork
+    arm(occ, done);
+    source.send(occ);
+    begin
+      wait_start(0, start);
+      abort_at(occ.number, start + longint'(last_write));
+    end
+  join
+  wait_records(plan_records(plan));
+  if (!scoreboard.abort_writes[$].accepted) fail("ABORT in the cycle of the last record refused");
+  if (monitor.aborts.size() != 0) fail("ABORT in the cycle of the last record took effect");
+  check_ignored(1'b0);
+endtask
+
+task automatic expect_ignored_abort(input int unsigned occasion, input bit ignored);
+  reg_write(RegAbort, 32'(occasion));
+  check_ignored(ignored);
+endtask
+
+// ERR.ABORT_IGNORED reads as the last ABORT write left it, and is cleared for the next one
+task automatic check_ignored(input bit ignored);
+  reg_check(
+      RegErr, 32'(1) << ErrAbortIgnored, 32'(ignored) << ErrAbortIgnored,
+      ignored ? "ABORT_IGNORED after an ignored ABORT" : "ABORT_IGNORED after an accepted ABORT");
+  reg_write(RegErr, 32'(1) << ErrAbortIgnored);
+endtask
+
+// an ABORT write whose access phase is the first cycle after reset, then an occasion
+task automatic test_abort_after_reset();
+  tb_occasion plan[$];
+  tb_occasion occ;
+  logic [31:0] rdata;
+  logic error;
+  int unsigned waits;
+  occ = new();
+  occ.noise(16);
+  occ.random_set(16, 6, 0);
+  plan.push_back(occ);
+  repeat (20) @(posedge clk);
+
+  while (reg_busy) @(posedge clk);
+  reg_busy = 1'b1;
+  apb.hold = 1'b1;
+  @(posedge clk);
+  reset_epoch++;
+  rst_n <= 1'b0;
+  repeat (3) @(posedge clk);
+  fork
+    begin
+      @(posedge clk);
+      rst_n <= 1'b1;
+    end
+    begin
+      apb.hold = 1'b0;
+      apb.setup_in_reset = 1'b1;
+      apb.access(1'b1, RegAbort, 32'h0, 4'hF, rdata, error, waits);
+      apb.setup_in_reset = 1'b0;
+    end
+  join
+  reg_busy = 1'b0;
+  working = '0;
+  working.deadline = 20'hFFFFF;
+  if (error || waits != 0)
+    fail($sformatf("ABORT in the first cycle after reset: PSLVERR %0d, %0d waits", error, waits));
+`ifdef FF_TB_UE2
+  ring_setup();
+`endif
+  check_ignored(1'b1);
+  run_plan(plan, scoreboard.records_read + plan_records(plan));
+endtask
+
+// QUIESCE set while an occasion with retries runs and an abort of it is in flight, after which
+// IDLE must wait for its last record and the armed occasion behind it for QUIESCE to clear
+task automatic test_quiesce_abort();
+  tb_occasion plan[$];
+  tb_occasion first;
+  ff_model_occasion m;
+  longint unsigned start;
+  logic [31:0] status;
+  logic error;
+  int x;
+  int unsigned polls;
+  first = abort_occasion();
+  m = predict(first);
+  x = abort_cycle("quiesce", m);
+  plan.push_back(first);
+  begin
+    tb_occasion occ;
+    occ = new();
+    occ.noise(24);
+    occ.random_set(24, 8, 0);
+    occ.set.retries = MaxRetries;
+    plan.push_back(occ);
+  end
+  fork
+    arm_all(plan, 0);
+    begin
+      foreach (plan[i]) source.send(plan[i]);
+    end
+  join_none
+
+  // ABORT in w and QUIESCE in ta, once the second occasion is armed
+  wait_start(monitor.starts.size(), start);
+  while (scoreboard.armed.size() == 0) @(posedge clk);
+  quiesce_on = 1'b1;
+  abort_at(first.number, start + longint'(x) - AbortLatency);
+  begin
+    logic [31:0] rdata;
+    int unsigned waits;
+    reg_busy = 1'b1;
+    apb.access(1'b1, RegCtrl, 32'h2, 4'hF, rdata, error, waits);
+    reg_busy = 1'b0;
+  end
+
+  // IDLE is high only with the aborted occasion finished and every record past the sink's input
+  polls = 0;
+  forever begin
+    reg_read(RegStatus, status);
+    if (status[2]) begin
+      if (scoreboard.sched.ev.running || scoreboard.sched.rob.size() != 0) begin
+        fail("STATUS.IDLE while the occasion runs or records wait in the reorder buffer");
+      end
+      break;
+    end
+    polls++;
+    if (polls > 20_000) begin
+      fail("STATUS.IDLE never rose under QUIESCE");
+      break;
+    end
+  end
+  if (monitor.aborts.size() == 0) fail("the abort did not take effect");
+  repeat (200) @(posedge clk);
+  reg_check(RegStatus, 32'h7, 32'h5, "armed and idle under QUIESCE");
+  quiesce_on = 1'b0;
+  reg_write(RegCtrl, 32'h0);
+  wait_records(plan_records(plan));
+endtask
+
+// random occasions, with an abort of a random share of them at a random point
+task automatic aborter(input int unsigned percent);
+  int unsigned seen;
+  seen = monitor.starts.size();
+  forever begin
+    longint unsigned start;
+    int unsigned number;
+    wait_start(seen, start);
+    number = monitor.starts[seen].occasion;
+    seen++;
+    if ($urandom_range(99) < percent) begin
+      repeat ($urandom_range(3000, 4)) @(posedge clk);
+      reg_write(RegAbort, 32'(number));
+    end
+  end
+endtask
+
+// measured latency of every N = 512 attempt, from its channel LLRs or its retry being ready
+function automatic longint unsigned attempt_latency(int unsigned occ_index);
+  longint unsigned worst;
+  worst = 0;
+  foreach (monitor.attempts[i]) begin
+    longint unsigned ready;
+    int unsigned level;
+    ff_model_hyp h;
+    if (monitor.attempts[i].occ_index != occ_index || monitor.attempts[i].aborted) continue;
+    h = scoreboard.model_hyp(occ_index, monitor.attempts[i].hyp);
+    if (h == null || h.code.n != NMax) continue;
+    level = h.level;
+    ready = 0;
+    if (monitor.attempts[i].retry == 0) begin
+      foreach (monitor.preps[p]) begin
+        if (monitor.preps[p].occ_index == occ_index && monitor.preps[p].hyp == monitor.attempts[i].hyp) begin
+          ready = monitor.preps[p].cycle + prep_cycles(LevelWidth'(level));
+        end
+      end
+    end else begin
+      for (int j = i - 1; j >= 0; j--) begin
+        if (monitor.attempts[j].occ_index == occ_index && monitor.attempts[j].hyp == monitor.attempts[i].hyp) begin
+          ready = monitor.attempts[j].stop + 1;
+          break;
+        end
+      end
+    end
+    if (monitor.attempts[i].stop + 1 - ready > worst) worst = monitor.attempts[i].stop + 1 - ready;
+  end
+  return worst;
+endfunction
+
+// every attempt fails at T = 8, since the only table entry is one bit away from the DCI's RNTI in
+// the bit of the CRC bit decided last, and eight hypotheses keep both input sets busy
+function automatic void plan_measure_retry(inout tb_occasion plan[$]);
+  tb_occasion occ;
+  ff_model_code code;
+  int late_bit;
+  bit absent;
+  need_vectors();
+  occ = vectors[0].copy();
+  occ.set.retries = MaxRetries;
+  absent = vectors[0].has_peer;
+  for (int h = 0; h < int'(occ.hyps()); h++) begin
+    if (vectors[0].peer_status[h] == StatusFound) absent = 1'b0;
+  end
+  if (absent) begin
+    plan.push_back(occ);
+    return;
+  end
+
+  code = new(occ.set.cand[0].level, occ.set.size[0].a);
+  late_bit = -1;
+  foreach (code.info_bits[k]) begin
+    int role;
+    role = code.role[code.info_bits[k]];
+    if (role >= code.a + int'(CrcPlainBits)) late_bit = 15 - (role - code.a - int'(CrcPlainBits));
+  end
+  for (int i = 1; i < NumRnti; i++) occ.set.rnti[i] = '0;
+  occ.set.rnti[0].enable = 1'b1;
+  occ.set.rnti[0].rnti ^= 16'h1 << late_bit;
+  occ.word[0][0].valid = 1'b0;
+  for (int c = 1; c < NumCand; c++) occ.set.cand[c] = c < 8 ? occ.set.cand[0] : '0;
+  $display("RNTI bit %0d differs, L %0d A %0d", late_bit, code.level, code.a);
+  plan.push_back(occ);
+endfunction
+
+function automatic void report_measure_retry();
+  longint unsigned worst;
+  int unsigned overlaps;
+  int unsigned attempts;
+  int unsigned occ_index;
+  occ_index = scoreboard.started.size() - 1;
+  worst = attempt_latency(occ_index);
+
+  // a prep of the next hypothesis inside a first attempt, so a retry waits for the other set
+  overlaps = 0;
+  attempts = 0;
+  foreach (monitor.attempts[i]) begin
+    if (monitor.attempts[i].occ_index != occ_index) continue;
+    attempts++;
+    if (monitor.attempts[i].retry != 0) continue;
+    foreach (monitor.preps[p]) begin
+      if (monitor.preps[p].occ_index == occ_index &&
+          monitor.preps[p].hyp == monitor.attempts[i].hyp + 1 &&
+          monitor.preps[p].cycle >= monitor.attempts[i].start &&
+          monitor.preps[p].cycle <= monitor.attempts[i].stop)
+        overlaps++;
+    end
+  end
+  $display(
+      "measured: N = 512 attempt latency at T = 8 with every attempt failing, at most %0d cycles from its input being ready to its last cycle over %0d attempts (target 1,200)",
+      worst, attempts);
+  if (overlaps == 0) fail("no hypothesis was prepped during the first attempt of the one before");
+  if (scoreboard.status_count[StatusFound] != 0) fail("an attempt passed");
+  if (worst > 1200) fail($sformatf("N = 512 attempt took %0d cycles from its input", worst));
+endfunction
+
 task automatic run_test(input string name);
   tb_occasion plan[$];
   case (name)
@@ -830,16 +1498,36 @@ task automatic run_test(input string name);
     "slow_reader": plan_slow_reader(plan);
     "reader_stop": plan_reader_stop(plan);
     "bank_hold": plan_bank_hold(plan);
-    "random": plan_random(plan);
+    "random": begin
+      int unsigned percent;
+      plan_random(plan);
+      if ($value$plusargs("ABORTS=%d", percent)) begin
+        fork
+          aborter(percent);
+        join_none
+      end
+    end
     "wrap": plan_wrap(plan);
     "measure": plan_measure(plan);
+    "measure_retry": plan_measure_retry(plan);
+    "flip": test_flip();
+    "flip_deadline": test_flip_deadline();
+    "abort": test_abort();
+    "abort_ignored": test_abort_ignored();
+    "abort_after_reset": test_abort_after_reset();
+    "quiesce_abort": test_quiesce_abort();
     "registers": test_registers();
     "reset": test_reset();
     "quiesce_irq": test_quiesce_irq();
     "arm_race": test_arm_race();
     "w1c": test_w1c();
+`ifdef FF_TB_UE2
+    default: run_ue2_test(name);
+`else
     default: $fatal(1, "unknown test %s", name);
+`endif
   endcase
   if (plan.size() != 0) run_plan(plan, plan_records(plan));
   if (name == "measure") report_measure();
+  if (name == "measure_retry") report_measure_retry();
 endtask

@@ -10,6 +10,7 @@ module ff_tb_apb_master (
   bit                 busy;
   bit                 aborted;
   bit                 hold;
+  bit                 setup_in_reset;
   int unsigned        resets;
 
   // the transfer in progress, run by the process below so that each caller stays small
@@ -28,6 +29,7 @@ module ff_tb_apb_master (
     busy = 1'b0;
     cmd_pending = 1'b0;
     hold = 1'b0;
+    setup_in_reset = 1'b0;
     accesses = 0;
     resets = 0;
   end
@@ -83,7 +85,7 @@ module ff_tb_apb_master (
                          output int unsigned waits);
     int unsigned resets_seen;
     resets_seen = resets;
-    while (busy || hold || !rst_ni) @(posedge clk_i);
+    while (busy || hold || (!rst_ni && !setup_in_reset)) @(posedge clk_i);
 
     // a transfer asked for before a reset is dropped, as its requester has moved on
     if (resets != resets_seen) begin

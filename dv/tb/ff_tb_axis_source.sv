@@ -16,11 +16,19 @@ module ff_tb_axis_source
   int unsigned first_beats;
   ff_stamp_t   last_first_stamp;
 
+  // a test may hold the last beat of an occasion back and release it in a cycle of its choice
+  bit          hold_last;
+  bit          holding;
+  bit          release_last;
+
   initial begin
     req_o = '0;
     next_number = 0;
     accepted_beats = 0;
     first_beats = 0;
+    hold_last = 1'b0;
+    holding = 1'b0;
+    release_last = 1'b0;
   end
 
   // intake numbering restarts with the block's reset
@@ -84,6 +92,13 @@ module ff_tb_axis_source
     int unsigned rest;
     beats = (occ.llr.size() + BeatLlrs - 1) / BeatLlrs;
     for (int unsigned b = 0; b < beats; b++) begin
+      if (b == beats - 1 && hold_last) begin
+        idle();
+        holding = 1'b1;
+        while (!release_last) @(posedge clk_i);
+        holding = 1'b0;
+        release_last = 1'b0;
+      end
       send_beat(pack(occ.llr, b * BeatLlrs), (b == 0) && !occ.no_first,
                 (b == beats - 1) && !occ.no_last);
       if (b == 0 && !occ.no_first) begin

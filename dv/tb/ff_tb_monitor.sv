@@ -1,7 +1,9 @@
 module ff_tb_monitor
   import ff_pkg::*;
   import ff_tb_pkg::*;
-(
+#(
+    parameter int unsigned NumCores = 1
+) (
     input logic    clk_i,
     input logic    rst_ni,
     input ff_mon_t mon_i
@@ -20,28 +22,31 @@ module ff_tb_monitor
 
   typedef struct {
     int unsigned     occ_index;
+    int unsigned     core;
     int unsigned     hyp;
     int unsigned     retry;
     longint unsigned start;
     longint unsigned stop;
     bit              closed;
+    bit              aborted;
     bit              pass;
     int unsigned     stop_bit;
     tb_decision_t    decision[$];
   } tb_attempt_t;
 
   longint unsigned cycle;
-  tb_start_t       starts  [$];
-  tb_event_t       preps   [$];
-  tb_event_t       writes  [$];
-  longint unsigned retires [$];
-  tb_attempt_t     attempts[$];
-  bit              open;
+  tb_start_t       starts  [       $];
+  tb_event_t       preps   [       $];
+  tb_event_t       writes  [       $];
+  tb_event_t       aborts  [       $];
+  longint unsigned retires [       $];
+  tb_attempt_t     attempts[       $];
+  int              open    [MaxCores];
   int unsigned     resets;
 
   initial begin
     cycle  = 0;
-    open   = 1'b0;
+    open   = '{default: -1};
     resets = 0;
   end
 
@@ -54,8 +59,10 @@ module ff_tb_monitor
   endfunction
 
   always @(negedge rst_ni) begin
-    if (open) attempts[$].closed = 1'b1;
-    open = 1'b0;
+    foreach (open[c]) begin
+      if (open[c] >= 0) attempts[open[c]].closed = 1'b1;
+      open[c] = -1;
+    end
     resets++;
   end
 
@@ -82,48 +89,76 @@ module ff_tb_monitor
         e.hyp = mon_i.sched.record_hyp;
         writes.push_back(e);
       end
+      if (mon_i.sched.occ_abort) begin
+        tb_event_t e;
+        e.occ_index = current_occ();
+        e.cycle = occ_cycle();
+        e.hyp = 0;
+        aborts.push_back(e);
+      end
       if (mon_i.sched.retire) retires.push_back(cycle);
-
-      if (mon_i.core[0].attempt_start) begin
-        tb_attempt_t a;
-        if (open) $error("monitor: attempt start with attempt of hyp %0d open", attempts[$].hyp);
-        a.occ_index = current_occ();
-        a.hyp = mon_i.core[0].hyp;
-        a.retry = mon_i.core[0].retry;
-        a.start = occ_cycle();
-        a.stop = 0;
-        a.closed = 1'b0;
-        a.pass = 1'b0;
-        a.stop_bit = 0;
-        attempts.push_back(a);
-        open = 1'b1;
-      end
-      if (mon_i.core[0].decision && open) begin
-        tb_decision_t d;
-        d.bit_index = mon_i.core[0].bit_index;
-        d.bit_value = mon_i.core[0].bit_value;
-        d.bit_info = mon_i.core[0].bit_info;
-        d.magnitude = mon_i.core[0].magnitude;
-        d.cycle = occ_cycle();
-        attempts[$].decision.push_back(d);
-      end
-      if (mon_i.core[0].attempt_stop) begin
-        if (!open) begin
-          $error("monitor: attempt stop without an attempt");
-        end else begin
-          attempts[$].stop = occ_cycle();
-          attempts[$].pass = mon_i.core[0].pass;
-          attempts[$].stop_bit = mon_i.core[0].stop_bit;
-          attempts[$].closed = 1'b1;
-          while (attempts[$].decision.size() != 0 &&
-                 attempts[$].decision[$].bit_index != mon_i.core[0].stop_bit) begin
-            void'(attempts[$].decision.pop_back());
-          end
-          open = 1'b0;
-        end
-      end
+      for (int c = 0; c < int'(NumCores); c++) watch_core(c, mon_i.core[c]);
     end
     cycle <= cycle + 1;
   end
+
+  function automatic void watch_core(int c, ff_core_mon_t core);
+    if (core.attempt_start) begin
+      tb_attempt_t a;
+      if (open[c] >= 0) begin
+        $error("monitor: core %0d starts an attempt with hyp %0d open", c, attempts[open[c]].hyp);
+      end
+      a.occ_index = current_occ();
+      a.core = c;
+      a.hyp = core.hyp;
+      a.retry = core.retry;
+      a.start = occ_cycle();
+      a.stop = 0;
+      a.closed = 1'b0;
+      a.aborted = 1'b0;
+      a.pass = 1'b0;
+      a.stop_bit = 0;
+      attempts.push_back(a);
+      open[c] = attempts.size() - 1;
+    end
+
+    // decisions of the abort cycle belong to no attempt
+    if (core.decision && open[c] >= 0 && !core.attempt_abort) begin
+      tb_decision_t d;
+      d.bit_index = core.bit_index;
+      d.bit_value = core.bit_value;
+      d.bit_info = core.bit_info;
+      d.magnitude = core.magnitude;
+      d.cycle = occ_cycle();
+      attempts[open[c]].decision.push_back(d);
+    end
+
+    if (core.attempt_abort) begin
+      if (open[c] < 0) begin
+        $error("monitor: core %0d shows an abort without an attempt", c);
+      end else begin
+        attempts[open[c]].stop = occ_cycle();
+        attempts[open[c]].aborted = 1'b1;
+        attempts[open[c]].closed = 1'b1;
+        open[c] = -1;
+      end
+    end else if (core.attempt_stop) begin
+      if (open[c] < 0) begin
+        $error("monitor: core %0d shows a stop without an attempt", c);
+      end else begin
+        int i;
+        i = open[c];
+        attempts[i].stop = occ_cycle();
+        attempts[i].pass = core.pass;
+        attempts[i].stop_bit = core.stop_bit;
+        attempts[i].closed = 1'b1;
+        while (attempts[i].decision.size() != 0 &&
+               attempts[i].decision[$].bit_index != core.stop_bit) begin
+          void'(attempts[i].decision.pop_back());
+        end
+        open[c] = -1;
+      end
+    end
+  endfunction
 
 endmodule

@@ -29,6 +29,10 @@ package ff_tb_pkg;
   localparam int unsigned ErrArmRefused = 4;
   localparam int unsigned ErrAbortIgnored = 5;
   localparam int unsigned ErrFifoEmpty = 6;
+  localparam int unsigned ErrRing = 7;
+
+  // found DCIs the duplicate check keeps per occasion
+  localparam int unsigned DupEntries = 16;
 
   localparam logic [23:0] Crc24cPoly = 24'hB2B117;
 
@@ -127,6 +131,65 @@ package ff_tb_pkg;
     end
   endfunction
 
+  // coded bits e_0 to e_(E-1) of one DCI under an RNTI, with the code parameters of the model
+  function automatic void encode_dci(input ff_model_pkg::ff_model_code code,
+                                     input logic [AMax-1:0] payload, input logic [15:0] rnti,
+                                     ref bit coded[$]);
+    bit          u   [NMax];
+    logic [23:0] crc;
+    crc = crc_field(payload, code.a, rnti);
+    foreach (u[i]) u[i] = 1'b0;
+    foreach (code.info_bits[k]) begin
+      int role;
+      role = code.role[code.info_bits[k]];
+      u[code.info_bits[k]] = role < code.a ? payload[role] : crc[role-code.a];
+    end
+
+    // x = u G_N
+    for (int h = 1; h < code.n; h *= 2) begin
+      for (int i = 0; i < code.n; i += 2 * h) begin
+        for (int j = i; j < i + h; j++) u[j] ^= u[j+h];
+      end
+    end
+
+    // rate matching, e_k carries d_J(n) of its rate-matching index n
+    coded.delete();
+    for (int k = 0; k < code.e; k++) begin
+      int n;
+      case (code.mode)
+        RmRepetition: n = k % code.n;
+        RmPuncturing: n = k + code.n - code.e;
+        default: n = k;
+      endcase
+      coded.push_back(u[code.jn[n]]);
+    end
+  endfunction
+
+  function automatic real gauss();
+    real u1;
+    real u2;
+    u1 = (real'($urandom) + 1.0) / 4294967296.0;
+    u2 = real'($urandom) / 4294967296.0;
+    return $sqrt(-2.0 * $ln(u1)) * $cos(6.283185307179586 * u2);
+  endfunction
+
+  // 6-bit LLRs of coded bits over AWGN, with a mean magnitude in LLR steps of a quarter and the
+  // deviation of a consistent Gaussian LLR at that scale
+  function automatic void transmit(input bit coded[$], input real mean, ref llr_in_t llr[$]);
+    real sigma;
+    sigma = $sqrt(8.0 * mean);
+    llr.delete();
+    foreach (coded[i]) begin
+      real value;
+      int  q;
+      value = (coded[i] ? -mean : mean) + sigma * gauss();
+      q = value >= 0.0 ? int'($floor(value + 0.5)) : -int'($floor(-value + 0.5));
+      if (q > 31) q = 31;
+      if (q < -32) q = -32;
+      llr.push_back(llr_in_t'(q));
+    end
+  endfunction
+
   function automatic string status_name(int unsigned code);
     case (code)
       1: return "FOUND";
@@ -164,7 +227,7 @@ package ff_tb_pkg;
   // one occasion as the stream sends it and the intake sees it
   class tb_occasion;
     ff_set_t                set;
-    llr_in_t                llr         [      $];
+    llr_in_t                llr          [      $];
     bit                     no_last;
     bit                     no_first;
     int unsigned            gap_after;
@@ -181,15 +244,17 @@ package ff_tb_pkg;
     ff_stamp_t              stamp;
 
     // filled by the test or the vector file
-    tb_word_t               word        [NumCand] [NumSizes];
+    tb_word_t               word         [NumCand] [NumSizes];
     bit                     must_find;
     bit                     has_peer;
-    int unsigned            peer_status [ MaxHyp];
-    int unsigned            peer_rnti   [ MaxHyp];
-    int unsigned            peer_stop   [ MaxHyp];
-    int unsigned            peer_full   [ MaxHyp];
-    int unsigned            peer_length [ MaxHyp];
-    logic        [AMax-1:0] peer_payload[ MaxHyp];
+    int unsigned            peer_status  [ MaxHyp];
+    int unsigned            peer_rnti    [ MaxHyp];
+    int unsigned            peer_attempts[ MaxHyp];
+    int unsigned            peer_flip    [ MaxHyp];
+    int unsigned            peer_stop    [ MaxHyp];
+    int unsigned            peer_full    [ MaxHyp];
+    int unsigned            peer_length  [ MaxHyp];
+    logic        [AMax-1:0] peer_payload [ MaxHyp];
 
     function new();
       set = '0;

@@ -2,12 +2,16 @@ module ff_tb_scoreboard
   import ff_pkg::*;
   import ff_tb_pkg::*;
   import ff_model_pkg::*;
-(
+#(
+    parameter int unsigned NumCores = 1
+) (
     input logic         clk_i,
     input logic         rst_ni,
     input ff_mon_t      mon_i,
     input ff_axis_req_t axis_req_i,
     input ff_axis_rsp_t axis_rsp_i,
+    input ff_apb_req_t  apb_req_i,
+    input ff_apb_rsp_t  apb_rsp_i,
     input ff_stamp_t    stamp_i
 );
 
@@ -17,6 +21,12 @@ module ff_tb_scoreboard
     longint unsigned  cycle;
     int unsigned      hyps;
   } tb_started_t;
+
+  typedef struct {
+    longint unsigned cycle;
+    int unsigned     occasion;
+    bit              accepted;
+  } tb_abort_write_t;
 
   int unsigned           errors;
   longint unsigned       cycle;
@@ -28,61 +38,75 @@ module ff_tb_scoreboard
   ff_model_sched         sched;
 
   // accepted arms in order, with the cycle of the accepting edge
-  tb_occasion            armed         [       $];
-  longint unsigned       armed_cycle   [       $];
+  tb_occasion            armed             [       $];
+  longint unsigned       armed_cycle       [       $];
 
-  tb_started_t           started       [       $];
-  ff_record_t            expected      [       $];
-  logic            [6:0] err_expected;
+  tb_started_t           started           [       $];
+  ff_record_t            expected          [       $];
+
+  // ERR events as the model and the stream give them, less what a W1C write cleared
+  logic            [7:0] err_expected;
+  longint unsigned       err_event         [       8];
+  tb_abort_write_t       abort_writes      [       $];
+  bit                    abort_filling;
 
   // record order across occasions
   int unsigned           read_occ;
   int unsigned           read_hyp;
   int unsigned           records_read;
   int unsigned           records_found;
+  int unsigned           status_count      [      16];
 
-  // attempt bookkeeping for the invariants
-  bit                    attempt_open;
+  // attempt bookkeeping for the invariants, per core
+  bit                    attempt_open      [MaxCores];
+  longint unsigned       attempt_begin     [MaxCores];
   longint unsigned       attempt_stops;
+  longint unsigned       attempt_aborts;
+  int                    last_retry        [  MaxHyp];
+  bit                    last_failed       [  MaxHyp];
 
   // bank ownership as the intake rules give it, to check TREADY
-  bit                    bank_busy     [NumBanks];
-  longint unsigned       bank_free_from[NumBanks];
+  bit                    bank_busy         [NumBanks];
+  longint unsigned       bank_free_from    [NumBanks];
   bit                    held;
   bit                    held_bank;
   int unsigned           holds;
   longint unsigned       quiet_until;
 
-  longint unsigned       attempt_begin;
-  int unsigned           lengths       [int];
+  // the duplicate rule applied to the records in read order, apart from the model
+  ff_record_t            dup_table         [       $];
+  bit                    dup_have_previous;
+  logic            [7:0] dup_previous;
+
+  int unsigned           lengths           [int];
+  bit                    start_reported;
 
   initial begin
     errors = 0;
     cycle = 0;
     quiesce = 1'b0;
+    quiesce_next = 1'b0;
+    quiesce_cycle = 0;
     intake = new();
-    sched = new();
+    sched = new(NumCores);
     err_expected = '0;
+    err_event = '{default: 0};
     read_occ = 0;
     read_hyp = 0;
     records_read = 0;
     records_found = 0;
-    attempt_open = 1'b0;
+    status_count = '{default: 0};
+    attempt_open = '{default: 1'b0};
+    attempt_begin = '{default: 0};
     attempt_stops = 0;
+    attempt_aborts = 0;
+    start_reported = 1'b0;
   end
-
-  bit start_reported;
 
   function automatic void fail(string message);
     errors++;
     $error("%0t: %s", $time, message);
     if (errors > 50) $fatal(1, "scoreboard: too many errors");
-  endfunction
-
-  // QUIESCE as written by an access that ended at this edge
-  function automatic void set_quiesce(bit value);
-    quiesce_next  = value;
-    quiesce_cycle = cycle;
   endfunction
 
   function automatic void arm(tb_occasion plan);
@@ -93,7 +117,7 @@ module ff_tb_scoreboard
   // every accepted arm, stream occasion and queued record is lost with the block's reset
   always @(negedge rst_ni) begin
     intake.reset();
-    sched = new();
+    sched = new(NumCores);
     armed.delete();
     armed_cycle.delete();
     quiesce = 1'b0;
@@ -105,8 +129,12 @@ module ff_tb_scoreboard
     expected.delete();
     read_occ = started.size();
     read_hyp = 0;
-    attempt_open = 1'b0;
+    attempt_open = '{default: 1'b0};
     start_reported = 1'b0;
+    dup_table.delete();
+    dup_have_previous = 1'b0;
+    err_expected = '0;
+    err_event = '{default: 0};
   end
 
   // lockstep with the model, one call per cycle at the edge that ends it
@@ -116,6 +144,16 @@ module ff_tb_scoreboard
     end
     cycle <= cycle + 1;
   end
+
+  function automatic bit apb_write_at(logic [11:0] addr);
+    return apb_req_i.psel && apb_req_i.penable && apb_rsp_i.pready && apb_req_i.pwrite &&
+        apb_req_i.paddr == addr && apb_req_i.pstrb == 4'hF;
+  endfunction
+
+  function automatic void err_event_at(int unsigned bit_index, longint unsigned at);
+    err_expected[bit_index] = 1'b1;
+    if (at > err_event[bit_index]) err_event[bit_index] = at;
+  endfunction
 
   function automatic void step_cycle();
     ff_model_events ev;
@@ -162,12 +200,34 @@ module ff_tb_scoreboard
       sched.start(s.model);
       started.push_back(s);
       start_reported = 1'b0;
+      last_retry = '{default: -1};
+      last_failed = '{default: 1'b0};
     end
 
+    // register writes of this access cycle that the model or the checks need
+    if (apb_write_at(RegAbort)) begin
+      tb_abort_write_t a;
+      a.cycle = cycle;
+      a.occasion = apb_req_i.pwdata[7:0];
+      a.accepted = sched.abort(apb_req_i.pwdata[7:0]);
+      if (!a.accepted) err_event_at(ErrAbortIgnored, cycle);
+      abort_writes.push_back(a);
+    end
+    if (apb_write_at(RegErr) && !apb_rsp_i.pslverr) begin
+      for (int i = 0; i < 8; i++) begin
+        if (apb_req_i.pwdata[i] && err_event[i] < cycle) err_expected[i] = 1'b0;
+      end
+    end
+    if (apb_write_at(RegCtrl) && !apb_rsp_i.pslverr) begin
+      quiesce_next  = apb_req_i.pwdata[1];
+      quiesce_cycle = cycle;
+    end
+
+    if (mon_i.sched.occ_abort) abort_filling = intake.filling;
     sched.step(mon_i.sched.retire);
     ev = sched.ev;
     compare_events(ev);
-    collect(mon_i.core[0]);
+    for (int c = 0; c < int'(NumCores); c++) collect(c, mon_i.core[c]);
     if (ev.retire) expected.push_back(ev.retired);
 
     if (ev.bank_release && started.size() != 0) release_bank(started[$].model.number[0]);
@@ -178,7 +238,7 @@ module ff_tb_scoreboard
       bit was_filling;
       was_filling = intake.filling;
       intake.push(axis_req_i.tdata, axis_req_i.tuser, axis_req_i.tlast, stamp_i);
-      err_expected |= 7'(intake.err);
+      for (int i = 0; i < 4; i++) if (intake.err[i]) err_event_at(i, cycle + 1);
       track_beat(was_filling);
     end
   endfunction
@@ -233,9 +293,6 @@ module ff_tb_scoreboard
   endfunction
 
   function automatic void compare_events(ff_model_events ev);
-    ff_core_mon_t core;
-    core = mon_i.core[0];
-
     if (mon_i.sched.prep_start != ev.prep_start ||
         (ev.prep_start && mon_i.sched.prep_hyp != ev.prep_hyp)) begin
       fail($sformatf(
@@ -248,105 +305,159 @@ module ff_tb_scoreboard
            ));
     end
 
-    if (mon_i.sched.record_write != (ev.writes.size() != 0)) begin
+    if (mon_i.sched.record_write != ev.record_write ||
+        (ev.record_write && mon_i.sched.record_hyp != ev.record_hyp)) begin
       fail($sformatf(
-           "cycle %0d: record write %0d hyp %0d, expected %0d writes",
+           "cycle %0d: record write %0d hyp %0d, expected %0d hyp %0d",
            ev.cycle,
            mon_i.sched.record_write,
            mon_i.sched.record_hyp,
-           ev.writes.size()
+           ev.record_write,
+           ev.record_hyp
            ));
-    end else if (ev.writes.size() != 0) begin
-      bit hit;
-      hit = 1'b0;
-      foreach (ev.writes[i]) if (ev.writes[i].hyp == mon_i.sched.record_hyp) hit = 1'b1;
-      if (!hit) begin
-        fail($sformatf(
-             "cycle %0d: record write hyp %0d, expected hyp %0d",
-             ev.cycle,
-             mon_i.sched.record_hyp,
-             ev.writes[0].hyp
-             ));
-      end
     end
 
-    if (core.attempt_start != ev.attempt_start ||
-        (ev.attempt_start && (core.hyp != ev.hyp || core.retry != 0))) begin
+    if (mon_i.sched.occ_abort != ev.occ_abort) begin
       fail($sformatf(
-           "cycle %0d: attempt start %0d hyp %0d, expected %0d hyp %0d",
+           "cycle %0d: occasion abort %0d, expected %0d",
            ev.cycle,
+           mon_i.sched.occ_abort,
+           ev.occ_abort
+           ));
+    end
+
+    for (int c = 0; c < int'(NumCores); c++) compare_core(c, mon_i.core[c], ev.core[c], ev.cycle);
+    for (int c = int'(NumCores); c < int'(MaxCores); c++) begin
+      if (mon_i.core[c] != '0)
+        fail($sformatf("cycle %0d: core %0d of no build is active", ev.cycle, c));
+    end
+  endfunction
+
+  function automatic void compare_core(int c, ff_core_mon_t core, ff_model_core_events_t want,
+                                       int at);
+    string who;
+    who = $sformatf("cycle %0d core %0d hyp %0d retry %0d", at, c, want.hyp, want.retry);
+
+    if (core.attempt_start != want.attempt_start ||
+        (want.attempt_start && (core.hyp != want.hyp || core.retry != want.retry))) begin
+      fail($sformatf(
+           "%s: attempt start %0d hyp %0d retry %0d, expected start %0d",
+           who,
            core.attempt_start,
            core.hyp,
-           ev.attempt_start,
-           ev.hyp
+           core.retry,
+           want.attempt_start
            ));
     end
 
-    if (!ev.decision_free) begin
-      if (core.decision != ev.decision) begin
+    if (!want.decision_free) begin
+      if (core.decision != want.decision) begin
         fail($sformatf(
-             "cycle %0d hyp %0d: decision %0d (bit %0d), expected %0d (bit %0d)",
-             ev.cycle,
-             ev.hyp,
+             "%s: decision %0d (bit %0d), expected %0d (bit %0d)",
+             who,
              core.decision,
              core.bit_index,
-             ev.decision,
-             ev.dec.bit_index
+             want.decision,
+             want.dec.bit_index
              ));
-      end else if (ev.decision && (core.bit_index != ev.dec.bit_index ||
-                                   core.bit_value != ev.dec.bit_value ||
-                                   core.bit_info != ev.dec.bit_info ||
-                                   core.magnitude != ev.dec.magnitude)) begin
+      end else if (want.decision && (core.bit_index != want.dec.bit_index ||
+                                     core.bit_value != want.dec.bit_value ||
+                                     core.bit_info != want.dec.bit_info ||
+                                     core.magnitude != want.dec.magnitude)) begin
         fail($sformatf(
-             "cycle %0d hyp %0d: decision bit %0d value %0d info %0d mag %0d, expected bit %0d value %0d info %0d mag %0d",
-             ev.cycle,
-             ev.hyp,
+             "%s: decision bit %0d value %0d info %0d mag %0d, expected bit %0d value %0d info %0d mag %0d",
+             who,
              core.bit_index,
              core.bit_value,
              core.bit_info,
              core.magnitude,
-             ev.dec.bit_index,
-             ev.dec.bit_value,
-             ev.dec.bit_info,
-             ev.dec.magnitude
+             want.dec.bit_index,
+             want.dec.bit_value,
+             want.dec.bit_info,
+             want.dec.magnitude
              ));
       end
     end
 
-    if (core.attempt_stop != ev.attempt_stop ||
-        (ev.attempt_stop && (core.pass != ev.pass || core.stop_bit != ev.stop_bit))) begin
+    if (core.attempt_stop != want.attempt_stop ||
+        (want.attempt_stop && (core.pass != want.pass || core.stop_bit != want.stop_bit))) begin
       fail($sformatf(
-           "cycle %0d hyp %0d: attempt stop %0d pass %0d bit %0d, expected %0d pass %0d bit %0d",
-           ev.cycle,
-           ev.hyp,
+           "%s: attempt stop %0d pass %0d bit %0d, expected %0d pass %0d bit %0d",
+           who,
            core.attempt_stop,
            core.pass,
            core.stop_bit,
-           ev.attempt_stop,
-           ev.pass,
-           ev.stop_bit
+           want.attempt_stop,
+           want.pass,
+           want.stop_bit
            ));
     end
 
-    // invariants that hold whatever the model says
-    if (core.attempt_start) attempt_begin = cycle;
-    if (core.attempt_stop && started.size() != 0) begin
-      lengths[(started.size()-1)*MaxHyp+int'(core.hyp)] = int'(cycle - attempt_begin + 1);
+    if (core.attempt_abort != want.attempt_abort) begin
+      fail($sformatf(
+           "%s: attempt abort %0d, expected %0d", who, core.attempt_abort, want.attempt_abort));
     end
+
+    check_attempt(c, core);
+  endfunction
+
+  // invariants of the attempts that hold whatever the model says
+  function automatic void check_attempt(int c, ff_core_mon_t core);
+    longint unsigned occ_cycle;
+    int unsigned retries;
+    if (started.size() == 0) begin
+      if (core.attempt_start || core.attempt_stop || core.attempt_abort) begin
+        fail($sformatf("core %0d attempt activity before any occasion", c));
+      end
+      return;
+    end
+    occ_cycle = cycle - started[$].cycle;
+    retries = started[$].model.set.retries > MaxRetries ? MaxRetries : started[$].model.set.retries;
+
     if (core.attempt_start) begin
-      if (attempt_open) fail("attempt started while another one runs");
-      attempt_open = 1'b1;
-    end
-    if (core.attempt_stop && started.size() != 0) classify(core);
-    if (core.attempt_stop) begin
-      if (!attempt_open) fail("attempt stopped without a start");
-      attempt_open = 1'b0;
-      attempt_stops++;
-      if (started.size() != 0 && longint'(ev.cycle) > longint'(started[$].model.set.deadline)) begin
+      int h;
+      h = int'(core.hyp);
+      if (attempt_open[c]) fail($sformatf("core %0d starts an attempt while one runs", c));
+      if (core.retry > retries) begin
+        fail($sformatf("core %0d hyp %0d: retry %0d with T = %0d", c, h, core.retry, retries));
+      end
+      if (core.retry == 0 && last_retry[h] >= 0) begin
+        fail($sformatf("core %0d hyp %0d: a second first attempt", c, h));
+      end
+      if (core.retry != 0 && (int'(core.retry) != last_retry[h] + 1 || !last_failed[h])) begin
         fail($sformatf(
-             "attempt of hyp %0d ends in cycle %0d past the deadline %0d",
+             "core %0d hyp %0d: retry %0d after attempt %0d (failed %0d)",
+             c,
+             h,
+             core.retry,
+             last_retry[h],
+             last_failed[h]
+             ));
+      end
+      last_retry[h] = int'(core.retry);
+      last_failed[h] = 1'b0;
+      attempt_open[c] = 1'b1;
+      attempt_begin[c] = cycle;
+    end
+
+    if (core.attempt_abort) begin
+      if (!attempt_open[c]) fail($sformatf("core %0d: abort without an attempt", c));
+      if (core.attempt_stop) fail($sformatf("core %0d: an aborted attempt shows a stop", c));
+      attempt_open[c] = 1'b0;
+      attempt_aborts++;
+    end else if (core.attempt_stop) begin
+      if (!attempt_open[c]) fail($sformatf("core %0d: stop without an attempt", c));
+      attempt_open[c] = 1'b0;
+      attempt_stops++;
+      last_failed[core.hyp] = !core.pass;
+      lengths[(started.size()-1)*MaxHyp+int'(core.hyp)] = int'(cycle - attempt_begin[c] + 1);
+      classify(core);
+      if (occ_cycle > longint'(started[$].model.set.deadline)) begin
+        fail($sformatf(
+             "core %0d: attempt of hyp %0d ends in cycle %0d past the deadline %0d",
+             c,
              core.hyp,
-             ev.cycle,
+             occ_cycle,
              started[$].model.set.deadline
              ));
       end
@@ -358,15 +469,23 @@ module ff_tb_scoreboard
   int unsigned stop_parity;
   int unsigned stop_first_crc;
   int unsigned stop_mask;
+  int unsigned stop_mask_retry;
+
+  function automatic ff_model_hyp model_hyp(int unsigned occ_index, int unsigned hyp);
+    if (occ_index >= started.size()) return null;
+    foreach (started[occ_index].model.hyps[i]) begin
+      if (started[occ_index].model.hyps[i].index == int'(hyp)) begin
+        return started[occ_index].model.hyps[i];
+      end
+    end
+    return null;
+  endfunction
 
   function automatic void classify(ff_core_mon_t core);
     ff_model_hyp h;
     int role;
     int first_crc;
-    h = null;
-    foreach (started[$].model.hyps[i]) begin
-      if (started[$].model.hyps[i].index == int'(core.hyp)) h = started[$].model.hyps[i];
-    end
+    h = model_hyp(started.size() - 1, core.hyp);
     if (h == null || !h.valid) return;
     if (core.pass) begin
       stop_pass++;
@@ -377,11 +496,12 @@ module ff_tb_scoreboard
     foreach (h.code.info_bits[k]) begin
       if (first_crc < 0 && h.code.role[h.code.info_bits[k]] >= h.a) first_crc = h.code.info_bits[k];
     end
-    if (role >= h.a + int'(CrcPlainBits)) stop_mask++;
-    else if (role >= h.a) stop_parity++;
+    if (role >= h.a + int'(CrcPlainBits)) begin
+      stop_mask++;
+      if (core.retry != 0) stop_mask_retry++;
+    end else if (role >= h.a) stop_parity++;
     if (int'(core.stop_bit) == first_crc) stop_first_crc++;
   endfunction
-
 
   // what the passing attempt decided, for the full CRC check of its record
   typedef struct {
@@ -391,50 +511,50 @@ module ff_tb_scoreboard
   } tb_pass_t;
 
   tb_pass_t     passes   [int];
-  tb_decision_t decisions[$];
+  tb_decision_t decisions[MaxCores][$];
 
-  function automatic void collect(ff_core_mon_t core);
-    if (core.attempt_start) begin
-      decisions.delete();
-    end
-    if (core.decision) begin
+  function automatic void collect(int c, ff_core_mon_t core);
+    if (core.attempt_start) decisions[c].delete();
+    if (core.decision && !core.attempt_abort) begin
       tb_decision_t d;
       d.bit_index = core.bit_index;
       d.bit_value = core.bit_value;
       d.bit_info = core.bit_info;
       d.magnitude = core.magnitude;
       d.cycle = cycle;
-      decisions.push_back(d);
+      decisions[c].push_back(d);
     end
-    if (core.attempt_stop && core.pass && started.size() != 0) begin
+    if (core.attempt_stop && !core.attempt_abort && core.pass && started.size() != 0) begin
       tb_pass_t p;
       int unsigned pi[$];
       int unsigned a;
       int unsigned k;
-      a = 0;
-      foreach (started[$].model.hyps[i]) begin
-        if (started[$].model.hyps[i].index == int'(core.hyp)) a = started[$].model.hyps[i].a;
-      end
+      ff_model_hyp h;
+      tb_decision_t seen[$];
+      seen = decisions[c];
+      h = model_hyp(started.size() - 1, core.hyp);
+      a = h == null ? 0 : h.a;
       k = a + CrcLen;
       dci_pi(k, pi);
       p.info_count = 0;
       p.payload = '0;
       p.crc = '0;
-      foreach (decisions[i]) begin
-        if (decisions[i].bit_info) begin
+      foreach (seen[i]) begin
+        if (seen[i].bit_info) begin
           if (p.info_count < k) begin
             int unsigned role;
             role = pi[p.info_count];
-            if (role < a) p.payload[role] = decisions[i].bit_value;
-            else p.crc[role-a] = decisions[i].bit_value;
+            if (role < a) p.payload[role] = seen[i].bit_value;
+            else p.crc[role-a] = seen[i].bit_value;
           end
           p.info_count++;
         end
-        if (decisions[i].bit_index == core.stop_bit) break;
+        if (seen[i].bit_index == core.stop_bit) break;
       end
       if (p.info_count != k) begin
         fail($sformatf(
-             "passing attempt of hyp %0d decided %0d information and CRC bits, K = %0d",
+             "core %0d: passing attempt of hyp %0d decided %0d information and CRC bits, K = %0d",
+             c,
              core.hyp,
              p.info_count,
              k
@@ -444,7 +564,74 @@ module ff_tb_scoreboard
     end
   endfunction
 
-  // one record read from the window, in FIFO order
+  // outcomes read, for the tests that aim at one kind of result
+  int unsigned found_flip;
+  int unsigned found_flip_crc;
+  int unsigned found_flip_last;
+  int unsigned failed_short_list;
+  int unsigned retries_cut;
+
+  function automatic void classify_record(ff_record_t r, tb_started_t s);
+    ff_model_hyp h;
+    int unsigned retries;
+    h = model_hyp(read_occ, r.hyp);
+    if (h == null || !h.valid) return;
+    retries = s.model.set.retries > MaxRetries ? MaxRetries : s.model.set.retries;
+    if (r.status inside {StatusFound, StatusDuplicate} && r.attempts > 1) begin
+      found_flip++;
+      if (h.code.role[r.flip_bit] >= h.a) found_flip_crc++;
+      if (int'(r.flip_bit) == h.code.info_bits[h.code.info_bits.size()-1]) found_flip_last++;
+    end
+    if (r.status == StatusFailed && r.attempts < retries + 1) failed_short_list++;
+    if (r.status == StatusRetriesCut) retries_cut++;
+  endfunction
+
+  function automatic bit same_dci(ff_record_t x, ff_record_t y);
+    int x_first;
+    int y_first;
+    x_first = int'(x.start_cce);
+    y_first = int'(y.start_cce);
+    return x.size_idx == y.size_idx && x.rnti_idx == y.rnti_idx && x.payload == y.payload &&
+        x.level != y.level && x_first <= y_first + int'(y.level) - 1 &&
+        y_first <= x_first + int'(x.level) - 1;
+  endfunction
+
+  function automatic void check_duplicate(ff_record_t r);
+    int kept_index;
+    if (dup_have_previous && r.occasion != dup_previous) dup_table.delete();
+    dup_have_previous = 1'b1;
+    dup_previous = r.occasion;
+    if (!(r.status inside {StatusFound, StatusDuplicate})) begin
+      if (r.unchecked || r.kept_hyp != 0) begin
+        fail($sformatf("unchecked flag or kept hypothesis on a %s", record_text(r)));
+      end
+      return;
+    end
+    kept_index = -1;
+    foreach (dup_table[i]) if (kept_index < 0 && same_dci(dup_table[i], r)) kept_index = i;
+    if (dup_table.size() >= int'(DupEntries)) begin
+      if (r.status != StatusFound || !r.unchecked) begin
+        fail($sformatf(
+             "FOUND with the duplicate table full should pass unchecked: %s", record_text(r)));
+      end
+      return;
+    end
+    if (r.unchecked)
+      fail($sformatf("unchecked with room in the duplicate table: %s", record_text(r)));
+    if (kept_index >= 0) begin
+      if (r.status != StatusDuplicate || r.kept_hyp != dup_table[kept_index].hyp) begin
+        fail($sformatf(
+             "should be DUPLICATE of hyp %0d: %s", dup_table[kept_index].hyp, record_text(r)));
+      end
+    end else begin
+      if (r.status == StatusDuplicate) begin
+        fail($sformatf("DUPLICATE with no matching FOUND before it: %s", record_text(r)));
+      end
+      dup_table.push_back(r);
+    end
+  endfunction
+
+  // one record in the sink's order
   function automatic void check_record(record_bits_t bits);
     ff_record_t  r;
     ff_record_t  e;
@@ -487,30 +674,40 @@ module ff_tb_scoreboard
            read_hyp
            ));
     end
-    if (r.status inside {StatusFound, StatusFailed} && r.cycle > s.model.set.deadline) begin
+    status_count[r.status]++;
+    if (r.status inside {StatusFound, StatusFailed, StatusDuplicate} &&
+        r.cycle > s.model.set.deadline) begin
       fail($sformatf(
            "record completes in cycle %0d past the deadline %0d", r.cycle, s.model.set.deadline));
     end
+    if (r.status inside {StatusSkipped, StatusAborted, StatusInvalid} &&
+        (r.attempts != 0 || r.stop_bit != 0 || r.flip_bit != 0)) begin
+      fail($sformatf("%s record with attempt fields", record_text(bits)));
+    end
+    if (r.status == StatusAborted && (r.rnti_idx != 0 || r.payload != '0)) begin
+      fail($sformatf("ABORTED record with RNTI index or payload: %s", record_text(bits)));
+    end
+    check_duplicate(r);
 
-    if (r.status == StatusFound) begin
+    if (r.status inside {StatusFound, StatusDuplicate}) begin
       int key;
       records_found++;
       key = read_occ * MaxHyp + int'(r.hyp);
       if (!passes.exists(key)) begin
-        fail($sformatf("FOUND record without a passing attempt: %s", record_text(bits)));
+        fail($sformatf("%s record without a passing attempt", record_text(bits)));
       end else begin
         tb_pass_t p;
         logic [23:0] want;
         p = passes[key];
         if (p.payload != r.payload)
-          fail($sformatf("FOUND payload differs from the decided bits: %s", record_text(bits)));
+          fail($sformatf("payload differs from the decided bits: %s", record_text(bits)));
         if (!s.model.set.rnti[r.rnti_idx].enable) begin
-          fail($sformatf("FOUND under a disabled RNTI entry: %s", record_text(bits)));
+          fail($sformatf("found under a disabled RNTI entry: %s", record_text(bits)));
         end
         want = crc_field(r.payload, r.a, s.model.set.rnti[r.rnti_idx].rnti);
         if (want != p.crc) begin
           fail($sformatf(
-               "FOUND fails CRC24C under RNTI %04h: decided %06h, computed %06h: %s",
+               "payload fails CRC24C under RNTI %04h: decided %06h, computed %06h: %s",
                s.model.set.rnti[r.rnti_idx].rnti,
                p.crc,
                want,
@@ -524,7 +721,7 @@ module ff_tb_scoreboard
                   r.payload, r.a, s.model.set.rnti[j].rnti
               ) == p.crc) begin
             fail($sformatf(
-                 "FOUND under RNTI %0d although entry %0d matches: %s",
+                 "found under RNTI %0d although entry %0d matches: %s",
                  r.rnti_idx,
                  j,
                  record_text(
@@ -536,7 +733,7 @@ module ff_tb_scoreboard
       end
     end
 
-    // the vector file's own expectations
+    classify_record(r, s);
     check_plan(r, s);
 
     read_hyp++;
@@ -546,6 +743,7 @@ module ff_tb_scoreboard
     end
   endfunction
 
+  // the vector file's own expectations
   function automatic void check_plan(ff_record_t r, tb_started_t s);
     tb_hyp_t  hyp[$];
     tb_word_t w;
@@ -558,42 +756,45 @@ module ff_tb_scoreboard
              "transmitted DCI under RNTI %0d not recovered: %s", w.rnti_idx, record_text(r)));
       end
     end
-    if (s.plan.has_peer && r.status inside {StatusFound, StatusFailed, StatusInvalid}) begin
+    if (s.plan.has_peer && r.status inside {StatusFound, StatusFailed, StatusInvalid,
+                                            StatusDuplicate}) begin
       int unsigned h;
+      int unsigned status;
       h = r.hyp;
-      if (r.status inside {StatusFound, StatusFailed}) begin
+      status = r.status == StatusDuplicate ? StatusFound : r.status;
+      if (r.status != StatusInvalid) begin
         int key;
         int seen;
+        ff_model_hyp m;
         key  = read_occ * MaxHyp + int'(r.hyp);
         seen = lengths.exists(key) ? int'(lengths[key]) : -1;
         if (seen != int'(s.plan.peer_length[h])) begin
           fail($sformatf(
-               "attempt of hyp %0d took %0d cycles, the generator's schedule gives %0d",
+               "last attempt of hyp %0d took %0d cycles, the generator's schedule gives %0d",
                h,
                seen,
                s.plan.peer_length[h]
                ));
         end
-        foreach (s.model.hyps[i]) begin
-          if (s.model.hyps[i].index == int'(h) &&
-              s.model.hyps[i].code.l_full != int'(s.plan.peer_full[h])) begin
-            fail($sformatf(
-                 "L_full of hyp %0d: model %0d, generator %0d",
-                 h,
-                 s.model.hyps[i].code.l_full,
-                 s.plan.peer_full[h]
-                 ));
-          end
+        m = model_hyp(read_occ, h);
+        if (m != null && m.code.l_full != int'(s.plan.peer_full[h])) begin
+          fail($sformatf(
+               "L_full of hyp %0d: model %0d, generator %0d", h, m.code.l_full, s.plan.peer_full[h]
+               ));
         end
       end
-      if (r.status != s.plan.peer_status[h] ||
-          (r.status != StatusInvalid && r.stop_bit != s.plan.peer_stop[h]) ||
-          (r.status == StatusFound && (r.rnti_idx != s.plan.peer_rnti[h] ||
-                                       r.payload != s.plan.peer_payload[h]))) begin
+      if (status != s.plan.peer_status[h] ||
+          (r.status != StatusInvalid && (r.stop_bit != s.plan.peer_stop[h] ||
+                                         r.attempts != s.plan.peer_attempts[h] ||
+                                         r.flip_bit != s.plan.peer_flip[h])) ||
+          (status == StatusFound && (r.rnti_idx != s.plan.peer_rnti[h] ||
+                                     r.payload != s.plan.peer_payload[h]))) begin
         fail($sformatf(
-             "differs from the floating-point peer's fixed-point run (status %0d stop %0d rnti %0d): %s",
+             "differs from the generator's fixed-point run (status %0d attempts %0d stop %0d flip %0d rnti %0d): %s",
              s.plan.peer_status[h],
+             s.plan.peer_attempts[h],
              s.plan.peer_stop[h],
+             s.plan.peer_flip[h],
              s.plan.peer_rnti[h],
              record_text(
                  r
@@ -623,6 +824,8 @@ module ff_tb_scoreboard
     if (intake.closed.size() != 0) begin
       fail($sformatf("%0d closed occasions never started", intake.closed.size()));
     end
+    foreach (attempt_open[c])
+    if (attempt_open[c]) fail($sformatf("core %0d attempt never ended", c));
   endfunction
 
 endmodule

@@ -1,0 +1,580 @@
+// scenarios of the dual-core build, included inside ff_scf_ue_tb
+
+// model run of one occasion on two cores with an ideal sink
+function automatic ff_model_occasion predict_ue2(tb_occasion occ);
+  ff_model_occasion m;
+  int retire[$];
+  m = new();
+  m.num_cce = occ.llr.size() / CceLlrs;
+  if (m.num_cce > NumCce) m.num_cce = NumCce;
+  for (int i = 0; i < m.num_cce * CceLlrs; i++) m.llr[i] = byte'($signed(occ.llr[i]));
+  m.set = occ.set;
+  void'(ff_model_run_occasion(m, retire, 2_000_000, CfgUe2.num_cores));
+  return m;
+endfunction
+
+// a DCI with a random payload on candidate c at a mean LLR, written over the LLRs of its CCEs
+function automatic void put_dci(tb_occasion occ, int unsigned c, int unsigned size_idx,
+                                int unsigned rnti_idx, real mean);
+  ff_model_code code;
+  logic [AMax-1:0] payload;
+  bit coded[$];
+  llr_in_t llr[$];
+  int unsigned first;
+  code = new(occ.set.cand[c].level, occ.set.size[size_idx].a);
+  payload = '0;
+  for (int j = 0; j < code.a; j++) payload[j] = 1'($urandom);
+  encode_dci(code, payload, occ.set.rnti[rnti_idx].rnti, coded);
+  transmit(coded, mean, llr);
+  first = occ.set.cand[c].start_cce * CceLlrs;
+  foreach (llr[i]) occ.llr[first+i] = llr[i];
+  occ.word[c][size_idx] = '{valid: 1'b1, rnti_idx: rnti_idx, payload: payload};
+endfunction
+
+// long N = 512 hypotheses that pass, each followed by a short N = 128 one on noise, so the
+// second core's verdicts overtake the first core's
+function automatic tb_occasion mixed_occasion();
+  tb_occasion occ;
+  occ = new();
+  occ.noise(48);
+  occ.enable_rntis(4);
+  occ.set.size[0] = '{valid: 1'b1, a: 8'd140};
+  occ.set.size[1] = '{valid: 1'b1, a: 8'd12};
+  for (int i = 0; i < 4; i++) begin
+    occ.set.cand[2*i]   = '{level: 5'd8, start_cce: 7'(12 * i), size_mask: 4'b0001};
+    occ.set.cand[2*i+1] = '{level: 5'd1, start_cce: 7'(12 * i + 8), size_mask: 4'b0010};
+    put_dci(occ, 2 * i, 0, i, 16.0);
+  end
+  occ.must_find = 1'b1;
+  return occ;
+endfunction
+
+function automatic void plan_out_of_order(inout tb_occasion plan[$]);
+  plan.push_back(mixed_occasion());
+  plan.push_back(mixed_occasion());
+  plan[1].set.retries = 4;
+endfunction
+
+// the record window's offsets are unmapped here, so only PSLVERR and zero data are checked
+task automatic unmapped_read(input logic [11:0] addr);
+  logic [31:0] rdata;
+  logic error;
+  int unsigned waits;
+  while (reg_busy) @(posedge clk);
+  reg_busy = 1'b1;
+  apb.access(1'b0, addr, 32'h0, 4'h0, rdata, error, waits);
+  reg_busy = 1'b0;
+  if (error !== 1'b1 || rdata !== 32'h0) begin
+    fail($sformatf("read of unmapped 0x%03h: PSLVERR %0d, data %08h", addr, error, rdata));
+  end
+  $display("read of unmapped 0x%03h took %0d wait states", addr, waits);
+endtask
+
+// registers of the ring, the record window unmapped, and the ring writes refused while records
+// are staged, outstanding or unread
+task automatic test_registers_ue2();
+  tb_occasion plan[$];
+  tb_occasion occ;
+  logic [31:0] data;
+  bit done;
+  int unsigned polls;
+
+  reg_check(RegId, 32'hFFFF_FFFF, IdValue, "ID");
+  reg_check(RegBuild, 32'hFFFF_FFFF, 32'h0208_0006, "BUILD");
+  reg_check(RegStatus, 32'h003F_0007, 32'h0, "STATUS");
+  unmapped_read(RegRecord);
+  unmapped_read(RegRecord + 12'h1C);
+  reg_write(RegRingWr, 32'h0, 1'b1);
+  reg_write(RegRingSize, 32'd1, 1'b1);
+  reg_write(RegRingSize, 32'd13, 1'b1);
+  reg_write(RegRingSize, 32'd0, 1'b1);
+  reg_check(RegRingSize, 32'hFFFF_FFFF, 32'(ring_log_size), "RING_SIZE after refused writes");
+  reg_write(RegRingSize, 32'd12);
+  reg_check(RegRingSize, 32'hFFFF_FFFF, 32'd12, "RING_SIZE of 12");
+  reg_write(RegRingSize, 32'(ring_log_size));
+  reg_write(RegRingBase, ring_base | 32'h1F);
+  reg_check(RegRingBase, 32'hFFFF_FFFF, ring_base, "RING_BASE with its low bits written");
+  reg_write(RegRingRd, 32'h1, 1'b1);
+  reg_write(RegRingRd, 32'hFFFF, 1'b1);
+  reg_write(RegRingRd, 32'h0);
+  reg_check(RegRingRd, 32'hFFFF_FFFF, 32'h0, "RING_RD after refused writes");
+
+  // two bursts held in the responder, the rest staged
+  reader_on = 1'b0;
+  mem.b_hold = 1'b1;
+  occ = new();
+  occ.noise(16);
+  occ.enable_rntis(2);
+  occ.set.size[0] = '{valid: 1'b1, a: 8'd40};
+  for (int c = 0; c < 6; c++)
+    occ.set.cand[c] = '{level: 5'd2, start_cce: 7'(2 * c), size_mask: 4'b0001};
+  plan.push_back(occ);
+  arm(occ, done);
+  source.send(occ);
+  polls = 0;
+  while (mem.outstanding() < CfgUe2.ring_outstanding && polls < 50_000) begin
+    @(posedge clk);
+    polls++;
+  end
+  if (mem.outstanding() != CfgUe2.ring_outstanding) fail("no two bursts outstanding");
+  repeat (50) @(posedge clk);
+  reg_write(RegRingBase, ring_base + 32'h1000, 1'b1);
+  reg_write(RegRingSize, 32'(ring_log_size), 1'b1);
+  reg_check(RegRingWr, 32'hFFFF_FFFF, 32'h0, "RING_WR with every response held");
+  reg_check(RegStatus, 32'h0000_0004, 32'h0, "STATUS.IDLE without QUIESCE");
+  reg_write(RegRingRd, 32'h1, 1'b1);
+
+  // answered but unread
+  mem.b_hold = 1'b0;
+  polls = 0;
+  forever begin
+    reg_read(RegRingWr, data);
+    if (data == 32'(occ.hyps()) || polls > 5_000) break;
+    polls++;
+  end
+  if (data != 32'(occ.hyps())) fail($sformatf("RING_WR stops at %0d", data));
+  reg_write(RegRingBase, ring_base + 32'h1000, 1'b1);
+  reg_write(RegRingSize, 32'(ring_log_size), 1'b1);
+  reg_write(RegRingRd, 32'(occ.hyps() + 1), 1'b1);
+  reg_write(RegRingRd, 32'h0);
+  reader_on = 1'b1;
+  wait_records(plan_records(plan));
+
+  // every record read: the ring may move, and the next records go to the new one
+  repeat (100) @(posedge clk);
+  ring_base = ring_base + 32'h2000;
+  ring_log_size = 3;
+  mem.fill(ring_base, ring_records() * RecordBits / 8, RingPoison);
+  reg_write(RegRingBase, ring_base);
+  reg_write(RegRingSize, 32'(ring_log_size));
+  reg_check(RegRingWr, 32'hFFFF_FFFF, 32'(occ.hyps()), "RING_WR after the ring moved");
+  occ = new();
+  occ.noise(24);
+  occ.random_set(24, 12, 0);
+  plan.push_back(occ);
+  arm(occ, done);
+  source.send(occ);
+  wait_records(plan_records(plan));
+endtask
+
+// an abort while core CORE runs an attempt, or while a prep is in flight
+task automatic test_abort_core();
+  string phase;
+  int unsigned core;
+  tb_occasion plan[$];
+  tb_occasion first;
+  ff_model_occasion m;
+  longint unsigned start;
+  longint unsigned ta;
+  int unsigned aborts_before;
+  int x;
+  bit hit;
+  if (!$value$plusargs("PHASE=%s", phase)) phase = "attempt";
+  if (!$value$plusargs("CORE=%d", core)) core = 1;
+  first = abort_occasion();
+  m = predict_ue2(first);
+  x = -1;
+  if (phase == "prep") begin
+    foreach (m.hyps[i]) begin
+      if (x < 0 && i > 1 && m.hyps[i].prep_start > 0) x = m.hyps[i].prep_start + 5;
+    end
+  end else begin
+    foreach (m.hyps[i]) begin
+      foreach (m.hyps[i].attempts[j]) begin
+        ff_model_attempt at;
+        at = m.hyps[i].attempts[j];
+        if (x < 0 && at.start_cycle >= 0 && at.core == int'(core) && at.length >= 12) begin
+          x = at.start_cycle + at.length / 2;
+        end
+      end
+    end
+  end
+  if (x < 0) $fatal(1, "no occasion cycle for an abort in phase %s on core %0d", phase, core);
+  $display("abort in %s: ta in occasion cycle %0d", phase, x);
+  plan.push_back(first);
+  for (int i = 0; i < 2; i++) begin
+    tb_occasion occ;
+    occ = new();
+    occ.noise(24);
+    occ.random_set(24, 10, 0);
+    plan.push_back(occ);
+  end
+  aborts_before = monitor.aborts.size();
+  fork
+    arm_all(plan, 0);
+    begin
+      foreach (plan[i]) source.send(plan[i]);
+    end
+    begin
+      wait_start(monitor.starts.size(), start);
+      abort_at(first.number, start + longint'(x) - AbortLatency);
+    end
+  join
+  wait_records(plan_records(plan));
+  if (monitor.aborts.size() != aborts_before + 1) begin
+    fail("the abort did not take effect");
+    return;
+  end
+
+  // the design's own events in ta show the phase
+  ta  = monitor.aborts[$].cycle;
+  hit = 1'b0;
+  foreach (monitor.attempts[i]) begin
+    if (monitor.attempts[i].occ_index == monitor.aborts[$].occ_index &&
+        monitor.attempts[i].aborted && monitor.attempts[i].stop == ta &&
+        monitor.attempts[i].core == core)
+      hit = 1'b1;
+  end
+  if (phase == "prep") begin
+    hit = 1'b0;
+    foreach (monitor.preps[p]) begin
+      ff_model_hyp h;
+      h = scoreboard.model_hyp(monitor.preps[p].occ_index, monitor.preps[p].hyp);
+      if (monitor.preps[p].occ_index == monitor.aborts[$].occ_index && h != null &&
+          monitor.preps[p].cycle < ta &&
+          monitor.preps[p].cycle + prep_cycles(
+              LevelWidth'(h.level)
+          ) > ta)
+        hit = 1'b1;
+    end
+  end
+  if (!hit) fail($sformatf("the abort in occasion cycle %0d was not in phase %s", ta, phase));
+endtask
+
+// DR-7: a ring of four records kept full by a slow reader, with long random response latency
+function automatic void plan_ring_full(inout tb_occasion plan[$]);
+  read_mode = ReadRandom;
+  if (!$value$plusargs("READ_GAP=%d", max_read_gap)) max_read_gap = 400;
+  for (int i = 0; i < 3; i++) begin
+    tb_occasion occ;
+    occ = new();
+    occ.noise(32);
+    occ.random_set(32, 16, 5);
+    plan.push_back(occ);
+  end
+endfunction
+
+// the burst numbered `number` is answered exactly in cycle `at`
+task automatic answer_at(input longint unsigned number, input longint unsigned at);
+  while (!(mem.b_wait.size() != 0 && mem.b_wait[0].number == number)) @(posedge clk);
+  mem.hold_response(number, at);
+endtask
+
+task automatic wait_bursts(input longint unsigned count);
+  while (mem.aw_accepted < count) @(posedge clk);
+endtask
+
+// SLVERR and DECERR, one of them with the next burst outstanding, and one answered in the access
+// cycle of a W1C of RING_ERROR, which must leave the flag set and the writer halted
+task automatic test_ring_error();
+  tb_occasion plan[$];
+  longint unsigned number;
+  longint unsigned issued;
+  longint unsigned at;
+  logic error;
+  for (int i = 0; i < 4; i++) begin
+    tb_occasion occ;
+    occ = new();
+    occ.noise(32);
+    occ.random_set(32, 14, 0);
+    plan.push_back(occ);
+  end
+  ring_service_errors = 1'b1;
+  fork
+    run_plan(plan, plan_records(plan));
+    begin
+      // SLVERR
+      wait_bursts(3);
+      mem.inject_error(0, 2'b10);
+
+      // DECERR held until the next burst is issued
+      wait_bursts(mem.aw_accepted + 4);
+      number = mem.aw_accepted;
+      mem.inject_error(0, 2'b11);
+      mem.hold_response(number, '1);
+      while (mem.issued < number + 2) @(posedge clk);
+      repeat (20) @(posedge clk);
+      mem.hold_response(number, 0);
+
+      // an error answered in the cycle of the clearing write
+      wait_bursts(mem.aw_accepted + 4);
+      ring_service_errors = 1'b0;
+      number = mem.aw_accepted;
+      mem.inject_error(0, 2'b10);
+      mem.hold_response(number, '1);
+      while (!(mem.b_wait.size() != 0 && mem.b_wait[0].number == number)) @(posedge clk);
+
+      // the reader leaves the bus, so the write lands in the cycle asked for
+      reader_on = 1'b0;
+      while (reg_busy || apb.busy) @(posedge clk);
+      at = cycle + 30;
+      mem.hold_response(number, at);
+      write_at(RegErr, 32'(1) << ErrRing, at, error);
+      if (error) fail("W1C of ERR answered PSLVERR");
+      issued = mem.issued;
+      repeat (3) @(posedge clk);
+      if (mem.coincident_clears == 0) fail("the error response missed the cycle of the W1C");
+      reg_check(RegErr, 32'(1) << ErrRing, 32'(1) << ErrRing,
+                "RING_ERROR after an error in the cycle of its clearing write");
+      repeat (200) @(posedge clk);
+      if (mem.issued != issued) fail("a burst was issued with RING_ERROR set");
+      ring_service_errors = 1'b1;
+      reader_on = 1'b1;
+    end
+  join
+  if (mem.stale_responses == 0) fail("no response came after an error for an outstanding burst");
+  if (mem.rewrites_checked < 3) fail("fewer than three records were written again");
+endtask
+
+// a RING_WR read whose access phase is the first cycle after a reset of the block, with the first
+// beat of an occasion waiting from the reset on
+task automatic first_cycle_after_reset();
+  tb_occasion late;
+  logic [31:0] rdata;
+  logic error;
+  int unsigned waits;
+  int unsigned base;
+  bit done;
+  late = new();
+  late.noise(12);
+  late.random_set(12, 6, 0);
+  while (reg_busy) @(posedge clk);
+  reg_busy = 1'b1;
+  apb.hold = 1'b1;
+  @(posedge clk);
+  reset_epoch++;
+  rst_n <= 1'b0;
+  @(posedge clk);
+  fork
+    source.send(late);
+  join_none
+  repeat (2) @(posedge clk);
+  fork
+    begin
+      @(posedge clk);
+      rst_n <= 1'b1;
+    end
+    begin
+      apb.hold = 1'b0;
+      apb.setup_in_reset = 1'b1;
+      apb.access(1'b0, RegRingWr, 32'h0, 4'h0, rdata, error, waits);
+      apb.setup_in_reset = 1'b0;
+    end
+  join
+  reg_busy = 1'b0;
+  working = '0;
+  working.deadline = 20'hFFFFF;
+  err_caused = '0;
+  scoreboard.err_expected = '0;
+  if (error || waits != 0 || rdata != 0) begin
+    fail($sformatf(
+         "RING_WR in the first cycle after reset: PSLVERR %0d, %0d waits, data %08h",
+         error,
+         waits,
+         rdata
+         ));
+  end
+  ring_setup();
+  base = scoreboard.records_read;
+  arm(late, done);
+  wait_records(base + late.hyps());
+endtask
+
+// the block's reset with bursts outstanding and the responder reset with it, or after QUIESCE
+// has reported idle with the responder left running
+task automatic test_reset_ring();
+  string phase;
+  tb_occasion plan[$];
+  int unsigned first;
+  int unsigned base;
+  int unsigned records;
+  if (!$value$plusargs("PHASE=%s", phase)) phase = "bursts";
+  source.stall_percent = 10;
+  for (int i = 0; i < 5; i++) begin
+    tb_occasion occ;
+    occ = new();
+    occ.noise(32);
+    occ.random_set(32, 12, 0);
+    plan.push_back(occ);
+  end
+
+  if (phase == "idle") begin
+    logic [31:0] status;
+    int unsigned polls;
+    bit done;
+    arm(plan[0], done);
+    source.send(plan[0]);
+    while (monitor.starts.size() == 0) @(posedge clk);
+    reg_write(RegCtrl, 32'h2);
+    polls = 0;
+    forever begin
+      reg_read(RegStatus, status);
+      if (status[2] || polls > 20_000) break;
+      polls++;
+    end
+    if (!status[2]) fail("STATUS.IDLE never rose under QUIESCE");
+    if (mem.outstanding() != 0) fail("STATUS.IDLE with a burst outstanding");
+    if (mem.ring_wr != plan[0].hyps()) begin
+      fail($sformatf("STATUS.IDLE with %0d of %0d records answered", mem.ring_wr, plan[0].hyps()));
+    end
+    mem_live = 1'b1;
+    reset_block($urandom_range(4, 2));
+    mem_live = 1'b0;
+    plan.delete(0);
+    base = scoreboard.records_read;
+    run_plan(plan, base + plan_records(plan));
+  end else begin
+    fork
+      begin
+        foreach (plan[i]) source.send(plan[i]);
+      end
+      arm_all(plan, 0);
+    join_none
+    while (mem.outstanding() == 0 || monitor.starts.size() < 2) @(posedge clk);
+    repeat ($urandom_range(3)) @(posedge clk);
+    $display("reset with %0d bursts outstanding at cycle %0d", mem.outstanding(), cycle);
+    reset_block($urandom_range(4, 1));
+    while (apb.busy) @(posedge clk);
+    base  = scoreboard.records_read;
+    first = 0;
+    while (first < plan.size() && plan[first].begun) first++;
+    records = 0;
+    for (int i = int'(first); i < plan.size(); i++) records += hyp_count(plan[i].set);
+    $display("reset: occasions from %0d on must decode, %0d records", first, records);
+    arm_all(plan, first);
+    wait_records(base + records);
+    while (!plan[plan.size()-1].sent) @(posedge clk);
+  end
+  repeat (100) @(posedge clk);
+  first_cycle_after_reset();
+endtask
+
+// QUIESCE with every response held: not idle while bursts are outstanding, and RECORD and
+// OCC_DONE only once RING_WR has passed the records
+task automatic test_quiesce_ue2();
+  tb_occasion plan[$];
+  tb_occasion occ;
+  logic [31:0] status;
+  int unsigned polls;
+  bit done;
+
+  reg_write(RegIrqEnable, 32'h3);
+  occ = new();
+  occ.noise(16);
+  occ.enable_rntis(3);
+  occ.set.size[0] = '{valid: 1'b1, a: 8'd24};
+  for (int c = 0; c < 3; c++)
+    occ.set.cand[c] = '{level: 5'd4, start_cce: 7'(4 * c), size_mask: 4'b0001};
+  plan.push_back(occ);
+  mem.b_hold = 1'b1;
+  arm(occ, done);
+  source.send(occ);
+  while (monitor.starts.size() == 0) @(posedge clk);
+  reg_write(RegCtrl, 32'h2);
+  polls = 0;
+  forever begin
+    reg_read(RegStatus, status);
+    if (!status[1] || polls > 20_000) break;
+    polls++;
+  end
+  while (mem.outstanding() < CfgUe2.ring_outstanding && polls < 50_000) begin
+    @(posedge clk);
+    polls++;
+  end
+  repeat (100) @(posedge clk);
+  reg_check(RegStatus, 32'h0000_0007, 32'h0, "STATUS with responses held under QUIESCE");
+  reg_check(RegIrqStatus, 32'h3, 32'h0, "IRQ_STATUS before any OKAY");
+  if (irq !== 1'b0) fail("interrupt before RING_WR advanced");
+
+  mem.b_hold = 1'b0;
+  polls = 0;
+  forever begin
+    reg_read(RegStatus, status);
+    if (status[2] && mem.outstanding() != 0) fail("STATUS.IDLE with a burst outstanding");
+    if (status[2] || polls > 20_000) break;
+    polls++;
+  end
+  if (!status[2]) fail("STATUS.IDLE never rose under QUIESCE");
+  if (mem.ring_wr != occ.hyps()) begin
+    fail($sformatf("STATUS.IDLE with %0d of %0d records answered", mem.ring_wr, occ.hyps()));
+  end
+  wait_records(plan_records(plan));
+  reg_check(RegIrqStatus, 32'h3, 32'h3, "IRQ_STATUS after the occasion");
+  if (irq !== 1'b1) fail("no interrupt for RECORD and OCC_DONE");
+  reg_write(RegIrqStatus, 32'h3);
+  reg_write(RegIrqEnable, 32'h0);
+
+  // an armed occasion waits for QUIESCE to clear
+  occ = new();
+  occ.noise(16);
+  occ.random_set(16, 8, 0);
+  plan.push_back(occ);
+  wait_disarmed();
+  program_set(occ.set);
+  reg_write(RegCtrl, 32'h3);
+  scoreboard.arm(occ);
+  source.send(occ);
+  repeat (300) @(posedge clk);
+  reg_check(RegStatus, 32'h0000_0007, 32'h0000_0005, "armed and idle under QUIESCE");
+  reg_write(RegCtrl, 32'h0);
+  wait_records(plan_records(plan));
+endtask
+
+// targets of the dual-core build: N = 512 latency and the 64-hypothesis occasion
+function automatic void report_measure_ue2();
+  longint unsigned worst;
+  longint unsigned longest;
+  longint unsigned last_write;
+  longint unsigned busy[MaxCores];
+  int unsigned last_occ;
+  worst = 0;
+  longest = 0;
+  busy = '{default: 0};
+  last_occ = scoreboard.started.size() - 1;
+  for (int o = 0; o <= int'(last_occ); o++) begin
+    longint unsigned latency;
+    latency = attempt_latency(o);
+    if (latency > worst) worst = latency;
+  end
+  foreach (monitor.attempts[i]) begin
+    longint unsigned length;
+    length = monitor.attempts[i].stop - monitor.attempts[i].start + 1;
+    if (scoreboard.started[monitor.attempts[i].occ_index].model.set.cand[0].level >= 4 &&
+        length > longest)
+      longest = length;
+    if (monitor.attempts[i].occ_index == last_occ) busy[monitor.attempts[i].core] += length;
+  end
+  last_write = 0;
+  foreach (monitor.writes[w]) begin
+    if (monitor.writes[w].occ_index == last_occ && monitor.writes[w].cycle > last_write) begin
+      last_write = monitor.writes[w].cycle;
+    end
+  end
+  $display(
+      "measured: N = 512 attempt length at most %0d cycles, at most %0d cycles from channel LLRs ready to attempt end (target 1,200)",
+      longest, worst);
+  $display(
+      "measured: 64-hypothesis N = 512 occasion with T = 0 and K = %0d takes %0d cycles from start to its last record written on two cores (target 40,000)",
+      scoreboard.started[last_occ].model.set.size[0].a + CrcLen, last_write + 1);
+  $display("measured: in that occasion core 0 is idle %0d cycles and core 1 %0d cycles of %0d",
+           last_write + 1 - busy[0], last_write + 1 - busy[1], last_write + 1);
+  if (worst > 1200) fail($sformatf("N = 512 attempt took %0d cycles from its LLRs", worst));
+  if (last_write + 1 > 40_000) fail("64-hypothesis occasion past 40,000 cycles");
+endfunction
+
+task automatic run_ue2_test(input string name);
+  tb_occasion plan[$];
+  case (name)
+    "out_of_order": plan_out_of_order(plan);
+    "ring_full": plan_ring_full(plan);
+    "measure_ue2": plan_measure(plan);
+    "registers_ue2": test_registers_ue2();
+    "abort_core": test_abort_core();
+    "ring_error": test_ring_error();
+    "reset_ring": test_reset_ring();
+    "quiesce_ue2": test_quiesce_ue2();
+    default: $fatal(1, "unknown test %s", name);
+  endcase
+  if (plan.size() != 0) run_plan(plan, plan_records(plan));
+  if (name == "measure_ue2") report_measure_ue2();
+endtask

@@ -202,8 +202,9 @@ HYP_COUNT is the sum over all 64 CAND entries of the number of bits set in the s
 is refused, with PSLVERR and ERR.ARM_REFUSED, when ARMED is already set, when HYP_COUNT exceeds 64, or
 when no RNTI entry is enabled. An accepted ARM sets ARMED from the cycle after its access. ARMED is
 cleared in the cycle after the occasion start that takes the set. The n-th accepted ARM pairs with the
-n-th occasion on the stream. QUIESCE stops occasions from starting while it is set, and an occasion that
-is running finishes normally.
+n-th occasion on the stream. QUIESCE stops occasions from starting while it is set, from the cycle after
+the access cycle of the CTRL write that sets it, and an occasion that is running finishes normally.
+CTRL is one register, so an ARM write also writes QUIESCE from its bit 1.
 
 An ABORT write names an occasion by its number, and its effect is given in Abort.
 

@@ -1,14 +1,19 @@
 #!/usr/bin/env bash
-# Usage: mutant_proof.sh ID TOP FILE...
-# Proves mutant ID of dv/mutants.tsv equal to the design with eqy, on module TOP
-# read from the listed RTL files (packages first).
+# Usage: mutant_proof.sh [--from-reset HARNESS] ID TOP FILE...
+# Proves mutant ID of dv/mutants.tsv equal to the design on module TOP, read from the listed
+# RTL files (packages first).
 set -euo pipefail
 
+harness=""
+if [[ ${1:-} == --from-reset ]]; then
+  harness=${2:?harness file}
+  shift 2
+fi
 id=${1:?mutant id}
 top=${2:?top module}
 shift 2
 repo=$(cd "$(dirname "$(readlink -f "$0")")/.." && pwd)
-work=$repo/build/proofs/$id
+work=$repo/build/mutants/proofs/$id
 rm -rf "$work"
 mkdir -p "$work"
 
@@ -17,12 +22,17 @@ python3 "$repo/scripts/mutants.py" mirror "$id" "$work/tree"
 
 gold=()
 gate=()
+packages=()
 for file in "$@"; do
   gold+=("$repo/$file")
   gate+=("$work/tree/$file")
+  [[ $file == *_pkg.sv ]] && packages+=("$repo/$file")
 done
 
-cat >"$work/$id.eqy" <<CONFIG
+cd "$work"
+
+if [[ -z $harness ]]; then
+  cat >"$id.eqy" <<CONFIG
 [gold]
 read_slang -D SYNTHESIS ${gold[*]} --top $top
 prep -top $top
@@ -35,6 +45,37 @@ prep -top $top
 use sat
 depth 3
 CONFIG
+  eqy -f "$id.eqy"
+  exit
+fi
 
-cd "$work"
-eqy -f "$id.eqy"
+# eqy compares the two from any matching state, and some mutants are equal only in the states
+# reached from reset. Those are joined into one module, miter, that HARNESS instantiates, resets
+# in its first cycle and drives as the design's users do. Every register starts at zero in both
+# copies, so that scorr can pair up the registers that the mutant leaves alone.
+bench=$(basename "$harness" .sv)
+cat >"$id.sby" <<CONFIG
+[options]
+mode prove
+timeout 900
+
+[engines]
+abc scorr; pdr
+
+[script]
+read_slang -D SYNTHESIS ${gold[*]} --top $top
+proc
+rename $top gold
+design -stash gold
+read_slang -D SYNTHESIS ${gate[*]} --top $top
+proc
+rename $top gate
+design -stash gate
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+miter -equiv -flatten -make_outputs -ignore_gold_x gold gate miter
+read_slang ${packages[*]} $repo/$harness --top $bench
+prep -top $bench
+setundef -init -zero
+CONFIG
+sby -f "$id.sby"

@@ -398,9 +398,11 @@ def run(arguments):
         print("0 killed, 0 survived")
         return 0
     if wanted != ["all"]:
-        unknown = set(wanted) - {row["unit"] for row in rows}
+        unknown = set(wanted) - set(UNITS)
         if unknown:
-            sys.exit(f"no mutants of {' '.join(sorted(unknown))}")
+            sys.exit(f"no unit {' '.join(sorted(unknown))}")
+        for unit in sorted(set(wanted) - {row["unit"] for row in rows}):
+            print(f"no mutants of {unit} in the table")
         rows = [row for row in rows if row["unit"] in wanted]
     limit = int(os.environ.get("TEST_TIMEOUT", "300"))
     jobs = int(os.environ.get("JOBS", "2"))
@@ -426,17 +428,26 @@ def run(arguments):
         results.extend(future.result() for future in futures)
 
     results.sort(key=lambda result: result[0]["id"])
+    # a survivor passes when the table proves or waives it; any other outcome but a kill fails
     counts = {}
+    excused = {"proved": 0, "waived": 0}
     failed = 0
     for row, outcome, detail in results:
         counts[outcome] = counts.get(outcome, 0) + 1
-        waived = outcome != "killed" and row.get("waiver")
-        if outcome != "killed" and not waived:
+        note = detail
+        if outcome == "survived" and row.get("waiver"):
+            kind = "proved" if row["waiver"].startswith("proved") else "waived"
+            excused[kind] += 1
+            note = f"{kind}: {row['waiver']}" if kind == "waived" else row["waiver"]
+        elif outcome != "killed":
             failed += 1
-        note = f"waived: {row['waiver']}" if waived else detail
         print(f"{row['id']} {outcome:<11} {row['unit']:<13} {row['file']}:{row['line']} {row['test']} {note}".rstrip())
     others = ", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items()) if outcome not in ("killed", "survived"))
-    print(f"{counts.get('killed', 0)} killed, {counts.get('survived', 0)} survived" + (f", {others}" if others else ""))
+    print(
+        f"{counts.get('killed', 0)} killed, {counts.get('survived', 0)} survived"
+        + f" ({excused['proved']} proved, {excused['waived']} waived)"
+        + (f", {others}" if others else "")
+    )
     return 1 if failed else 0
 
 

@@ -1300,6 +1300,74 @@ module tb_hyp_sched #(
     expect_occasion(o, 76, 84);
   endtask
 
+  task automatic expect_position(int o, int h, int level, int start_cce, int size_idx, int a);
+    ff_record_t r;
+    r = log_record[o][h];
+    check(
+        int'(r.level) == level && int'(r.start_cce) == start_cce && int'(r.size_idx) == size_idx
+            && int'(r.a) == a,
+        $sformatf(
+        "hypothesis %0d is L %0d, CCE %0d, size %0d, A %0d; expected %0d, %0d, %0d, %0d",
+        h,
+        r.level,
+        r.start_cce,
+        r.size_idx,
+        r.a,
+        level,
+        start_cce,
+        size_idx,
+        a
+        ));
+  endtask
+
+  // an invalid first hypothesis ends in cycle 1, and the next one is found from its own candidate
+  // when that has a second size, and from the next candidate when it has not
+  task automatic test_first_invalid();
+    ff_set_t s;
+    hyp_plan p;
+    int o;
+
+    s = empty_set();
+    set_size(s, 0, 1'b0, 40);
+    set_size(s, 1, 1'b1, 64);
+    set_size(s, 2, 1'b1, 20);
+    set_cand(s, 0, 4, 0, 4'b0011);
+    set_cand(s, 1, 2, 4, 4'b0110);
+    p = new();
+    p.set_hyp(1, 80, 60, 1'b1);
+    p.set_hyp(2, 80, 50, 1'b0);
+    p.set_hyp(3, 80, 40, 1'b1);
+    o = log_index(next_number);
+    queue_occasion(10, '0);
+    arm(s, p);
+    wait_drained();
+    expect_hyp(o, 0, StatusInvalid, NoCycle, NoCycle, 1, 1);
+    check(log_prep[o][1] == 2, $sformatf("hypothesis 1 prep at %0d, expected 2", log_prep[o][1]));
+    expect_position(o, 0, 4, 0, 0, 40);
+    expect_position(o, 1, 4, 0, 1, 64);
+    expect_position(o, 2, 2, 4, 1, 64);
+    expect_position(o, 3, 2, 4, 2, 20);
+
+    s = empty_set();
+    set_size(s, 0, 1'b1, 40);
+    set_size(s, 1, 1'b0, 64);
+    set_size(s, 2, 1'b1, 20);
+    set_cand(s, 0, 2, 0, 4'b0010);
+    set_cand(s, 1, 4, 4, 4'b0101);
+    p = new();
+    p.set_hyp(1, 80, 60, 1'b0);
+    p.set_hyp(2, 80, 50, 1'b1);
+    o = log_index(next_number);
+    queue_occasion(10, '0);
+    arm(s, p);
+    wait_drained();
+    expect_hyp(o, 0, StatusInvalid, NoCycle, NoCycle, 1, 1);
+    check(log_prep[o][1] == 2, $sformatf("hypothesis 1 prep at %0d, expected 2", log_prep[o][1]));
+    expect_position(o, 0, 2, 0, 1, 64);
+    expect_position(o, 1, 4, 4, 0, 40);
+    expect_position(o, 2, 4, 4, 2, 20);
+  endtask
+
   // a sink that takes a record only in occasion cycles 50 mod 100 stalls the ninth decision
   task automatic test_rob_full();
     ff_set_t s;
@@ -1892,6 +1960,7 @@ module tb_hyp_sched #(
         test_deadline_edge();
       end
       if (test_name inside {"all", "basic"}) test_validity();
+      if (test_name inside {"all", "first_invalid"}) test_first_invalid();
       if (test_name inside {"all", "rob_full"}) test_rob_full();
       if (test_name inside {"all", "back_to_back"}) test_back_to_back();
       if (test_name inside {"all", "retry"}) begin

@@ -6,3 +6,4 @@ rtl/ff_rec_fifo.sv
 rtl/ff_ring_wr.sv
 rtl/ff_dci_out.sv
 dv/unit/dci_out/tb_dci_out.sv
+formal/ff_dup_props.sv

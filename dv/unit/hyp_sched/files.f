@@ -5,3 +5,4 @@ rtl/ff_dispatch.sv
 rtl/ff_hyp_sched.sv
 dv/unit/hyp_sched/tb_hyp_sched.sv
 dv/unit/hyp_sched/tb_hyp_sched_ue2.sv
+formal/ff_rob_props.sv

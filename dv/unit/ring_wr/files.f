@@ -1,3 +1,4 @@
 rtl/ff_pkg.sv
 rtl/ff_ring_wr.sv
 dv/unit/ring_wr/tb_ring_wr.sv
+formal/ff_ring_wr_props.sv

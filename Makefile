@@ -11,10 +11,14 @@ JOBS ?= $(shell nproc)
 VENV := $(BUILD)/venv
 PYTHON := $(abspath $(VENV))/bin/python
 
+include formal/formal.mk
+
 # shipped builds: top and file list
-BUILDS := ue
+BUILDS := ue ue2
 TOP_ue := ff_scf_ue
 FILES_ue := rtl/ff_scf_ue.f
+TOP_ue2 := ff_scf_ue2
+FILES_ue2 := rtl/ff_scf_ue2.f
 
 # simulation models of the macros, which lint and elab read beside the RTL
 MACRO_MODELS := $(foreach macro,$(SYNTH_MACROS),dv/models/$(macro).sv)
@@ -23,11 +27,11 @@ TEST_LIST := dv/tests.list
 TEST_TIMEOUT ?= 300
 
 # units whose tests pass; their mutants run in CI
-MUTANT_UNITS := ff_csr ff_llr_buf ff_hyp_sched ff_rate_rec ff_frozen ff_sc_core ff_psum ff_flip ff_crc
+MUTANT_UNITS := ff_csr ff_llr_buf ff_hyp_sched ff_rate_rec ff_frozen ff_sc_core ff_psum ff_flip ff_crc ff_dci_out
 UNITS ?= $(MUTANT_UNITS)
 
 RTL_SOURCES := $(wildcard rtl/*.sv rtl/*/*.sv)
-DV_SOURCES := $(shell find dv -name '*.sv' -o -name '*.svh' | sort)
+DV_SOURCES := $(shell find dv formal -name '*.sv' -o -name '*.svh' | sort)
 
 .PHONY: help venv lint lint-verilator lint-slang elab test py-check bler mutant-proofs regs-check coverage synth \
   mutants mutants-draw format-check tables tool-versions clean
@@ -39,6 +43,7 @@ help:
 	@echo "make bler          full BLER sweep of the fixed-point against the double-precision model"
 	@echo "make synth         synthesis and timing at the slow corner"
 	@echo "make coverage      line and branch coverage under Verilator"
+	@echo "make formal        SymbiYosys proofs of the ring writer, reorder buffer, flip list and duplicate check"
 	@echo "make mutants       mutants of UNITS against their catching tests"
 	@echo "make format-check  Verible format check of rtl/ and dv/"
 	@echo "make tables        regenerate the constant tables"
@@ -82,9 +87,11 @@ py-check: venv
 	cd dv/py && $(PYTHON) -m unittest -q test_nr_polar
 	$(PYTHON) dv/py/bler.py
 
-# surviving mutants proved equal to the design
+# surviving mutants proved equal to the design, m037 only in the states reached from reset
 mutant-proofs:
 	scripts/mutant_proof.sh m029 ff_crc rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_crc.sv
+	scripts/mutant_proof.sh --from-reset dv/unit/frozen/frozen_roles_equal.sv m037 ff_frozen_roles \
+	  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_frozen_roles.sv
 
 # the full BLER sweep of the measured targets, about ten minutes
 bler: venv
@@ -94,7 +101,12 @@ regs-check:
 	printf '%s\n' '#include "ff_scf_regs.h"' \
 	  '_Static_assert(FF_SCF_RECORD(7) == 0x21Cu, "record window");' \
 	  '_Static_assert(FF_SCF_FIELD_SET(FF_SCF_CAND_SIZE_MASK, 0xFu) == 0x000F0000u, "size mask");' \
-	  '_Static_assert(FF_SCF_FIELD_GET(0x80000000u, FF_SCF_RNTI_ENABLE) == 1u, "rnti enable");' |\
+	  '_Static_assert(FF_SCF_FIELD_GET(0x80000000u, FF_SCF_RNTI_ENABLE) == 1u, "rnti enable");' \
+	  '_Static_assert(FF_SCF_RING_WR == 0x03Cu, "ring write pointer");' \
+	  '_Static_assert(FF_SCF_ERR_RING_ERROR == 0x80u, "ring error");' \
+	  '_Static_assert(FF_SCF_FIELD_SET(FF_SCF_RING_SIZE_LOG, FF_SCF_RING_SIZE_LOG_MAX) == 0xCu, "ring size");' \
+	  '_Static_assert(FF_SCF_FIELD_GET(0x02080006u, FF_SCF_BUILD_OUTSTANDING) == 2u, "outstanding bursts");' \
+	  '_Static_assert(FF_SCF_FIELD_GET(0x02080006u, FF_SCF_BUILD_SINK) == FF_SCF_BUILD_SINK_RING, "sink");' |\
 	  gcc -fsyntax-only -std=c11 -Wall -Wextra -Werror -Isw -x c -
 	@echo "register header compiles"
 
@@ -102,18 +114,27 @@ regs-check:
 COVERAGE_DIR := $(BUILD)/coverage
 COVERAGE_SOURCES := rtl
 # tests are short, so a build without optimisation saves more time than the runs lose
-VERILATOR_COVERAGE_BUILD := verilator --binary --coverage --timing --assert \
-  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -j 2 \
+# no expression coverage: Verilator 5.052 evaluates its probes after an early return of a
+# function, so a testbench function that returns on an empty queue dereferences a null handle
+VERILATOR_COVERAGE_BUILD := verilator --binary --coverage-line --coverage-toggle --coverage-user \
+  --timing --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -j 2 \
   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
   --top-module @TOP@ -f @FILES@ --Mdir @MODEL@/obj -o sim
 VERILATOR_COVERAGE_RUN := @MODEL@/obj/sim +verilator+rand+reset+2 +verilator+seed+@SEED@ @PLUSARGS@
 
+COVERAGE_EXCLUSIONS := dv/coverage_exclusions.txt
+COVERAGE_GATE := 90
+
+# the figures are printed even when a run failed, and then the target fails
 coverage: venv
 	@rm -rf $(COVERAGE_DIR) && mkdir -p $(COVERAGE_DIR)
+	@runs=0; \
 	TEST_BUILD='$(VERILATOR_COVERAGE_BUILD)' TEST_SIM='$(VERILATOR_COVERAGE_RUN)' \
 	  JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) PYTHON=$(PYTHON) \
-	  scripts/run_tests.sh $(TEST_LIST) $(COVERAGE_DIR) || true
-	scripts/coverage_summary.sh $(COVERAGE_DIR) $(COVERAGE_SOURCES)
+	  scripts/run_tests.sh $(TEST_LIST) $(COVERAGE_DIR) || runs=1; \
+	COVERAGE_GATE=$(COVERAGE_GATE) \
+	  scripts/coverage_summary.sh $(COVERAGE_DIR) $(COVERAGE_SOURCES) $(COVERAGE_EXCLUSIONS) \
+	  && [[ $$runs -eq 0 ]]
 
 # synthesis
 synth: $(foreach top,$(SYNTH_TOPS),$(BUILD)/synth/$(top)/report.txt)
@@ -136,8 +157,10 @@ mutants: venv
 	  TEST_TIMEOUT=$(TEST_TIMEOUT) PYTHON=$(PYTHON) JOBS=$(JOBS) \
 	  python3 scripts/mutants.py run --units "$(UNITS)"
 
+# rows added by one draw, half of them in control logic
+MUTANT_DRAW ?= 10
 mutants-draw:
-	python3 scripts/mutants.py draw
+	python3 scripts/mutants.py draw --count $(MUTANT_DRAW)
 
 # format
 format-check:

@@ -165,8 +165,7 @@ Target              What it does
 ``make test``       the register header check, then every test of ``TEST_LIST`` (``dv/tests.list``)
 ``make elab``       the synthesis front end on the whole design; any warning fails
 ``make synth``      synthesis and timing of ``ff_scf_ue`` and ``ff_sc_core`` at the slow corner
-``make coverage``   the same tests under Verilator with random initial state, then line and branch
-                    figures per file; test failures and low figures do not fail the target
+``make coverage``   the same tests under Verilator, then the line and branch coverage gate (see Coverage)
 ``make mutants``    the mutants of ``UNITS`` from ``dv/mutants.tsv`` against their catching tests
 ``make bler``       the full BLER sweep of the fixed-point against the double-precision decoder
 ==================  ==================================================================================
@@ -175,6 +174,44 @@ Target              What it does
 when the simulator exits with 0 and prints ``TEST PASSED``, and a time-out fails it. A test marked
 ``xfail`` is reported as an expected failure. Test folders are under ``build/test``. The first
 ``make test`` builds ``build/venv`` with py3gpp and NumPy for the generators.
+
+Coverage
+--------
+
+``make coverage`` builds every testbench of ``TEST_LIST`` with Verilator, with line, branch, toggle and
+user coverage and with assertions on, and runs the same tests as ``make test`` on the same seeds. Every
+variable starts from a random value drawn from the test's seed. Expression coverage is not collected,
+because Verilator 5.052 evaluates its probes after an early return of a function and so dereferences
+handles that the return guards. ``scripts/coverage_summary.sh`` then merges the data of all tests and
+prints the line and branch points of every file of ``rtl/`` and their totals. A point is one place in
+the source, and it counts as hit when any instance in any test reaches it. Toggle and user points are
+kept in the merged data but are not gated. The merged data, the sources annotated with their points
+and ``summary.txt`` are written to ``build/coverage``.
+
+The gate is 90% of the line points and, separately, 90% of the branch points of ``rtl/``, both counted
+after the exclusions. The figures are always printed, and the target then fails if any of the following
+holds:
+
+- a testbench does not build, or a test fails, times out or prints no pass line (a test marked
+  ``xfail`` may fail);
+- a test passes but leaves no ``coverage.dat``;
+- a file of ``rtl/`` has no coverage data of any kind and no exclusion;
+- an exclusion has no reason, names a file outside ``rtl/``, or gives a line range that holds no point;
+- either total is under the gate.
+
+``dv/coverage_exclusions.txt`` holds one exclusion a line: a file, optionally a line or a line range,
+and the reason. Only points that no shipped build can reach are excluded, and the summary counts the
+excluded points of each file. A whole file is excluded only when it holds no point at all. Constant
+functions that run only during elaboration are kept out in the RTL itself, between
+``verilator coverage_off`` and ``verilator coverage_on`` comments, as in ``ff_frozen_pkg.sv``.
+
+=====================  ============  =========================================================
+File                   Lines         Reason
+=====================  ============  =========================================================
+``ff_pkg.sv``          whole file    types, constants and functions that are only used in
+                                     continuous assignments, which carry no points
+``ff_tables_pkg.sv``   whole file    generated constant tables
+=====================  ============  =========================================================
 
 Mutants
 -------
@@ -186,6 +223,120 @@ is proved equal to the design by ``make mutant-proofs``. Two are waived with the
 ``m025`` rewrites a flip enable that the core overwrites before any use, and ``m022`` sits on a branch
 that only a dual-core configuration reaches.
 
+Formal proofs
+-------------
+
+``make formal`` proves four units with SymbiYosys. For each unit, ``formal/`` holds a property module
+(``ff_ring_wr_props``, ``ff_rob_props``, ``ff_flip_props`` and ``ff_dup_props``) that keeps a history of
+the unit's ports by the rules of the interface specification and checks the ports and the unit's
+registers against it. A ``bind`` statement in the same file places the module in every instance of the
+unit. A formal top per unit (``ff_ring_wr_formal`` and so on) leaves every input free, starts in reset
+and lets reset be asserted again in any later cycle. The design is read with ``SYNTHESIS`` defined,
+because its own assertions use implications that the formal front end does not take.
+
+Every property is a concurrent assertion of one expression, so the simulator runs the same modules.
+The unit file lists of ``ring_wr``, ``dci_out`` (ring sink), ``hyp_sched``, ``crc_flip``, ``sc_core`` and
+``dup`` read them, and there the constraints on the inputs (names starting with ``m_``) are checked as
+assertions too.
+
+Every proof is unbounded, by k-induction with smtbmc. The depth is that of the induction step, and the
+base case is checked to the same depth. A cover task per unit must reach every cover point of the
+property module within its depth, which shows that the constraints leave the cases of interest
+reachable.
+
+==============  ====================================================  =====================  ==========
+Unit            Size                                                  Proof                  Cover
+==============  ====================================================  =====================  ==========
+``ff_ring_wr``  two staging entries, two bursts, 16-bit pointers,     depth 8, Bitwuzla      24 steps
+                every RING_SIZE from 2 to 12
+``ff_rob``      8 slots, 4-bit sequence numbers, two cores with two   depth 4, Bitwuzla      24 steps
+                input sets each
+``ff_flip``     8 entries, every T from 0 to 8                        depth 4, Yices         16 steps
+``ff_dup``      16 entries, and 2 entries                             depth 4, Bitwuzla,     16 steps,
+                                                                      for each size          2 entries
+==============  ====================================================  =====================  ==========
+
+The sizes of ``ff_ring_wr``, ``ff_rob`` and ``ff_flip`` are fixed by ``ff_pkg`` and are small enough to
+prove as built. A ring of four records fills while two bursts are outstanding, and eight slots with two
+cores let results, completions and aborts of different slots meet in one cycle. ``ff_dup`` is proved as
+built and with two entries, the smallest table in which a full table meets a duplicate, and its cover
+task runs at that size.
+
+==============  ==========================  ========================================================
+Unit            Property                    Statement
+==============  ==========================  ========================================================
+``ff_ring_wr``  ``a_issue_room``            at every issue, (I - RING_RD) mod 65536 is below
+                                            2^RING_SIZE
+``ff_ring_wr``  ``a_issue_rule``            an issue needs a staged record not yet issued,
+                                            ERR.RING_ERROR clear, no discarded response awaited,
+                                            fewer than two bursts outstanding and the W beats of the
+                                            previous burst accepted
+``ff_ring_wr``  ``a_outstanding``           at most two bursts are outstanding
+``ff_ring_wr``  ``a_wr_okay_only``,         RING_WR advances by one on each OKAY response of a burst
+                ``a_events``                that is not discarded and at no other time, with the
+                                            RECORD and RING_ERROR events
+``ff_ring_wr``  ``a_wr_behind_issue``,      (I - RING_WR) mod 65536 is at most 2, and RING_WR lies
+                ``a_wr_unread``             between RING_RD and I
+``ff_ring_wr``  ``a_w_after_aw``,           W beats follow their AW handshake, four to a burst with
+                ``a_w_last``,               WLAST on the last, and carry the record of the burst's
+                ``a_w_data``                pointer
+``ff_ring_wr``  ``a_issue_address``,        AWADDR and the other AW signals of Ring writer
+                ``a_aw_fields``
+``ff_ring_wr``  ``a_issue_bound``           a staged record is issued by the sixth cycle in a row
+                                            with ring room, ERR.RING_ERROR clear, no discarded
+                                            response awaited, fewer than two bursts outstanding, and
+                                            AWREADY and WREADY high
+``ff_rob``      ``a_retire_ready``          a record is offered when the oldest allocated sequence
+                                            number has ended, and at no other time
+``ff_rob``      ``a_retire_record``         the record carries the hypothesis, status, stop bit,
+                                            flipped bit and last flag of the last write to its
+                                            sequence number
+``ff_rob``      ``a_alloc_ports``           the allocated sequence number, room and empty follow the
+                                            allocations and retires
+``ff_rob``      ``a_result_open_slot``      a result lands on a busy slot that is not done
+``ff_rob``      ``a_abort_not_done``        an abort does not touch a slot that is done
+``ff_flip``     ``a_sorted``                the valid entries form a prefix in ascending magnitude
+``ff_flip``     ``a_ties_in_order``         equal magnitudes keep the order of insertion, checked
+                                            while the indices inserted since the clear rise, as the
+                                            decoder's do
+``ff_flip``     ``a_depth_after_insert``,   after an insert the list holds at most T entries, and
+                ``a_fill_count``            min(inserts, T) when T has not changed since the clear
+``ff_flip``     ``a_least_reliable``        no kept entry has a larger magnitude than one given up
+                                            since the clear
+``ff_flip``     ``a_select``                retry selection reads entry ``select - 1``
+``ff_dup``      ``a_conservation``          records taken less records passed equals the record held
+                                            (0 or 1), and the input is ready while none is held
+``ff_dup``      ``a_offer_timing``          a record is offered from the second cycle after its take
+``ff_dup``      ``a_record_kept``,          only a FOUND record changes, in status, kept hypothesis
+                ``a_only_found_changes``,   and unchecked flag only, and it passes as FOUND with the
+                ``a_found_outcome``         unchecked flag when the table is full
+``ff_dup``      ``a_table_bound``           the table holds at most 16 entries (2 in the small
+                                            proof)
+==============  ==========================  ========================================================
+
+The inputs are constrained as follows, and ``ff_dup`` has no constraint:
+
+- ``ff_ring_wr``: RING_RD moves forward and never past RING_WR of the same cycle, which admits the
+  register rule of Ring writer and the faster reader of the unit testbench. RING_SIZE stays within 2 to
+  12, and RING_SIZE and RING_BASE change only while nothing is staged, no burst is outstanding and
+  RING_WR equals RING_RD. ERR.RING_ERROR is set in the cycle after an error event and rises at no other
+  time. A write response comes only for a burst whose last W beat was accepted.
+- ``ff_rob``: an allocation needs room. Results, completions and aborts name only sequence numbers that
+  are allocated and have not ended, each at most once in a cycle, and a result never comes in the
+  cycle after its allocation.
+- ``ff_flip``: T is at most 8, and no insert comes in a clear cycle.
+
+Each property module also ties the unit's registers to its history (``a_counts_match``,
+``a_slots_match``, ``a_state_match`` and similar), because the induction does not close without them.
+The cover points are a full ring holding back a staged record, an error response behind a second
+burst and a later OKAY, a retire with all eight slots used, results of both cores in one cycle, an
+abort of two held sets and an abort in the cycle after an allocation, a full flip list giving up an
+entry and a tie in it, a duplicate, a full table and a table emptied by a new occasion.
+
+A task that ends in FAIL, UNKNOWN, TIMEOUT or ERROR fails the target, and each task stops after 150
+seconds. The logs are in ``build/formal``, with any counterexample under
+``build/formal/UNIT_TASK/engine_0``. The whole target takes about 40 seconds on two cores.
+
 Not yet covered
 ---------------
 
@@ -195,12 +346,9 @@ Not yet covered
 - Duplicate suppression: not built, and no vector places one DCI at two levels.
 - The dual-core build, the ring writer and the AXI4 memory responder do not exist yet.
 - Formal proofs: there is no SymbiYosys target.
-- Coverage gate: ``make coverage`` reports figures without a 90% gate, and the test plan has no cover
-  points.
+- Cover points: the test plan has none, so ``make coverage`` gates line and branch points only.
 - The BLER figures come from the Python fixed-point decoder in ``bler.py``, which mirrors the
   specification. ``make test`` runs the generator's self-checks and a short BLER run with limits
   widened by 0.3 dB, and ``make bler`` runs the full sweep. The RTL itself is tied to that decoder only
   through the per-record comparison of the vector tests.
-- ``tb_regs`` does not run under Verilator: its register reads return zero there, for a reason not yet
-  found. The coverage figures therefore come from the other testbenches.
 

@@ -101,6 +101,9 @@ module tb_regs;
 
   // cycle helpers; every stimulus task is entered right after a rising edge
   // stimulus changes a little after the edge, so the cycle count is settled when read
+  // stimulus uses blocking assignments in that slot because a return to idle and the next
+  // transfer can fall in one time step, and Verilator orders nonblocking updates of one
+  // step by their place in the source rather than by when they ran
   task automatic tick();
     @(posedge clk);
     #0.1;
@@ -244,11 +247,11 @@ module tb_regs;
         pstrb: apb_write ? apb_strb : 4'h0,
         pprot: 3'($urandom_range(7))
     };
-    apb_req <= request;
+    apb_req = request;
     tick();
     request.penable = 1'b1;
-    apb_req <= request;
-    apb_waits   = 0;
+    apb_req = request;
+    apb_waits = 0;
     apb_aborted = 1'b0;
     forever begin
       @(negedge clk);
@@ -265,7 +268,7 @@ module tb_regs;
     apb_error = apb_rsp.pslverr;
     last_access_cycle = cyc;
     tick();
-    apb_req <= '0;
+    apb_req = '0;
   endtask
 
   // a write with the model's expected response; the model follows an accepted write
@@ -801,7 +804,7 @@ module tb_regs;
 
   // stream driver
   task automatic send_beat(input bit user, input bit last);
-    axis_req <= '{
+    axis_req = '{
         tvalid: 1'b1,
         tdata: TdataWidth'({$urandom, $urandom}),
         tuser: user,
@@ -815,7 +818,7 @@ module tb_regs;
       end
       tick();
     end
-    axis_req <= '0;
+    axis_req = '0;
   endtask
 
   // an occasion of the given beats, optionally without the marker or TLAST
@@ -920,11 +923,11 @@ module tb_regs;
 
   // reset
   task automatic do_reset(input int unsigned cycles = 5);
-    rst_n <= 1'b0;
-    apb_req <= '0;
-    axis_req <= '0;
+    rst_n = 1'b0;
+    apb_req = '0;
+    axis_req = '0;
     step(cycles);
-    rst_n <= 1'b1;
+    rst_n = 1'b1;
     model_reset();
     stream_reset();
     in_ready_from = cyc + 2;
@@ -946,7 +949,7 @@ module tb_regs;
     if (!$value$plusargs("test=%s", name)) name = "regmap";
     #0.5 rst_n = 1'b0;
     step(4);
-    rst_n <= 1'b1;
+    rst_n = 1'b1;
     in_ready_from = 6;
     step(2);
     case (name)

@@ -2,90 +2,104 @@
 
 Flatfish-SCF is a 5G NR PDCCH blind decoder in SystemVerilog. It takes the soft bits of one
 monitoring occasion over AXI4-Stream, tries every candidate and DCI size as a hypothesis, decodes each
-by SC polar decoding with the distributed CRC24C of TS 38.212 and eight RNTIs, and returns one 32-byte
-record per hypothesis. A scheduler with exact cycle rules starts an attempt only when it fits before
-a programmed deadline.
+by order-1 SC-flip polar decoding with the distributed CRC24C of TS 38.212 and eight RNTIs, and
+returns one 32-byte record per hypothesis. A scheduler with exact cycle rules starts an attempt only
+when it fits before a programmed deadline.
 
 ```
- AXI4-Stream ──> ff_llr_buf ──> ff_rate_rec ──┬──> ff_sc_core ──────────────> ff_hyp_sched ──> ff_dci_out ──> APB
- 8 x 6-bit LLRs   2 banks       ff_frozen ────┘    (ff_psum, ff_crc, ff_flip)   reorder buffer    32-record FIFO
-                     │                ^                                            ^
- APB4 ──> ff_csr ────┴── shadow set ──┴── occasion start, prep, dispatch, deadline ─┘        irq
- frame timer ──> stamp
+ AXI4-Stream ──> ff_llr_buf ──> ff_rate_rec ──┬──> ff_sc_core x1 (ue) or x2 (ue2) ──> ff_hyp_sched ──> ff_dci_out
+ 8 x 6-bit LLRs   2 banks       ff_frozen ────┘    (ff_psum, ff_crc, ff_flip)          reorder buffer   duplicate check
+                     │                ^                                                   ^                │
+ APB4 ──> ff_csr ────┴── shadow set ──┴── occasion start, prep, dispatch, retries, abort ─┘                ├─> 32-record FIFO on APB (ue)
+ frame timer ──> stamp                                                                     irq            └─> AXI4 ring writer (ue2)
 ```
 
-The specification is [doc/interface.rst](doc/interface.rst). The review findings and the tests
-covering them are in [doc/design_review.rst](doc/design_review.rst).
+The specification is [doc/interface.rst](doc/interface.rst) and the design is described in
+[doc/design.rst](doc/design.rst). The review findings and the tests covering them are in
+[doc/design_review.rst](doc/design_review.rst), and the verification plan is
+[doc/verification.rst](doc/verification.rst).
 
-## What works
+## Features
 
-The single-core build `ff_scf_ue` (file list `rtl/ff_scf_ue.f`):
+Two builds share every unit and differ in one configuration struct: `ff_scf_ue` (file list
+`rtl/ff_scf_ue.f`, one core, a 32-record FIFO read over APB) and `ff_scf_ue2` (`rtl/ff_scf_ue2.f`, two
+cores fed by one prep stage, an AXI4 manager writing 32-byte records to a ring in memory).
 
 - AXI4-Stream intake of eight 6-bit LLRs a beat, with the first-beat marker, partial-CCE, overflow,
   marker-inside-occasion and stray-beat errors, and two ping-pong LLR banks in the kit's SRAM macros;
-- APB4 registers: eight RNTIs, four DCI sizes, 64 candidates, deadline, arming with its refusals, a
-  shadow set per occasion, error and interrupt status, and a 32-record FIFO read through an eight-word
-  window;
+- APB4 registers: eight RNTIs, four DCI sizes, 64 candidates, T, deadline, arming with its refusals, a
+  shadow set per occasion, abort by occasion number, quiesce, error and interrupt status, and either
+  the FIFO's eight-word window or the ring registers;
 - hypothesis expansion, validity checks, rate recovery (repetition with saturating combining,
   puncturing, shortening, sub-block deinterleaving) and frozen-set derivation of TS 38.212, overlapped
   with decoding;
 - SC decoding with 64 processing elements, 8-bit saturating min-sum, Rate-0 skipping and merged
   single-child steps, the distributed CRC with an eight-RNTI mask and early stop;
-- the exact-cycle scheduler with the deadline check and an in-order reorder buffer.
-
-Not built yet: flip retries (RETRIES is stored but every hypothesis makes one attempt), abort,
-duplicate suppression, and the dual-core build `ff_scf_ue2` with its AXI4 ring writer.
+- order-1 flip retries, up to T = 8, from a flip list kept per input set, with each core alternating
+  between its two input sets so that a retrying hypothesis never holds up the next one for more than
+  one attempt;
+- the exact-cycle scheduler with the deadline check for every attempt (DEADLINE_SKIPPED,
+  RETRIES_CUT), abort of a running occasion two cycles after the write, and an in-order reorder
+  buffer;
+- suppression of the same DCI found at two aggregation levels over overlapping CCEs, with a 16-entry
+  table per occasion;
+- in `ff_scf_ue2`, a ring writer with two staged records, two outstanding bursts, the ring-full rule
+  counted from issue, and halt and retry on SLVERR or DECERR.
 
 ## Measured results
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| N = 512 attempt, from its channel LLRs being ready to its end | at most 1,200 cycles | 648 cycles at most; the attempt itself takes at most 364 (K = 164) | `make test` (`tb_measure`) |
-| 64-hypothesis N = 512 occasion at T = 0, K = 164 | at most 78,000 cycles | 23,378 cycles | `make test` (`tb_measure`) |
-| idle cycles in that occasion (prep overlapping decoding) | none set | core idle 82 cycles, prep stage idle 18,258 cycles of 23,378 | `make test` (`tb_measure`) |
+| N = 512 attempt, from its input being ready to its end, T = 0 | at most 1,200 cycles | 648 cycles at most in both builds; the attempt itself takes at most 364 (K = 164) | `make test` (`tb_measure`, `tb2_measure`) |
+| N = 512 attempt, same, T = 8 with every attempt failing | at most 1,200 cycles | 648 cycles at most over 72 attempts, in both builds | `make test` (`tb_measure_retry`, `tb2_measure_retry`) |
+| 64-hypothesis N = 512 occasion at T = 0, K = 164, `ff_scf_ue` | at most 78,000 cycles | 23,378 cycles | `make test` (`tb_measure`) |
+| same occasion, `ff_scf_ue2` | at most 40,000 cycles | 11,810 cycles | `make test` (`tb2_measure`) |
+| idle cycles in those occasions | none set | ue: core 82, prep stage 18,258 of 23,378; ue2: each core 162 of 11,810 | `make test` (`tb_measure`, `tb2_measure`) |
 | noise-only mean attempt length over L_full, T = 0 | at most 0.60 | 0.532 (A = 40, L = 2), 0.577 (40, 8), 0.574 (64, 2), 0.608 (64, 8) | `make test` (`model_stats`) |
 | fixed-point against double-precision decoder at 1% BLER, T = 0 | within 0.2 dB | -0.01 to +0.01 dB for A = 40, 64 at L = 2, 8 | `make bler` |
 | fixed-point against double-precision decoder at 1% BLER, T = 8 | within 0.2 dB | -0.02 to +0.02 dB, same cases | `make bler` |
 | gain of T = 8 over T = 0, fixed point | at least 0.2 dB | 0.70 to 0.90 dB, same cases | `make bler` |
-| `ff_scf_ue` at the ASAP7 slow corner, 480 MHz | no negative slack | +351 ps worst slack, 26,818 flops, 164,369 cells | `make synth` |
-| `ff_sc_core` alone, same corner and clock | no negative slack | +139 ps worst slack, 20,363 flops, 116,189 cells | `make synth` |
+| `ff_scf_ue` at the ASAP7 slow corner, 480 MHz | no negative slack | +421 ps worst slack, 30,175 flops, 178,840 cells | `make synth` |
+| `ff_scf_ue2`, same corner and clock | no negative slack | +362 ps worst slack, 50,981 flops, 308,805 cells | `make synth` |
+| `ff_sc_core` alone, same corner and clock | no negative slack | +28 ps worst slack, 20,499 flops, 117,695 cells | `make synth` |
+| line and branch coverage of `rtl/` over every test under Verilator | at least 90% each | 97.2% of line points (526 of 541), 98.5% of branch points (638 of 648) | `make coverage` |
 
 The attempt and occasion figures are cycle counts of the RTL, checked cycle for cycle against the
 reference model. The noise-only ratio comes from the reference model on 4,000 noise-only draws per
 case, and the RTL matches the model's attempt lengths in the noise tests. The BLER figures come from
-the Python fixed-point decoder `dv/py/decoder.py`, which mirrors the specification, at 20,000 blocks
-a point. The RTL does not make flip retries yet, so the T = 8 figures describe the specified decoder,
-not this RTL. Synthesis slacks are with ideal clocks before layout; no layout has been run.
+the Python fixed-point decoder `dv/py/decoder.py` at 20,000 blocks a point, and `make test` checks that
+decoder bit for bit against the reference model at T = 8 (`py_model_trace_s1`, `py_model_trace_s2`),
+so the figures describe the specified decoder that the RTL matches. Synthesis slacks are with ideal
+clocks before layout; no layout has been run.
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
 | The noise-only mean attempt length at A = 64, L = 8 is 0.608 of a full attempt, above 0.60 (`model_stats`, marked as an expected failure). | The first CRC parity bits sit about halfway through the information bits in decoding order at K = 88. With merges limited to 48 elements the ratio cannot reach 0.60, and even S + D = 0 gives 0.601. |
-| Flip retries are not built. RETRIES is stored and checked, but every hypothesis makes one attempt, so RETRIES_CUT never occurs. | The core's flip list and flip injection exist and are tested in the core's own testbench; the scheduler does not issue retries yet. |
-| Abort is not built. An ABORT write only sets ERR.ABORT_IGNORED. | Later work. |
-| Duplicate suppression is not built. The same DCI found at two levels gives two FOUND records. | Later work. |
-| The dual-core build `ff_scf_ue2` and its AXI4 ring writer are not built. | Later work. |
-| No layout, equivalence check, gate-level test or formal proof has been run, and `make pnr` does not exist. | Later work. The synthesis figures above are the only timing evidence. |
-| `make coverage` reports line and branch figures but has no 90% gate and no cover points. | The gate comes with the remaining units. |
-| The register testbench `tb_regs` fails under Verilator: its register reads return zero there. It passes on the project's simulator. | Not yet found. Coverage figures come from the other testbenches. |
+| `make coverage` gates line and branch points only; the test plan has no cover points yet. | Not done yet. |
+| No layout, equivalence check, gate-level test or `make pnr` exists. | Not done yet. The synthesis figures above are the only timing evidence, and the core's +28 ps before layout leaves little margin for wires and the clock tree. |
+| The retry, abort and dual-core changes were reviewed only by the people who specified and built them, not by separate reviewers. | Their findings are in the design review document under their own heading. |
+| A flip on CRC bits 0 to 7 that succeeds is not exercised at the top level; the succeeding CRC-bit flips found are on bits 8 to 23. | A noise search of 2,048 draws per point and a targeted search found none. The flip logic does not depend on the CRC bit's number, and the model and decoder checks cover parity stops at bits 0 to 7. |
+| The vector of a succeeding flip on the last information or CRC bit is built by editing the LLRs of a clean codeword and choosing the RNTI, not found by a noise search. | Noise never placed the last bit among the eight least reliable decisions in 400,000 draws. |
+| Two mutants are waived, `m025` and `m037` (see `dv/mutants.tsv`). | Both are equal to the design only in states reached from reset, which eqy cannot show because it compares from any matching state. `m037` is shown equal from reset by a SymbiYosys miter in `make mutant-proofs`. For `m025`, eqy on the whole core did not finish, and no proof from reset was run. |
 | py3gpp's decoder serves as the floating-point peer only for L = 8 and 16. | py3gpp 0.6.0 has no pre-frozen bits, so its encoder and decoder do not follow TS 38.212 for puncturing and shortening. The generator builds those cases itself. |
-| Two mutants are waived, `m022` and `m025` (see `dv/mutants.tsv`). | `m022` is on a branch that only a dual-core configuration reaches, and `m025` rewrites a value that is overwritten before use. |
 
 ## Build and test
 
 The test command is `make lint test elab`. `.ci/run` installs what the flow needs, runs that command,
-then every mutant and the mutant proof.
+then `make formal`, `make coverage`, every mutant and the mutant proofs.
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the ue build |
-| `make test` | every unit and top-level test of `dv/tests.list` on the simulator |
-| `make elab` | synthesis front end on the whole design: no latch, loop, undriven or multiply driven net |
-| `make synth` | synthesis and timing at the ASAP7 slow corner, 480 MHz, of the ue top and one core |
-| `make coverage` | line and branch coverage with the same testbench under Verilator |
+| `make lint` | Verilator `-Wall` and slang on both builds |
+| `make test` | every unit and top-level test of `dv/tests.list` on the simulator, both builds |
+| `make elab` | synthesis front end on both builds: no latch, loop, undriven or multiply driven net |
+| `make synth` | synthesis and timing at the ASAP7 slow corner, 480 MHz, of both tops and one core |
+| `make coverage` | line and branch coverage with the same testbenches under Verilator, with a 90% gate |
+| `make formal` | SymbiYosys proofs of the ring writer, reorder buffer, flip list and duplicate check |
 | `make mutants` | planted one-line faults against their catching tests |
-| `make mutant-proofs` | equivalence proof of the surviving mutant that is equal to the design |
+| `make mutant-proofs` | equivalence proofs of the surviving mutants that are equal to the design |
 | `make bler` | full BLER sweep of the fixed-point against the double-precision decoder |
 | `make format-check` | Verible format check of the RTL and testbench |
 

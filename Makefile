@@ -45,7 +45,8 @@ help:
 	@echo "make coverage      line and branch coverage under Verilator"
 	@echo "make formal        SymbiYosys proofs of the ring writer, reorder buffer, flip list and duplicate check"
 	@echo "make mutants       mutants of UNITS against their catching tests"
-	@echo "make format-check  Verible format check of rtl/ and dv/"
+	@echo "make mutant-proofs  equivalence proofs of the surviving mutants"
+	@echo "make format-check  Verible format check of rtl/, dv/ and formal/"
 	@echo "make tables        regenerate the constant tables"
 
 # python environment of the test generators

@@ -1,25 +1,40 @@
 Flatfish-SCF verification
 =========================
 
-The ue build is verified against one bit-accurate and cycle-accurate reference model, the
-SystemVerilog package ``ff_model_pkg`` in ``dv/model``, written from the interface specification. Test
-vectors are made at test time by a Python generator that encodes DCIs by TS 38.212 and sends them over
-QPSK in AWGN. A top-level testbench steps the model in lockstep with the design and compares every
-decision, attempt, record write and retire. A second top-level testbench checks the register file, the
-stream intake and the prep-stage records against its own model. The units with the most logic have
-testbenches of their own. No expected value is taken from the design.
+Both builds are verified against one bit-accurate and cycle-accurate reference model, the SystemVerilog
+package ``ff_model_pkg`` in ``dv/model``, written from the interface specification. The model covers
+rate recovery, every decoding attempt with its flip list and retries, the scheduler with the
+alternation rule between the two input sets of a core, one or two cores, abort, the reorder buffer and
+the duplicate check. One top-level testbench, ``ff_scf_ue_tb``, runs both builds. Its file list for
+``ff_scf_ue2`` defines ``FF_TB_UE2`` and connects an AXI4 memory responder with random latency to the
+manager port, and a ring reader takes the records from memory as software would. The testbench steps
+the model in lockstep with the design and compares every decision, attempt, prep, record write,
+abort and retire, and every record read from the FIFO or the ring.
+
+Test vectors are made at test time by a Python generator that encodes DCIs by TS 38.212 and sends them
+over QPSK in AWGN. Its fixed-point decoder, which gives the BLER figures, is checked bit for bit
+against the model at T = 8 (``py_model_trace_s1`` and ``py_model_trace_s2``). A second top-level
+testbench checks the register file, the stream intake and the prep-stage records of ``ff_scf_ue``
+against its own model. The units with the most logic have testbenches of their own. No expected value
+is taken from the design.
 
 Reference model
 ---------------
 
 ``ff_model_pkg`` gives the code of one (L, A) (N, mode, pre-frozen, frozen and schedule masks, roles,
 step cycle of every bit and L_full by walking the schedule), rate recovery, one decoding attempt with
-the distributed CRC, the RNTI mask and the flip list, the stream intake, and a scheduler class that is
-stepped once per cycle. The scheduler takes only the observed occasion starts and retire cycles from
-the design, and the scoreboard checks each start against its own start rule. Its API is described in
-Reference model API, beside the package. Its own tests are ``tb_model_selftest`` (tables, codes, rate recovery, noiseless
-decoding through an encoder written in the test, flips, scheduling cycles and intake) and
-``tb_model_stats`` (measured targets).
+the distributed CRC, the RNTI mask and the flip list, the stream intake, the duplicate check, and a
+scheduler class that is stepped once per cycle with one or two cores. The scheduler plans the retries
+of every hypothesis, runs them by the dispatch, alternation and deadline rules, and applies every
+ABORT write that it is given in its access cycle. It takes only the observed occasion starts and
+retire cycles from the design, and the scoreboard checks each start against its own start rule. The
+API is described in Reference model API, beside the package.
+
+Its own tests are ``tb_model_selftest`` and ``tb_model_stats``. The first checks the tables, codes,
+step walk, rate recovery and noiseless decoding through an encoder written in the test, then flips,
+retries, short flip lists, alternation on one and two cores, the order of record writes, aborts in
+every phase and with a full reorder buffer, the duplicate check and the intake. The second measures
+targets on the model.
 
 Vector generator
 ----------------
@@ -28,29 +43,44 @@ Vector generator
 the beats and one ``model`` line per hypothesis. It uses py3gpp 0.6.0 for the CRC, the interleaver
 tables, the reliability sequence and QPSK, and builds the frozen set, the encoder and rate matching
 itself, because py3gpp's encoder has no pre-frozen bits. The ``model`` line comes from the Python
-fixed-point SC-flip model of ``decoder.py``, an implementation separate from ``ff_model_pkg``.
-py3gpp's own decoder runs only in ``dv/py/test_nr_polar.py`` (N = 512 with repetition), and
-``bler.py`` compares the fixed-point model with a double-precision one. Neither of these two runs in
-``make test``. The generator's options and file format are described in Python vector generator and
-models, beside the scripts.
+fixed-point SC-flip decoder of ``decoder.py``, an implementation separate from ``ff_model_pkg``, and
+gives the status, attempts, stop bit, flipped bit, RNTI entry, payload, L_full and the length of the
+last attempt. Directed cases (``--case``) build occasions that reach a corner of the flip search, of
+the duplicate check or of the measurement, and ``--mode trace`` writes the decoder's record of every
+attempt of a set of blocks for the bit-for-bit check. The options, the file formats and the cases are
+described in Python vector generator and models, beside the scripts.
+
+``make test`` first runs the generator's self-checks (``test_nr_polar.py``, where py3gpp's own decoder
+serves as the floating-point peer for N = 512 with repetition) and a short BLER run of ``bler.py``
+with its limits widened by 0.3 dB. ``make bler`` runs the full sweep of the fixed-point decoder
+against a double-precision one.
 
 Testbenches
 -----------
 
 ``ff_scf_ue_tb`` (``dv/tb``) drives the top with an AXI4-Stream source with random stalls, an APB4
 master, a frame-timer model and a record reader that can read fast, with random gaps, or stop for a
-set time. The scoreboard runs ``ff_model_intake`` on the accepted beats and ``ff_model_sched`` in
-lockstep, reading ``dut.mon``, and checks every record read from the window. ``ff_tb_monitor`` logs
-attempts and decisions for the measurement test. A test is a task chosen by ``+TEST``.
+set time. In ``ff_scf_ue`` the reader uses the record window. In ``ff_scf_ue2`` it reads RING_WR,
+takes each record at RING_RD from the memory responder and writes RING_RD back. The responder
+``ff_tb_axi_mem`` answers with random AWREADY and WREADY, a random response latency and, on request,
+SLVERR or DECERR responses, and its reset follows the block's unless a test keeps it live. The
+scoreboard runs ``ff_model_intake`` on the accepted beats and ``ff_model_sched`` in lockstep, reading
+``dut.mon``, and checks every record that the reader hands it. ``ff_tb_monitor`` logs occasions,
+preps, record writes, aborts and the attempts of every core for the directed checks and the
+measurements. A test is a scenario chosen by ``+TEST``, and the scenarios that only the dual-core
+build has are included under ``FF_TB_UE2``. The testbench is described in Top-level testbench,
+beside it.
 
-``tb_regs`` (``dv/tb_regs``) drives the same top with its own register model and intake model and
+``tb_regs`` (``dv/tb_regs``) drives ``ff_scf_ue`` with its own register model and intake model and
 checks, cycle by cycle, TREADY, occasion start, the occasion counter and every prep-stage record.
 Records of INVALID and DEADLINE_SKIPPED hypotheses are predicted word for word, while hypotheses that
 reach an attempt are only logged.
 
-The unit testbenches are in ``dv/unit``: ``crc_flip`` (``ff_crc`` and ``ff_flip``), ``dci_out``,
-``frozen``, ``hyp_sched`` (with stand-ins for the prep units and the core), ``llr_buf``, ``rate_rec``
-and ``sc_core`` (the whole core, with vectors from ``gen_sc_core.py``).
+The unit testbenches are in ``dv/unit``: ``crc_flip`` (``ff_crc`` and ``ff_flip``), ``dci_out`` (with the
+FIFO sink and with the ring sink), ``dup`` (``ff_dup``), ``frozen``, ``hyp_sched`` (with stand-ins for
+the prep units and the cores, on one and two cores), ``llr_buf``, ``rate_rec``, ``ring_wr``
+(``ff_ring_wr`` with its own memory and reader) and ``sc_core`` (the whole core, with vectors from
+``gen_sc_core.py``).
 
 Expected values
 ---------------
@@ -59,121 +89,501 @@ Expected values
 Check                                                   Source of the expected value
 ======================================================  =================================================
 every decision (bit, value, info flag, magnitude) and   ``ff_model_pkg``, stepped in lockstep
-its cycle, attempt start and stop, prep start, record
-write, retire, bank release, record contents
-FOUND passes CRC24C under its RNTI, no lower enabled    bit-serial CRC of ``ff_tb_pkg`` on the decided
-RNTI matches, payload equals the decided bits           bits seen at the monitor
-status, stop bit, RNTI index and payload                ``model`` lines of the vector file (Python model)
+its cycle, attempt start with hypothesis and retry,
+attempt stop and abort, prep start, record write,
+occasion abort, retire and bank release
+every record read from the FIFO or the ring, in all     the record that the model retired in that
+eight words                                             position, after its own duplicate check
+duplicate rule on the records read (DUPLICATE, kept     the scoreboard's own application of the rule
+hypothesis, unchecked flag)                             in read order, apart from the model
+retry order (retry j follows a failed attempt j, no     scoreboard invariants, apart from the model
+retry past T)
+ABORT acceptance, ta, ABORTED records,                  the model, given every ABORT write in its
+ERR.ABORT_IGNORED                                       access cycle
+phase of an abort in the abort tests                    the monitor's events in ta
+ring contents                                           the model's records, read at RING_RD from the
+                                                        responder's memory
+RING_WR                                                 the OKAY responses counted by the responder
+bursts and AXI4 channels                                the responder, by the ring writer rules
+FOUND and DUPLICATE pass CRC24C under their RNTI, no    bit-serial CRC of ``ff_tb_pkg`` on the decided
+lower enabled RNTI matches, payload equals the decided  bits seen at the monitor
+bits
+status, attempts, stop bit, flipped bit, RNTI index,    ``model`` lines of the vector file (Python
+payload, length of the last attempt and L_full          decoder)
 transmitted DCI found (``+MUST_FIND``)                  ``dci`` lines of the vector file
 TREADY and bank ownership in every cycle                scoreboard or ``tb_regs`` intake model
-registers, PSLVERR, ERR, IRQ, STATUS                    ``tb_regs`` register model, directed expectations
-unit outputs                                            model functions, or the testbench's own model
+registers, PSLVERR, wait states, ERR, IRQ, STATUS       ``tb_regs`` register model, directed
+                                                        expectations
+every item of the Python decoder's trace                ``ff_model_pkg`` decoding the same input LLRs
+unit outputs                                            model functions, the Python decoder
+                                                        (``sc_core``), or the testbench's own model
 ======================================================  =================================================
+
+The ring reader reads each record from the memory that the responder keeps. Bytes never written
+read as a fill value and bytes of a burst answered with an error as a poison value, so a record that
+the block did not write with an OKAY response cannot match. A RING_WR read must match the count of
+OKAY responses around its read cycle and must never be more than a ring ahead of RING_RD. The
+responder checks every burst at its issue, the first cycle of its AWVALID, against the ring writer's
+rules: its AW fields, its address and pointer, room in the ring counted from issue, RING_ERROR clear,
+no discarded response awaited, fewer than two bursts outstanding and the W beats of the burst before
+accepted. It also checks that AW and W are held until accepted, WLAST and WSTRB, no AWVALID or
+WVALID in reset or in the first cycle after it, BREADY high out of reset, and that a record written
+again after an error carries the same data.
+
+For retries the model predicts every attempt of a hypothesis, its retry number and the decision that
+it inverts, so the flip list of the design is checked through the decisions and the records. For
+aborts the model decides whether an ABORT write is accepted and predicts ta, the attempts ended
+without a verdict and every ABORTED record.
+
+``tb_model_py`` reads the trace of the Python decoder and decodes the same input LLRs with
+``ff_model_pkg``. It compares the channel LLRs after rate recovery, every decision with its step
+cycle, the flip list, the stop bit with its step, the attempt length, pass, RNTI mask, RNTI index and
+payload of every attempt, and the outcome of every block, and it stops at the first difference.
 
 Invariants
 ----------
 
-The scoreboard checks that every hypothesis gets exactly one record, in hypothesis order across
-occasions, that no attempt starts while another runs, that no attempt ends and no FOUND or FAILED
-record completes after the deadline, that every reported DCI passes the full CRC under its reported
-RNTI, and that at the end the FIFO is empty, nothing runs, nothing is armed and ERR holds exactly the
-errors the test caused. The RTL carries concurrent assertions at the end of each module, among them
-one bank release per occasion and no finish while owning a bank, no attempt verdict after the
-deadline, no allocation into a full reorder buffer or a busy slot, a stalled record held stable, the
-flip list sorted, one filling bank at a time and no read and write on one bank in a cycle.
+Apart from the model, the scoreboard checks that every hypothesis gets exactly one record, in
+hypothesis order across occasions, that a core runs one attempt at a time, that no attempt of any core
+ends and no FOUND, FAILED or DUPLICATE record completes after the deadline, that every reported DCI
+passes the full CRC under its reported RNTI, and that DEADLINE_SKIPPED, ABORTED and INVALID records
+carry no attempt fields. At the end the FIFO or the ring is empty, no burst is outstanding, nothing
+runs, nothing is armed and ERR holds exactly the errors that the model predicts and the test caused,
+less those that a W1C write cleared.
+The RTL carries concurrent assertions at the end of each module, among them one bank release per
+occasion, no attempt verdict after the deadline and no attempt launched that does not fit, no retry
+past T, no start in an abort cycle, no allocation into a full reorder buffer or a busy slot, a kept
+hypothesis before its duplicate, a stalled record held stable, the flip list sorted, one filling
+bank at a time, no read and write on one bank in a cycle, and in the ring writer at most two
+outstanding bursts and no issue while halted.
 
 Tests
 -----
 
-``dv/tests.list`` includes the lists of the model, of the unit testbenches, of the top-level tests
-(``dv/tb/tests.list``) and of the register tests (``dv/tb_regs/tests.list``). A test marked
+``dv/tests.list`` includes the lists of the model, of the Python check, of the unit testbenches, of
+the top-level tests of ``ff_scf_ue`` (``dv/tb/tests.list``), of ``ff_scf_ue2`` and the duplicate check
+(``dv/tb/tests_ue2.list``) and of the register tests (``dv/tb_regs/tests.list``). A test marked
 ``random_start=MODULE`` runs with that module started from a random two-state value. Every test of
 ``ff_scf_ue_tb`` runs the model comparison and the invariants, and a test with vector files also
-compares each record with the file's ``model`` lines.
+compares each record with the file's ``model`` lines unless it draws its own T. The names starting
+with ``tb_`` run ``ff_scf_ue`` and those starting with ``tb2_`` run ``ff_scf_ue2``.
 
-=======================  =========================================================================================
-Test                     What it checks
-=======================  =========================================================================================
-model_selftest_s1, _s2   the model's tables, codes, step walk, rate recovery, noiseless decoding, flips and schedule
-model_stats              mean attempt length over L_full on noise for A = 40, 64 at L = 2, 8, and the 64-hypothesis
-                         occasion time; marked xfail, and its noise is uniform LLRs, not AWGN
-crc_flip_s1, _s2         800 CRC attempts against a clause 7.3.2 CRC, and the flip list against a stable sort
-dci_out_s1, _s2          FIFO contents, the eight-word write rule, window latency, level and events; no reset
-frozen_s1, _s2           masks, roles, parameter word and done time for every A at every L, and reset mid-prep
-hyp_sched_basic          a directed set with invalid hypotheses, cycle by cycle, and validity edges
-hyp_sched_deadline       dispatch skip meeting an invalid record, counter past the deadline, deadline 0, exact fit
-hyp_sched_rob_full       a sink that takes records every 100 cycles stalls the ninth decision
-hyp_sched_back_to_back   normal, empty, all-invalid and quiesced occasions in a row
-hyp_sched_random_s1-s3   random sets, outcomes, sink stalls and prep latencies against the model
-hyp_sched_reset          reset with records waiting for a slow sink, then a fresh occasion
-hyp_sched_saturation     a sink held past counter saturation
-llr_buf_s1, _s2          stored LLRs, CCE counts and errors against its own intake model, holds, reset
-rate_rec_s1, _s2         channel LLRs against the model for all L and size corners, saturation, back to back, reset
-sc_core_fixed            23 fixed cases: every decision and its cycle, verdict and payload, one retry flipping
-                         list entry 1, reset mid-attempt
-sc_core_rand2, _rand3    the fixed cases with other noise, then 40 random cases
-tb_smoke                 one L = 8, A = 40 DCI must be found
-tb_n128, _n256, _n512    directed DCIs at 20 dB for N = 128, 256 and 512, each valid one must be found
-tb_rm_boundary           A = 23, 24, 70, 71 on both sides of the puncturing and shortening boundary
-tb_rep_saturation        L = 8 and 16 at 40 dB, repetition near saturation
-tb_noisy_grid            all L and five sizes at 0 dB with 30% stalls, against model and Python model only
-tb_rnti, _rnti_n256      the sent RNTI at each index, then disabled; the first requires an empty-mask stop
-tb_noise                 eight noise occasions; requires a stop at the first CRC bit
-tb_deadline              deadlines one cycle short and exact for the first and last hypothesis, in prep, and 0
-tb_invalid               every invalidity rule, with A = 84 and 85 at L = 1
-tb_registers             ID, BUILD, PSLVERR cases, arm refusals, ERR clear, working set locked while armed
-tb_stream_errors         stray, partial, overflow, exactly 96 CCEs and missing TLAST, each followed by decodes
-tb_dr_deadline_cut       three deadline-cut occasions back to back, then a normal one
-tb_dr_all_invalid        an all-invalid occasion, one with no hypothesis, then normal ones
-tb_dr_reset_stream       reset in mid-stream with the source going on; later occasions must decode
-tb_dr_slow_reader        a slow reader with 13- and 64-hypothesis occasions of different sizes queued
-tb_dr_reader_stop        the reader stops for 20,000 cycles while three occasions run
-tb_dr_bank_hold          a first beat arrives with one bank owned and the other filling; a hold is required
-tb_random_1, _2          six random noise occasions, stalls, a random reader, some deadlines at a fit edge
-tb_random_vec_1, _2      generator occasions with DCIs at 4 and 1 dB mixed with noise occasions
-tb_reset_prep, _attempt  reset during a prep or an attempt, then an access and a first beat in the first
-                         cycle after a second reset
-tb_reset_fifo            the same with the first reset during a record window read
-tb_reset_apb_in_flight   reset with an APB transfer in flight
-tb_quiesce_irq           QUIESCE holds an armed occasion, STATUS value, and each interrupt source and enable
-tb_occasion_wrap         260 occasions, most with no hypothesis, past the 8-bit occasion number
-tb_measure               N = 512 attempt within 1,200 cycles of its set being ready, 64-hypothesis occasion under
-                         78,000 cycles; L = 8 and T = 0 only
-regs_map_s1, _s2         reset values, every bit of the working set, RETRIES and SIZE bounds, HYP_COUNT
-regs_arm_s1              refusals, ABORT, QUIESCE, 64 invalid hypotheses, writes in the occasion start cycle
-regs_w1c_s1              W1C with events around the clearing write, irq_o timing, RECORD and OCC_DONE
-regs_stream_s1           TREADY each cycle, reset, stray beats, partial and overflow edges, held first beats
-regs_window_s1           empty window, invalid records, rereads, deadline 0, a deadline inside the first prep
-regs_reset_s1, _s2       reset during a stream, a full FIFO, a held beat, a window wait and a register write
-regs_random_start_s1     a run from the simulator's initial state, which the simulator command leaves unrandomized
-regs_wrap_s1             260 arms and occasions with deadline 0, records read back exactly
-=======================  =========================================================================================
+Model and decoder
+~~~~~~~~~~~~~~~~~
 
-Some checks are weaker than their names. The flip list is filled in every attempt but no retry is ever
-issued at the top level, so RETRIES values in the random tests have no effect. After a reset the
-top-level tests check only the occasions that begin later, since the others lose their records.
-``tb_measure`` covers L = 8 only. ``tb_regs`` predicts no record of a hypothesis that reaches an
-attempt.
+====================================  ==================================================================
+Test                                  What it checks
+====================================  ==================================================================
+model_selftest_s1, _s2                the model's tables, codes, step walk, rate recovery, noiseless
+                                      decoding, flips, retries, alternation, aborts, duplicate check and
+                                      intake
+model_stats                           on the model, the mean attempt length over L_full on noise for
+                                      A = 40, 64 at L = 2, 8, the time of a 64-hypothesis N = 512
+                                      occasion on one and two cores, and its largest attempt latency at
+                                      T = 0 and 8. Marked xfail, and its noise is uniform LLRs, not AWGN
+py_model_trace_s1, _s2                the Python decoder against the model at T = 8, item by item, over
+                                      about 670 attempts a seed
+====================================  ==================================================================
+
+Unit tests
+~~~~~~~~~~
+
+Every ``ring_wr`` test compares AWVALID, AWADDR, the AW attributes, the W beats, the RECORD, OCC_DONE
+and error events, RING_WR and busy with the testbench's own model of the writer in every cycle, and
+its reader checks every record in memory. The ``hyp_sched`` tests compare every prep, attempt, record
+write, retire and bank release with the testbench's own cycle model of the scheduler, while stand-ins
+for the prep units and the cores play scripted attempt lengths and outcomes.
+
+====================================  ==================================================================
+Test                                  What it checks
+====================================  ==================================================================
+crc_flip_s1, _s2                      800 CRC attempts against a clause 7.3.2 CRC, and the flip list
+                                      against a stable sort for every T
+dci_out_s1, _s2                       FIFO sink: contents, the eight-word write rule, window latency,
+                                      level, events, a full FIFO, reset with records in the FIFO, the
+                                      writer and the duplicate check, and a record and a window read in
+                                      the first cycle after reset
+dci_out_ring_s1, _s2                  ring sink: records in memory in order behind the duplicate check
+                                      and two staging entries, RECORD and OCC_DONE events, a window that
+                                      answers empty with zero data
+dci_out_ring_random_start             the same from a random initial state of ``ff_dci_out``
+dup_s1, _s2                           every case of the duplicate rule (overlap at another L, same L,
+                                      adjacent ranges, other RNTI, other size, one payload bit apart,
+                                      first match in table order), a full table passing FOUND records
+                                      unchecked, a new occasion emptying the table, 1,200 random records
+                                      under sink stalls, the take and offer timing, reset with a record
+                                      held
+dup_random_start                      the same from a random initial state of ``ff_dup``
+frozen_s1, _s2                        masks, roles, parameter word and done time for every A at every L,
+                                      reset mid-prep, and aborts in every stage, each followed by a prep
+                                      that must be exact
+hyp_sched_basic                       a directed set with invalid hypotheses, cycle by cycle, and
+                                      validity edges
+hyp_sched_first_invalid               an invalid first hypothesis ends in cycle 1, and the next one is
+                                      taken from its own candidate or from the next
+hyp_sched_deadline                    dispatch skip meeting an invalid record, counter past the
+                                      deadline, deadline 0, exact fit
+hyp_sched_rob_full                    a sink that takes records every 100 cycles stalls the ninth
+                                      decision
+hyp_sched_back_to_back                normal, empty, all-invalid and quiesced occasions in a row
+hyp_sched_retry                       T = 3 with a pass on retry 2 and the core alternating its sets, a
+                                      retry and a first attempt ready in one cycle, retry 2 cut at two
+                                      deadlines of which one fits retry 1 exactly, nine attempts at
+                                      T = 8
+hyp_sched_abort                       aborts in the first prep, in an attempt with the next prep in
+                                      flight, around a retry, next to a passing attempt that ends in
+                                      ta - 1 or in ta, after the last prep, twice, in the cycle of the
+                                      last record, and with the prep stage waiting for a set
+hyp_sched_random_s1, _s2, _s3         twelve occasions of random sets, outcomes, flip lists, sink
+                                      stalls, prep latencies and aborts
+hyp_sched_retry_random_s1, _s2        30 occasions of short hypotheses with long flip lists and tight
+                                      deadlines, so retries alternate, meet preps and are cut
+hyp_sched_reset                       reset with records waiting for a slow sink, then a fresh occasion,
+                                      three times
+hyp_sched_saturation                  a sink held past counter saturation
+hyp_sched_ue2_dual                    two cores: preps to the core with more free sets and to core 0 on
+                                      a tie, verdicts of both cores written together, and an abort of
+                                      three held sets in one cycle
+hyp_sched_ue2_random_s1, _s2          the random test on two cores
+hyp_sched_ue2_retry_random            the retry random test on two cores
+hyp_sched_ue2_reset                   the reset test on two cores
+llr_buf_s1, _s2                       stored LLRs, CCE counts and errors against its own intake model,
+                                      holds, reset
+rate_rec_s1, _s2                      channel LLRs against the model for all L and size corners,
+                                      saturation, back to back, reset, and aborts in every phase, each
+                                      followed by a prep that must be exact
+ring_wr_basic                         100 records through a ring of 16
+ring_wr_random_s1, _s2, _s3           four runs of 150 records each with random base, size, ready rates
+                                      and response latency
+ring_wr_random_start                  the same from a random initial state of ``ff_ring_wr``
+ring_wr_full_s1, _s2                  a ring of four kept full by a slow reader with response latency
+                                      of 20 to 300 cycles, which must hold a staged record back and reach
+                                      two outstanding bursts
+ring_wr_wrap                          rings of 4 to 4,096 records, each filled three times over, one
+                                      ending at the top of the address space
+ring_wr_error_s1, _s2                 20% of responses SLVERR or DECERR, clears at random times, and an
+                                      error with a burst behind it
+ring_wr_reset_s1, _s2                 eight resets in mid-traffic, at least one with a burst outstanding,
+                                      each followed by a record in the first cycle after reset, with
+                                      AWVALID and WVALID low in reset and in that cycle
+ring_wr_pointer_wrap                  66,000 records, so the pointers pass 65,536
+sc_core_fixed                         27 fixed cases at T = 8, among them DCIs whose retry 1 passes and
+                                      DCIs that pass on retry 3 or later. Every decision and its cycle,
+                                      verdict and payload of every attempt against the model and the
+                                      Python decoder, first attempts with one set loaded while the other
+                                      decodes, retries with the two sets alternating, aborts at three
+                                      points while the other set holds a pending retry, an aborted prep,
+                                      an abort of an idle core, and reset mid-attempt
+sc_core_rand2, _rand3                 the fixed cases with other noise, then 40 random cases
+sc_core_t3                            the fixed cases with other noise at T = 3
+====================================  ==================================================================
+
+Top-level tests of both builds
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+====================================  ==================================================================
+Test                                  What it checks
+====================================  ==================================================================
+tb_smoke, tb2_smoke                   one L = 8, A = 40 DCI must be found
+tb_n128, _n256, _n512                 directed DCIs at 20 dB for N = 128, 256 and 512, each valid one
+                                      must be found
+tb2_n128_n256, tb2_n512               the same in ``ff_scf_ue2``, with attempts on both cores
+tb_rm_boundary                        A = 23, 24, 70, 71 on both sides of the puncturing and shortening
+                                      boundary
+tb_rep_saturation                     L = 8 and 16 at 40 dB, repetition near saturation
+tb_noisy_grid                         all L and five sizes at 0 dB with 30% stalls, against the model and
+                                      the Python decoder only
+tb_rnti, _rnti_n256                   the sent RNTI at each index, then disabled. The first requires an
+                                      empty-mask stop
+tb_noise                              eight noise occasions, requires a stop at the first CRC bit
+tb_deadline, tb2_deadline             deadlines one cycle short and exact for the first and last
+                                      hypothesis, in prep, and 0
+tb_invalid                            every invalidity rule, with A = 84 and 85 at L = 1
+tb_registers                          ID, BUILD, PSLVERR cases, arm refusals, ERR clear, working set
+                                      locked while armed
+tb_arm_race                           ARM written back to back across an occasion start, refused up to
+                                      and including the start cycle and accepted after it
+tb_w1c                                an ERR event in the cycle of its clearing write stays set, and one
+                                      in the cycle before is cleared
+tb_stream_errors, tb2_stream_errors   stray, partial, overflow, exactly 96 CCEs and missing TLAST, each
+                                      followed by decodes
+tb_dr_deadline_cut                    three deadline-cut occasions back to back, then a normal one
+tb_dr_all_invalid                     an all-invalid occasion, one with no hypothesis, then normal ones
+tb_dr_reset_stream                    reset in mid-stream with the source going on, later occasions must
+                                      decode
+tb_dr_slow_reader, tb2_slow_reader    a slow reader with 13- and 64-hypothesis occasions of different
+                                      sizes queued
+tb_dr_reader_stop, tb2_reader_stop    the reader stops for 20,000 cycles while three occasions run, with
+                                      a ring of 16 records in ``ff_scf_ue2``
+tb_dr_bank_hold, tb2_bank_hold        a first beat arrives with one bank owned and the other filling, a
+                                      hold is required
+tb_random_1, _2                       six random noise occasions with random T, 30% stalls, a random
+                                      reader, and some deadlines at a fit edge
+tb_random_vec_1, _2                   generator occasions with DCIs at 4 and 1 dB mixed with noise
+                                      occasions
+tb_random_retry_1, _2                 generator occasions with DCIs at 3 and 1 dB and noise occasions,
+                                      each with a random T from 0 to 8
+tb_random_abort                       six random noise occasions, each aborted with a probability of
+                                      one half at a random point from 4 to 3,000 cycles after its start
+tb_n128_random_start                  the stimulus of ``tb_n128`` from a random initial state
+tb_reset_stream_random_start          the stimulus of ``tb_dr_reset_stream`` from a random initial state
+tb_random_random_start                four random noise occasions from a random initial state
+tb_random_retry_random_start          random T with generator occasions from a random initial state
+tb_reset_prep, _attempt               reset during a prep or an attempt, then an access and a first beat
+                                      in the first cycle after a second reset
+tb2_reset_attempt                     the same during an attempt in ``ff_scf_ue2``
+tb_reset_fifo                         the same with the first reset during a record window read
+tb_reset_apb_in_flight                reset with an APB transfer in flight
+tb_quiesce_irq                        QUIESCE holds an armed occasion, STATUS value, and each interrupt
+                                      source and enable
+tb_occasion_wrap                      260 occasions, most with no hypothesis, past the 8-bit occasion
+                                      number
+====================================  ==================================================================
+
+The random initial state of the four ``random_start`` tests is that of ``ff_scf_ue``.
+
+Flip retries
+~~~~~~~~~~~~
+
+Each flip test runs one occasion that reaches a corner of the flip search, and the tests without a
+deadline edge follow it with a noise occasion of random candidates at T = 8. The occasion comes from
+a directed case of the generator or, for the tests without vector files, from the testbench's own
+search, which encodes DCIs itself, sends them through AWGN and keeps the first draw whose model
+outcome shows the case. The case, or RETRIES_CUT in the ``_cut`` tests, must then show in the
+design's own records and attempts.
+
+====================================  ==================================================================
+Test                                  What it checks
+====================================  ==================================================================
+tb_flip_crc                           a retry whose flipped bit is a CRC bit passes under the RNTI sent
+tb_flip_last_fits                     the retry that flips the last information or CRC bit passes, with
+                                      T and DEADLINE set from the model's schedule so that it is the
+                                      last retry that fits
+tb_flip_last_cut                      the same occasion with DEADLINE one cycle less ends RETRIES_CUT
+tb_flip_crc_fits, _cut                the same deadline edge with a CRC-bit flip found by the search
+tb_mask_empty_first                   the first attempt stops on an empty RNTI mask before the last bit
+tb_mask_empty_retry                   a retry stops on an empty RNTI mask before the last bit
+tb_search_mask_empty                  the same case found by the search
+tb_short_list                         FAILED with fewer than T retries because the first attempt stopped
+                                      early, so the flip list is short
+tb_search_short_list                  the same case found by the search
+====================================  ==================================================================
+
+Aborts
+~~~~~~
+
+The tests that aim ta at a phase write ABORT so that ta falls in that phase of a noise occasion of
+eight hypotheses at T = 8. The cycle comes from the model's schedule, which holds whatever the reader
+does because the reorder buffer cannot fill, and the occasions behind the aborted one must decode as
+usual. After the run the monitor must show that the abort took effect in that phase.
+
+====================================  ==================================================================
+Test                                  What it checks
+====================================  ==================================================================
+tb_abort_prep                         ta during the prep of hypothesis 0
+tb_abort_attempt                      ta in the middle of a first attempt
+tb_abort_retry                        ta in the middle of a retry
+tb_abort_filling                      ta in a first attempt while the next occasion of 96 CCEs streams
+                                      into the other bank with 85% of its beats stalled
+tb_abort_verdict_end                  ta in the cycle after an attempt that ends its hypothesis, whose
+                                      record is kept
+tb_abort_verdict_retry                ta in the cycle after a failed attempt that leads to a retry, so
+                                      the hypothesis is ABORTED
+tb_abort_attempt_end                  ta in the last cycle of an attempt, which ends without a verdict
+tb_abort_released                     ta after the bank release, during an attempt, with the next
+                                      occasion full and the one after it streaming into the released
+                                      bank. Nothing is released, STATUS shows that bank still filling,
+                                      its occasion decodes, and every record written from ta on is
+                                      ABORTED
+tb2_abort_released                    the same in ``ff_scf_ue2``
+tb2_abort_core0, tb2_abort_core1      ta in the middle of an attempt on core 0 or on core 1
+tb2_abort_prep                        ta during a prep on two cores
+tb_abort_last_record                  ABORT in the cycle of the occasion's last record is accepted and
+                                      has no effect
+tb_abort_not_running                  ABORT before any occasion, of a later occasion and of a finished
+                                      one sets ABORT_IGNORED
+tb_abort_start_cycle                  ABORT in the start cycle of its occasion, reached by holding the
+                                      last beat back, is ignored
+tb_abort_after_reset                  ABORT with its access phase in the first cycle after reset is
+                                      taken with no wait state and ignored
+tb_quiesce_abort                      ABORT during a retry, with QUIESCE written in the cycle the abort
+                                      takes effect. IDLE must not rise before the aborted occasion has
+                                      finished and its records have left the reorder buffer, and the next
+                                      armed occasion waits for QUIESCE to clear
+====================================  ==================================================================
+
+Dual-core build
+~~~~~~~~~~~~~~~
+
+====================================  ==================================================================
+Test                                  What it checks
+====================================  ==================================================================
+tb2_out_of_order                      N = 512 hypotheses that pass, each followed by a short N = 128 one
+                                      on noise, the second occasion at T = 4. Records must be written out
+                                      of hypothesis order, with attempts on both cores
+tb2_retries                           generator occasions at 2 dB with T = 8 against the model and the
+                                      Python decoder, with a retry on each core
+tb2_dr_ring_full                      a ring of four records kept full by a slow reader with response
+                                      latency of 20 to 600 cycles, found full and gone round twice
+tb2_ring_error                        SLVERR and DECERR, one with the next burst outstanding, one in the
+                                      cycle of a W1C of RING_ERROR, which must stay set with nothing
+                                      issued, and one in the cycle a burst is issued. Every failed record
+                                      is written again with the same data
+tb2_reset_bursts                      reset with bursts outstanding and the responder reset with the
+                                      block, later occasions decode, then a RING_WR read in the first
+                                      cycle after another reset
+tb2_reset_idle                        QUIESCE until STATUS.IDLE, with no burst outstanding and every
+                                      record answered, then a reset of the block alone with the responder
+                                      live
+tb2_quiesce                           responses held under QUIESCE, with no IDLE while bursts are
+                                      outstanding and no RECORD or OCC_DONE before RING_WR advances, then
+                                      an armed occasion that waits for QUIESCE to clear
+tb2_registers                         ID, BUILD, the record window unmapped, RING_WR read-only,
+                                      RING_SIZE bounds, RING_BASE low bits, RING_RD refusals, ring writes
+                                      refused while records are staged, outstanding or unread, and a ring
+                                      moved once empty
+tb2_random_1                          six random noise occasions, with attempts on both cores
+tb2_random_retry                      generator occasions at 2 dB and noise occasions, with random T
+tb2_random_axi_errors                 six random noise occasions with 5% of bursts answered SLVERR or DECERR,
+                                      the reader clearing RING_ERROR
+tb2_random_random_start               four random occasions with random T from a random initial state of
+                                      ``ff_scf_ue2``
+====================================  ==================================================================
+
+Duplicate check
+~~~~~~~~~~~~~~~
+
+Each duplicate test runs in both builds, with the same seed and generator case.
+
+====================================  ==================================================================
+Test                                  What it checks
+====================================  ==================================================================
+tb_dup_levels, tb2_dup_levels         one DCI at L = 16 found again at L = 8 on its first eight CCEs,
+                                      exactly one DUPLICATE
+tb_dup_disjoint, tb2_dup_disjoint     one payload and RNTI on adjacent CCE ranges at L = 8 and 16, both
+                                      FOUND
+tb_dup_other_rnti                     one payload at L = 8 and 16 from CCE 0 under two RNTIs, both FOUND
+tb2_dup_other_rnti                    the same in ``ff_scf_ue2``
+tb_dup_full, tb2_dup_full             19 DCIs found, so that after 16 entries the later FOUND records
+                                      pass unchecked, one that would be a DUPLICATE included
+====================================  ==================================================================
+
+Registers
+~~~~~~~~~
+
+====================================  ==================================================================
+Test                                  What it checks
+====================================  ==================================================================
+regs_map_s1, _s2                      reset values, every bit of the working set, RETRIES and SIZE
+                                      bounds, HYP_COUNT
+regs_arm_s1                           refusals, an ABORT that names no occasion, QUIESCE, 64 invalid
+                                      hypotheses, writes in the occasion start cycle
+regs_w1c_s1                           W1C with events around the clearing write, irq_o timing, RECORD
+                                      and OCC_DONE
+regs_stream_s1                        TREADY each cycle, reset, stray beats, partial and overflow edges,
+                                      held first beats
+regs_window_s1                        empty window, invalid records, rereads, deadline 0, a deadline
+                                      inside the first prep
+regs_reset_s1, _s2                    reset during a stream, a full FIFO, a held beat, a window wait and a
+                                      register write
+regs_random_start_s1                  the register and record window checks from a random initial state
+                                      of ``ff_scf_ue``
+regs_wrap_s1                          260 arms and occasions with deadline 0, records read back exactly
+====================================  ==================================================================
+
+Measured targets
+~~~~~~~~~~~~~~~~
+
+The latency of an attempt counts the cycles from its input being ready to its last cycle, both
+included. The input of a first attempt is ready in the cycle after the last cycle of its prep, and
+that of a retry in the cycle after the last cycle of the attempt before it. The testbench takes both
+ends from the monitor, and the figure is the largest latency over every N = 512 attempt of the test,
+retries included. Each measurement test prints its figures on lines starting with ``measured:`` and
+fails when one misses its target.
+
+=====================================  ================  ===========================================
+Figure                                 Target            Tests
+=====================================  ================  ===========================================
+largest N = 512 attempt latency,       1,200 cycles      ``tb_measure``, ``tb2_measure``
+T = 0
+largest N = 512 attempt latency,       1,200 cycles      ``tb_measure_retry``, ``tb2_measure_retry``,
+T = 8, every attempt failing                             ``tb_measure_retry_one_rnti``
+64-hypothesis N = 512 occasion at      78,000 cycles     ``tb_measure``
+T = 0, K = 164, start to last record
+written, ``ff_scf_ue``
+the same, ``ff_scf_ue2``               40,000 cycles     ``tb2_measure``
+noise-only mean attempt length over    0.60              ``model_stats``
+L_full, T = 0
+=====================================  ================  ===========================================
+
+``tb_measure`` and ``tb2_measure`` decode clean codewords at L = 8 for A = 12 to 140 in steps of 8,
+then one occasion of 64 hypotheses at T = 0 and A = 140. ``tb_measure_retry`` and
+``tb2_measure_retry`` run the generator's ``rnti_absent`` case, eight hypotheses at L = 8 and A = 140
+whose DCIs are sent under RNTIs outside the table, so every attempt fails. Both input sets stay busy
+and the next hypothesis is prepped during each first attempt, so a retry can wait for a whole attempt
+of the other set, and the test fails when an attempt passes or when no such prep occurs.
+``tb_measure_retry_one_rnti`` builds a similar occasion from a clean codeword and a single table entry
+one RNTI bit away, in the bit of the CRC bit decided last. The BLER targets are measured on the
+Python decoder by ``make bler``.
+
+Limits of the checks
+~~~~~~~~~~~~~~~~~~~~
+
+Some checks are weaker than their names. The vector of ``tb_flip_last_fits`` and
+``tb_flip_last_cut`` is not found by noise. The generator edits the LLRs of a clean codeword until
+the last decision is among the eight least reliable and counts the DCI as sent under the RNTI whose
+codeword differs from the first attempt's decisions in that bit only. The succeeding CRC-bit flips
+that the generator and the search find are on CRC bits 8 to 23. After a reset the top-level tests
+check only the occasions that begin later, since the others lose their records. ``tb_regs`` predicts
+no record of a hypothesis that reaches an attempt, and it runs ``ff_scf_ue`` only.
+
+The memory responder checks that no burst is issued against the ring writer's rules, but not that a
+burst is issued as soon as they allow, and it takes a RING_WR read that lags the OKAY responses by a
+cycle. Both are checked exactly in the ``ring_wr`` tests and by the proof of ``ff_ring_wr``. The
+top-level model takes the retire cycles from the design, so the timing of the duplicate check and
+the sinks is checked in the ``dup``, ``dci_out`` and ``ring_wr`` tests, not by the top-level
+scoreboard.
+
+Every top-level abort test aborts noise occasions, so no passing verdict meets an abort there.
+``hyp_sched_abort`` covers that case in the unit test of the scheduler. A test that draws its own T
+(``+RANDOM_T``) drops the generator's outcome of its vector occasions and compares them with the
+reference model alone. The measurement tests use L = 8 only, and ``model_stats`` measures the same
+latency on the model for a mix of L = 4, 8 and 16. Because ``model_stats`` is marked xfail for its
+noise ratio, a miss of its other figures would also count only as an expected failure.
 
 Running
 -------
 
-==================  ==================================================================================
-Target              What it does
-==================  ==================================================================================
-``make lint``       Verilator ``-Wall`` with ``lint/verilator.vlt`` and slang ``-Werror`` on the ue build
-``make test``       the register header check, then every test of ``TEST_LIST`` (``dv/tests.list``)
-``make elab``       the synthesis front end on the whole design; any warning fails
-``make synth``      synthesis and timing of ``ff_scf_ue`` and ``ff_sc_core`` at the slow corner
-``make coverage``   the same tests under Verilator, then the line and branch coverage gate (see Coverage)
-``make mutants``    the mutants of ``UNITS`` from ``dv/mutants.tsv`` against their catching tests
-``make bler``       the full BLER sweep of the fixed-point against the double-precision decoder
-==================  ==================================================================================
+==========================  ==========================================================================
+Target                      What it does
+==========================  ==========================================================================
+``make lint``               Verilator ``-Wall`` with ``lint/verilator.vlt`` and slang ``-Werror`` on
+                            ``ff_scf_ue`` and ``ff_scf_ue2``
+``make test``               the register header check, the generator's self-checks and short BLER
+                            run, then every test of ``TEST_LIST`` (``dv/tests.list``)
+``make elab``               synthesis lint of both builds, which fails on a latch, a combinational
+                            loop, an undriven or multiply driven net, or any warning
+``make synth``              synthesis and timing of ``ff_scf_ue``, ``ff_scf_ue2`` and ``ff_sc_core`` at
+                            the ASAP7 slow corner and 480 MHz
+``make formal``             the SymbiYosys proofs (see Formal proofs)
+``make coverage``           the same tests under Verilator, then the line and branch coverage gate
+                            (see Coverage)
+``make mutants``            the mutants of ``UNITS`` from ``dv/mutants.tsv`` against their catching tests
+``make mutant-proofs``      the equivalence proofs of the surviving mutants (see Mutants)
+``make bler``               the full BLER sweep of the fixed-point against the double-precision decoder
+``make format-check``       the Verible format check of the RTL and the testbenches
+==========================  ==========================================================================
 
-``make test TEST_LIST=dv/tb/tests.list TEST_FILTER=tb_smoke`` runs one top-level test. A test passes
-when the simulator exits with 0 and prints ``TEST PASSED``, and a time-out fails it. A test marked
-``xfail`` is reported as an expected failure. Test folders are under ``build/test``. The first
+``make test TEST_LIST=dv/tb/tests_ue2.list TEST_FILTER=tb2_smoke`` runs one top-level test. A test
+passes when the simulator exits with 0 and prints ``TEST PASSED``, and a time-out fails it. A test
+marked ``xfail`` is reported as an expected failure. Test folders are under ``build/test``. The first
 ``make test`` builds ``build/venv`` with py3gpp and NumPy for the generators.
+
+``.ci/run`` installs the packages that the flow needs, checks that the open tools are present, and
+runs ``make lint test elab`` with ``-k`` into ``build/ci.log``. It then runs ``make formal``,
+``make coverage`` with a test time-out of 600 seconds, ``make mutants`` for every unit of
+``MUTANT_UNITS`` and ``make mutant-proofs``. It fails when any of them fails or when the log holds no
+test summary line. ``make synth``, ``make bler`` and ``make format-check`` are not run in CI.
 
 Coverage
 --------
@@ -216,12 +626,14 @@ File                   Lines         Reason
 Mutants
 -------
 
-Thirty one-line faults were drawn once across the units, half in control logic, and stand in
-``dv/mutants.tsv`` with the test that must catch each. ``make mutants`` applies each to a copy of the
-RTL and runs that test, and CI runs all of them. 27 are killed. ``m029`` (a cast width in ``ff_crc``)
-is proved equal to the design by ``make mutant-proofs``. Two are waived with the reason in the table:
-``m025`` rewrites a flip enable that the core overwrites before any use, and ``m022`` sits on a branch
-that only a dual-core configuration reaches.
+Thirty one-line faults were drawn once across the units, half of them in control logic. Six left the
+table when their lines were rewritten (``m004``, ``m005``, ``m009``, ``m010``, ``m019`` and ``m022``), and
+a second draw added ten, so ``dv/mutants.tsv`` holds 34, each with the test that must catch it.
+``make mutants`` applies each to a copy of the RTL and runs that test, and CI runs all of them. Of
+these, 31 are killed, ``m038`` by the directed test ``hyp_sched_first_invalid``. ``make mutant-proofs`` proves
+``m029`` equal to the design with eqy and shows ``m037`` equal from reset with a SymbiYosys miter.
+``m025`` and ``m037`` are the two waivers, with their reasons in the table. ``make mutants-draw`` adds
+the rows of a further draw and never changes the existing ones.
 
 Formal proofs
 -------------
@@ -340,15 +752,13 @@ seconds. The logs are in ``build/formal``, with any counterexample under
 Not yet covered
 ---------------
 
-- Flip retries: the scheduler issues retry 0 only, RETRIES_CUT is never produced, and the core's
-  flip injection is tested for retry 1 in ``sc_core`` alone.
-- Abort: ABORT only sets ERR.ABORT_IGNORED, and no test aborts an occasion.
-- Duplicate suppression: not built, and no vector places one DCI at two levels.
-- The dual-core build, the ring writer and the AXI4 memory responder do not exist yet.
-- Formal proofs: there is no SymbiYosys target.
 - Cover points: the test plan has none, so ``make coverage`` gates line and branch points only.
-- The BLER figures come from the Python fixed-point decoder in ``bler.py``, which mirrors the
-  specification. ``make test`` runs the generator's self-checks and a short BLER run with limits
-  widened by 0.3 dB, and ``make bler`` runs the full sweep. The RTL itself is tied to that decoder only
-  through the per-record comparison of the vector tests.
-
+- A flip on CRC bits 0 to 7 that succeeds is not exercised at the top level. The model and decoder
+  checks cover parity stops at those bits.
+- Layout, gate-level simulation of the synthesized netlist and equivalence checking of a netlist
+  against the RTL have not been run, and there is no ``make pnr`` target.
+- ``m025`` has no proof. eqy on the whole core did not finish, and no proof from reset was run.
+- The BLER figures come from the Python fixed-point decoder in ``bler.py``, not from the RTL. The RTL
+  is tied to that decoder through the reference model, against which ``py_model_trace_s1`` and
+  ``py_model_trace_s2`` check the decoder bit for bit, and through the per-record comparison of the
+  vector tests.

@@ -55,21 +55,6 @@ function automatic void plan_out_of_order(inout tb_occasion plan[$]);
   plan[1].set.retries = 4;
 endfunction
 
-// the record window's offsets are unmapped here, so only PSLVERR and zero data are checked
-task automatic unmapped_read(input logic [11:0] addr);
-  logic [31:0] rdata;
-  logic error;
-  int unsigned waits;
-  while (reg_busy) @(posedge clk);
-  reg_busy = 1'b1;
-  apb.access(1'b0, addr, 32'h0, 4'h0, rdata, error, waits);
-  reg_busy = 1'b0;
-  if (error !== 1'b1 || rdata !== 32'h0) begin
-    fail($sformatf("read of unmapped 0x%03h: PSLVERR %0d, data %08h", addr, error, rdata));
-  end
-  $display("read of unmapped 0x%03h took %0d wait states", addr, waits);
-endtask
-
 // registers of the ring, the record window unmapped, and the ring writes refused while records
 // are staged, outstanding or unread
 task automatic test_registers_ue2();
@@ -82,8 +67,8 @@ task automatic test_registers_ue2();
   reg_check(RegId, 32'hFFFF_FFFF, IdValue, "ID");
   reg_check(RegBuild, 32'hFFFF_FFFF, 32'h0208_0006, "BUILD");
   reg_check(RegStatus, 32'h003F_0007, 32'h0, "STATUS");
-  unmapped_read(RegRecord);
-  unmapped_read(RegRecord + 12'h1C);
+  reg_read(RegRecord, data, 1'b1);
+  reg_read(RegRecord + 12'h1C, data, 1'b1);
   reg_write(RegRingWr, 32'h0, 1'b1);
   reg_write(RegRingSize, 32'd1, 1'b1);
   reg_write(RegRingSize, 32'd13, 1'b1);
@@ -264,8 +249,9 @@ task automatic wait_bursts(input longint unsigned count);
   while (mem.aw_accepted < count) @(posedge clk);
 endtask
 
-// SLVERR and DECERR, one of them with the next burst outstanding, and one answered in the access
-// cycle of a W1C of RING_ERROR, which must leave the flag set and the writer halted
+// SLVERR and DECERR, one of them with the next burst outstanding, one answered in the access
+// cycle of a W1C of RING_ERROR, which must leave the flag set and the writer halted, and one
+// answered in the cycle in which the next burst is issued
 task automatic test_ring_error();
   tb_occasion plan[$];
   longint unsigned number;
@@ -322,8 +308,32 @@ task automatic test_ring_error();
       reader_on = 1'b1;
     end
   join
+
+  // an error answered in the cycle a burst is issued: INVALID records arrive faster than bursts
+  // leave, and with no response latency each response lands in the issue cycle of the next burst
+  begin
+    tb_occasion  occ;
+    int unsigned base;
+    occ = new();
+    occ.noise(4);
+    occ.enable_rntis(1);
+    occ.set.size[0] = '{valid: 1'b1, a: 8'd40};
+    for (int c = 0; c < 24; c++)
+    occ.set.cand[c] = '{level: 5'd3, start_cce: 7'd0, size_mask: 4'b0001};
+    mem.b_latency_min = 0;
+    mem.b_latency_max = 0;
+    base = scoreboard.records_read;
+    fork
+      run_plan('{occ}, base + occ.hyps());
+      begin
+        wait_bursts(mem.aw_accepted + 6);
+        mem.inject_error(0, 2'b10);
+      end
+    join
+  end
   if (mem.stale_responses == 0) fail("no response came after an error for an outstanding burst");
   if (mem.rewrites_checked < 3) fail("fewer than three records were written again");
+  if (mem.issues_at_error == 0) fail("no burst was issued in the cycle of an error response");
 endtask
 
 // a RING_WR read whose access phase is the first cycle after a reset of the block, with the first

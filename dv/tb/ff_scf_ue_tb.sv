@@ -161,6 +161,11 @@ module ff_scf_ue_tb;
   event        reg_start;
   event        reg_done;
 
+  // the record window takes one wait state, and is unmapped in the ring build
+  function automatic bit in_window(logic [11:0] addr);
+    return TbCfg.sink == SinkFifo && addr >= RegRecord && addr < RegRecord + 12'(4 * RecordWords);
+  endfunction
+
   initial begin
     reg_busy = 1'b0;
     forever begin
@@ -182,7 +187,7 @@ module ff_scf_ue_tb;
         if (!reg_write_cmd && error && rdata !== 32'h0) begin
           fail($sformatf("read 0x%03h with PSLVERR returned %08h", reg_addr, rdata));
         end
-        if (waits != (!reg_write_cmd && reg_addr >= RegRecord && reg_addr < RegRecord + 32)) begin
+        if (waits != (!reg_write_cmd && in_window(reg_addr))) begin
           fail($sformatf("access to 0x%03h took %0d wait states", reg_addr, waits));
         end
       end
@@ -376,6 +381,9 @@ module ff_scf_ue_tb;
   int unsigned     max_read_gap;
   bit              stopped;
 
+  // every record read, for the scenario checks at the end
+  ff_record_t      records_seen [$];
+
   // one record from the sink in the build's own way, checked in read order
   task automatic read_record(output bit done);
     record_bits_t bits;
@@ -384,8 +392,48 @@ module ff_scf_ue_tb;
 `else
     read_window(bits, done);
 `endif
-    if (done) scoreboard.check_record(bits);
+    if (!done) return;
+    scoreboard.check_record(bits);
+    records_seen.push_back(ff_record_t'(bits));
   endtask
+
+  function automatic int unsigned count_status(status_e status);
+    int unsigned count;
+    count = 0;
+    foreach (records_seen[i]) count += records_seen[i].status == status;
+    return count;
+  endfunction
+
+  // pairs of FOUND records of one occasion with the same size index and payload
+  function automatic int unsigned count_same_payload();
+    int unsigned count;
+    count = 0;
+    foreach (records_seen[i]) begin
+      if (records_seen[i].status != StatusFound) continue;
+      for (int j = i - 1; j >= 0 && records_seen[j].occasion == records_seen[i].occasion; j--) begin
+        if (records_seen[j].status == StatusFound && records_seen[j].size_idx == records_seen[i].size_idx &&
+            records_seen[j].payload == records_seen[i].payload)
+          count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // what the scenario asked to see in the records
+  function automatic void check_expected_records();
+    int unsigned want;
+    int unsigned unchecked;
+    unchecked = 0;
+    foreach (records_seen[i])
+    unchecked += records_seen[i].status == StatusFound && records_seen[i].unchecked;
+    if ($value$plusargs("EXPECT_DUPLICATE=%d", want) && count_status(StatusDuplicate) != want) begin
+      fail($sformatf("%0d DUPLICATE records, expected %0d", count_status(StatusDuplicate), want));
+    end
+    if ($test$plusargs("EXPECT_SAME_PAYLOAD") && count_same_payload() == 0) begin
+      fail("no two FOUND records of one occasion carry the same payload");
+    end
+    if ($test$plusargs("EXPECT_UNCHECKED") && unchecked == 0) fail("no unchecked FOUND record");
+  endfunction
 
   task automatic records_waiting(output int unsigned count);
 `ifdef FF_TB_UE2
@@ -627,6 +675,7 @@ module ff_scf_ue_tb;
     if ($test$plusargs("EXPECT_FIRST_PARITY") && scoreboard.stop_first_crc == 0) begin
       fail("no attempt stopped on the parity of the first CRC bit");
     end
+    check_expected_records();
     if (errors == 0 && scoreboard.errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors + scoreboard.errors);
     $finish;

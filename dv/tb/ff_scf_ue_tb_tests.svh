@@ -1018,6 +1018,17 @@ task automatic test_flip_deadline();
   else if (scoreboard.retries_cut == cut_before) fail("the last retry was not cut");
 endtask
 
+// cycles from the bank release to ta in phase released, enough for the next occasion but one to
+// take the released bank
+localparam int ReleasedMargin = 40;
+
+// the cycle in which the last hypothesis leaves the prep stage
+function automatic int bank_release_cycle(ff_model_occasion m);
+  ff_model_hyp last;
+  last = m.hyps[m.hyps.size()-1];
+  return last.prep_start + int'(prep_cycles(LevelWidth'(last.level))) - 1;
+endfunction
+
 // every phase of an abort names one occasion cycle for ta, from the model's schedule
 function automatic int abort_cycle(string phase, ff_model_occasion m);
   case (phase)
@@ -1053,6 +1064,24 @@ function automatic int abort_cycle(string phase, ff_model_occasion m);
           if (phase == "attempt_end") return at.last_cycle;
         end
       end
+    end
+    "released": begin
+      int release_cycle;
+      int best;
+      release_cycle = bank_release_cycle(m);
+      best = -1;
+      foreach (m.hyps[i]) begin
+        foreach (m.hyps[i].attempts[j]) begin
+          ff_model_attempt at;
+          int middle;
+          at = m.hyps[i].attempts[j];
+          middle = at.start_cycle + at.length / 2;
+          if (at.start_cycle < 0 || at.length < 12 || middle < release_cycle + ReleasedMargin)
+            continue;
+          if (best < 0 || middle < best) best = middle;
+        end
+      end
+      if (best >= 0) return best;
     end
     default: ;
   endcase
@@ -1096,7 +1125,7 @@ task automatic test_abort();
   for (int i = 0; i < 2; i++) begin
     tb_occasion occ;
     occ = new();
-    occ.noise(phase == "filling" && i == 0 ? NumCce : 24);
+    occ.noise(phase == "filling" && i == 0 || phase == "released" && i == 1 ? NumCce : 24);
     occ.random_set(24, 8, 0);
     plan.push_back(occ);
   end
@@ -1107,18 +1136,79 @@ task automatic test_abort();
       source.send(plan[0]);
       if (phase == "filling") source.stall_percent = 85;
       source.send(plan[1]);
-      source.stall_percent = 0;
+      source.stall_percent = phase == "released" ? 85 : 0;
       source.send(plan[2]);
+      source.stall_percent = 0;
     end
     begin
       wait_start(monitor.starts.size(), start);
       abort_at(first.number, start + longint'(x) - AbortLatency);
+      if (phase == "released") check_released_bank(plan[2]);
     end
   join
   wait_records(plan_records(plan));
-  if (monitor.aborts.size() != aborts_before + 1) fail("the abort did not take effect");
+  if (monitor.aborts.size() != aborts_before + 1) begin
+    fail("the abort did not take effect");
+    return;
+  end
   check_abort_phase(phase, monitor.aborts[$].occ_index, monitor.aborts[$].cycle);
+  if (phase == "released") check_released_records(first, monitor.aborts[$].cycle);
 endtask
+
+// after ta the occasion that took the released bank still fills it
+task automatic check_released_bank(tb_occasion filling);
+  for (int i = 0; i < 2; i++) begin
+    logic [31:0] status;
+    logic [ 1:0] state;
+    reg_read(RegStatus, status);
+    state = filling.number % NumBanks ? status[7:6] : status[5:4];
+    if (state != BankFilling) begin
+      fail($sformatf(
+           "after the abort bank %0d of occasion %0d reads state %0d",
+           filling.number % NumBanks,
+           filling.number,
+           state
+           ));
+    end
+    if (status[31:24] != 8'(filling.number + 1)) begin
+      fail($sformatf("after the abort the next stream occasion reads %0d", status[31:24]));
+    end
+    if (filling.sent) fail("the occasion in the released bank closed before the check");
+    repeat (100) @(posedge clk);
+  end
+endtask
+
+// the abort came after the release, with the next occasion full and the one after it filling;
+// every record of the aborted occasion written from ta on is ABORTED, and since a FOUND or FAILED
+// record is written in the cycle after its completion cycle, every other one completes before ta
+function automatic void check_released_records(tb_occasion aborted, longint unsigned ta);
+  int unsigned seen;
+  int unsigned count;
+  if (!scoreboard.abort_after_release) fail("the abort took effect before the bank release");
+  if (scoreboard.abort_full != 1) begin
+    fail($sformatf("%0d full banks waiting in ta, expected 1", scoreboard.abort_full));
+  end
+  if (!scoreboard.abort_filling || scoreboard.abort_filling_number != 8'(aborted.number + 2)) begin
+    fail("the occasion after the next was not filling the released bank in ta");
+  end
+  seen  = 0;
+  count = 0;
+  foreach (records_seen[i]) begin
+    ff_record_t r;
+    bit consistent;
+    r = records_seen[i];
+    if (r.occasion != 8'(aborted.number)) continue;
+    seen++;
+    consistent = r.status == StatusAborted ? longint'(r.cycle) >= ta : longint'(r.cycle) < ta;
+    count += r.status == StatusAborted;
+    if (!consistent) fail($sformatf("ta in occasion cycle %0d: %s", ta, record_text(r)));
+  end
+  $display("occasion %0d: %0d records, %0d ABORTED", aborted.number, seen, count);
+  if (seen != aborted.hyps()) begin
+    fail($sformatf("%0d records of the aborted occasion, expected %0d", seen, aborted.hyps()));
+  end
+  if (count == 0) fail("no hypothesis of the aborted occasion was ABORTED");
+endfunction
 
 // what the design did in ta shows the phase, apart from the model
 function automatic void check_abort_phase(string phase, int unsigned occ_index,
@@ -1131,6 +1221,7 @@ function automatic void check_abort_phase(string phase, int unsigned occ_index,
       if (phase inside {"attempt", "filling", "attempt_end"} && monitor.attempts[i].retry == 0)
         hit = 1'b1;
       if (phase == "retry" && monitor.attempts[i].retry != 0) hit = 1'b1;
+      if (phase == "released") hit = 1'b1;
     end
     if (!monitor.attempts[i].aborted && monitor.attempts[i].stop + 1 == ta &&
         phase inside {"verdict_end", "verdict_retry"})

@@ -47,7 +47,7 @@ module ff_tb_axi_mem
   bit                                 b_hold;
   longint unsigned                    hold_number;
   longint unsigned                    hold_until;
-  logic            [             1:0] planned_resp      [longint unsigned];
+  logic            [             1:0] planned_resp       [longint unsigned];
 
   // the manager's reset, which differs from rst_ni when the responder stays live through it
   logic                               block_rst_n;
@@ -57,21 +57,23 @@ module ff_tb_axi_mem
   longint unsigned                    aw_accepted;
   longint unsigned                    issued;
   longint unsigned                    responded;
-  int unsigned                        resp_count        [    4];
+  int unsigned                        resp_count         [    4];
   int unsigned                        stale_responses;
   int unsigned                        max_outstanding;
   int unsigned                        coincident_clears;
   int unsigned                        rewrites_checked;
+  int unsigned                        issues_at_response;
+  int unsigned                        issues_at_error;
 
-  logic            [             7:0] memory            [logic              [AxiAddrWidth-1:0]];
+  logic            [             7:0] memory             [logic              [AxiAddrWidth-1:0]];
 
   // channel state
   logic                               aw_ready;
   logic                               w_ready;
   logic                               b_valid;
   logic            [             1:0] b_resp;
-  burst_t                             w_wait            [    $];
-  burst_t                             b_wait            [    $];
+  burst_t                             w_wait             [    $];
+  burst_t                             b_wait             [    $];
   bit                                 aw_pending;
   bit                                 w_pending;
   ff_axi_req_t                        held;
@@ -87,10 +89,10 @@ module ff_tb_axi_mem
   bit                                 ring_error;
   longint unsigned                    last_error_cycle;
   longint unsigned                    stale_left;
-  stamped_t                           rd_writes         [    $];
-  longint unsigned                    error_clears      [    $];
-  stamped_t                           wr_history        [    $];
-  logic            [  RecordBits-1:0] rewrite_data      [ptr_t];
+  stamped_t                           rd_writes          [    $];
+  longint unsigned                    error_clears       [    $];
+  stamped_t                           wr_history         [    $];
+  logic            [  RecordBits-1:0] rewrite_data       [ptr_t];
 
   assign axi_rsp_o = '{
           aw_ready: aw_ready,
@@ -119,6 +121,8 @@ module ff_tb_axi_mem
     max_outstanding = 0;
     coincident_clears = 0;
     rewrites_checked = 0;
+    issues_at_response = 0;
+    issues_at_error = 0;
     ring_restart();
   end
 
@@ -310,6 +314,8 @@ module ff_tb_axi_mem
   endfunction
 
   // first cycle of AWVALID: the burst is issued and must follow the ring writer's rules
+  // a burst counts as outstanding up to and including the cycle of its write response, so a
+  // response in the issue cycle does not make room
   function automatic void issue(ff_axi_req_t req, bit b_fire);
     logic [AxiAddrWidth-1:0] expected;
     ptr_t held_records;
@@ -344,12 +350,14 @@ module ff_tb_axi_mem
            ring_rd
            ));
     end
-    if (outstanding() - int'(b_fire) >= CfgUe2.ring_outstanding) begin
+    if (outstanding() >= CfgUe2.ring_outstanding) begin
       fail($sformatf("burst issued with %0d outstanding", outstanding()));
     end
     if (w_wait.size() != 0) fail("burst issued before the W beats of the one before");
     if (ring_error) fail("burst issued while RING_ERROR is set");
     if (stale_left != 0) fail("burst issued while responses after an error are awaited");
+    if (b_fire) issues_at_response++;
+    if (b_fire && b_wait[0].resp[1] && stale_left == 0) issues_at_error++;
     issued++;
     issue_pointer = ring_issue;
     ring_issue++;

@@ -31,6 +31,12 @@ package ff_tb_pkg;
   localparam int unsigned ErrFifoEmpty = 6;
   localparam int unsigned ErrRing = 7;
 
+  // bank states of STATUS
+  localparam logic [1:0] BankFree = 2'd0;
+  localparam logic [1:0] BankFilling = 2'd1;
+  localparam logic [1:0] BankFull = 2'd2;
+  localparam logic [1:0] BankOwned = 2'd3;
+
   // found DCIs the duplicate check keeps per occasion
   localparam int unsigned DupEntries = 16;
 

@@ -15,12 +15,6 @@ int unsigned        ring_errors_seen;
 int unsigned        ring_full_seen;
 int unsigned        ring_wraps;
 
-// what the records read so far show, for the scenario checks at the end
-int unsigned        ring_status_count   [16];
-int unsigned        ring_unchecked;
-int unsigned        ring_same_payload;
-ff_record_t         ring_found          [ $];
-
 initial begin
   if (!$value$plusargs("RING_BASE=%h", ring_base)) ring_base = 32'h8000_4000;
   if (!$value$plusargs("RING_SIZE=%d", ring_log_size)) ring_log_size = 6;
@@ -31,9 +25,6 @@ initial begin
   ring_errors_seen = 0;
   ring_full_seen = 0;
   ring_wraps = 0;
-  ring_status_count = '{default: 0};
-  ring_unchecked = 0;
-  ring_same_payload = 0;
 end
 
 // the responder knows the manager's reset and sees the ring registers as software writes them
@@ -137,25 +128,11 @@ task automatic ring_read_record(output record_bits_t bits, output bit done);
   if (apb.aborted || epoch != reset_epoch || !rst_n) return;
   ring_rd++;
   if (ring_rd % ring_records() == 0) ring_wraps++;
-  ring_note(ff_record_t'(bits));
   done = 1'b1;
 endtask
 
-function automatic void ring_note(ff_record_t r);
-  ring_status_count[r.status]++;
-  if (r.status == StatusFound && r.unchecked) ring_unchecked++;
-  if (r.status != StatusFound) return;
-  if (ring_found.size() != 0 && ring_found[0].occasion != r.occasion) ring_found.delete();
-  foreach (ring_found[i]) begin
-    if (ring_found[i].size_idx == r.size_idx && ring_found[i].payload == r.payload)
-      ring_same_payload++;
-  end
-  ring_found.push_back(r);
-endfunction
-
 // nothing left in the ring or on the bus, and the scenario's own expectations
 task automatic ring_finish();
-  int unsigned want;
   int unsigned polls;
   polls = 0;
   while (mem.outstanding() != 0 && polls < 100_000) begin
@@ -175,6 +152,8 @@ task automatic ring_finish();
       mem.stale_responses, mem.rewrites_checked);
   $display("ring: %0d records, full %0d times, %0d wraps, at most %0d outstanding", ring_records(),
            ring_full_seen, ring_wraps, mem.max_outstanding);
+  $display("ring: %0d bursts issued in the cycle of a response, %0d of an error response",
+           mem.issues_at_response, mem.issues_at_error);
   if (mem.errors != 0) fail($sformatf("%0d AXI4 protocol errors", mem.errors));
 
   if ($test$plusargs("EXPECT_RING_FULL") && ring_full_seen == 0) fail("the ring was never full");
@@ -185,16 +164,6 @@ task automatic ring_finish();
       ) && (ring_errors_seen == 0 || mem.resp_count[2] + mem.resp_count[3] == 0)) begin
     fail("no error response was seen by software");
   end
-  if ($value$plusargs(
-          "EXPECT_DUPLICATE=%d", want
-      ) && ring_status_count[StatusDuplicate] != want) begin
-    fail($sformatf("%0d DUPLICATE records, expected %0d", ring_status_count[StatusDuplicate], want
-         ));
-  end
-  if ($test$plusargs("EXPECT_SAME_PAYLOAD") && ring_same_payload == 0) begin
-    fail("no two FOUND records of one occasion carry the same payload");
-  end
-  if ($test$plusargs("EXPECT_UNCHECKED") && ring_unchecked == 0) fail("no unchecked FOUND record");
   if ($test$plusargs("EXPECT_BOTH_CORES")) ring_expect_cores(0);
   if ($test$plusargs("EXPECT_RETRY_BOTH_CORES")) ring_expect_cores(1);
   if ($test$plusargs("EXPECT_OUT_OF_ORDER")) ring_expect_out_of_order();

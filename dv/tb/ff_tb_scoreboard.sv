@@ -38,47 +38,53 @@ module ff_tb_scoreboard
   ff_model_sched         sched;
 
   // accepted arms in order, with the cycle of the accepting edge
-  tb_occasion            armed             [       $];
-  longint unsigned       armed_cycle       [       $];
+  tb_occasion            armed                [       $];
+  longint unsigned       armed_cycle          [       $];
 
-  tb_started_t           started           [       $];
-  ff_record_t            expected          [       $];
+  tb_started_t           started              [       $];
+  ff_record_t            expected             [       $];
 
   // ERR events as the model and the stream give them, less what a W1C write cleared
   logic            [7:0] err_expected;
-  longint unsigned       err_event         [       8];
-  tb_abort_write_t       abort_writes      [       $];
+  longint unsigned       err_event            [       8];
+  tb_abort_write_t       abort_writes         [       $];
   bit                    abort_filling;
+
+  // the stream and the banks as they stood when the last abort took effect
+  int unsigned           abort_filling_number;
+  int unsigned           abort_full;
+  bit                    abort_after_release;
+  int unsigned           released_count;
 
   // record order across occasions
   int unsigned           read_occ;
   int unsigned           read_hyp;
   int unsigned           records_read;
   int unsigned           records_found;
-  int unsigned           status_count      [      16];
+  int unsigned           status_count         [      16];
 
   // attempt bookkeeping for the invariants, per core
-  bit                    attempt_open      [MaxCores];
-  longint unsigned       attempt_begin     [MaxCores];
+  bit                    attempt_open         [MaxCores];
+  longint unsigned       attempt_begin        [MaxCores];
   longint unsigned       attempt_stops;
   longint unsigned       attempt_aborts;
-  int                    last_retry        [  MaxHyp];
-  bit                    last_failed       [  MaxHyp];
+  int                    last_retry           [  MaxHyp];
+  bit                    last_failed          [  MaxHyp];
 
   // bank ownership as the intake rules give it, to check TREADY
-  bit                    bank_busy         [NumBanks];
-  longint unsigned       bank_free_from    [NumBanks];
+  bit                    bank_busy            [NumBanks];
+  longint unsigned       bank_free_from       [NumBanks];
   bit                    held;
   bit                    held_bank;
   int unsigned           holds;
   longint unsigned       quiet_until;
 
   // the duplicate rule applied to the records in read order, apart from the model
-  ff_record_t            dup_table         [       $];
+  ff_record_t            dup_table            [       $];
   bit                    dup_have_previous;
   logic            [7:0] dup_previous;
 
-  int unsigned           lengths           [int];
+  int unsigned           lengths              [int];
   bit                    start_reported;
 
   initial begin
@@ -101,6 +107,7 @@ module ff_tb_scoreboard
     attempt_stops = 0;
     attempt_aborts = 0;
     start_reported = 1'b0;
+    released_count = 0;
   end
 
   function automatic void fail(string message);
@@ -223,14 +230,22 @@ module ff_tb_scoreboard
       quiesce_cycle = cycle;
     end
 
-    if (mon_i.sched.occ_abort) abort_filling = intake.filling;
+    if (mon_i.sched.occ_abort) begin
+      abort_filling = intake.filling;
+      abort_filling_number = intake.filling ? intake.current.number : 0;
+      abort_full = intake.closed.size();
+      abort_after_release = started.size() != 0 && released_count == started.size();
+    end
     sched.step(mon_i.sched.retire);
     ev = sched.ev;
     compare_events(ev);
     for (int c = 0; c < int'(NumCores); c++) collect(c, mon_i.core[c]);
     if (ev.retire) expected.push_back(ev.retired);
 
-    if (ev.bank_release && started.size() != 0) release_bank(started[$].model.number[0]);
+    if (ev.bank_release && started.size() != 0) begin
+      release_bank(started[$].model.number[0]);
+      released_count = started.size();
+    end
     check_ready();
 
     // stream beat of this cycle

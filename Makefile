@@ -179,4 +179,4 @@ clean:
 	rm -rf $(BUILD)
 
 print-%:
-	@echo $($*)
+	@printf '%s\n' '$($*)'

@@ -28,7 +28,6 @@ module ff_dispatch
     output logic                                           mark_o,
     output logic            [  SeqWidth-1:0]               mark_seq_o,
     output logic            [  HypWidth-1:0]               mark_hyp_o,
-    output logic                                           end_o,
     output logic            [  HypWidth-1:0]               end_hyp_o
 );
 
@@ -222,7 +221,6 @@ module ff_dispatch
   assign mark_o     = mark_q;
   assign mark_seq_o = mark_seq_q;
   assign mark_hyp_o = mark_hyp_q;
-  assign end_o      = cut;
   assign end_hyp_o  = hyp_q[take];
 
 `ifndef SYNTHESIS

@@ -82,7 +82,6 @@ module ff_hyp_sched
   logic       [      MaxCores-1:0]                             mark;
   logic       [      MaxCores-1:0][SeqWidth-1:0]               mark_seq;
   logic       [      MaxCores-1:0][HypWidth-1:0]               mark_hyp;
-  logic       [      MaxCores-1:0]                             dispatch_end;
   logic       [      MaxCores-1:0][HypWidth-1:0]               dispatch_end_hyp;
 
   // hypothesis iteration
@@ -421,7 +420,6 @@ module ff_hyp_sched
           .mark_o         (mark[c]),
           .mark_seq_o     (mark_seq[c]),
           .mark_hyp_o     (mark_hyp[c]),
-          .end_o          (dispatch_end[c]),
           .end_hyp_o      (dispatch_end_hyp[c])
       );
 
@@ -442,7 +440,6 @@ module ff_hyp_sched
       assign mark[c]             = 1'b0;
       assign mark_seq[c]         = '0;
       assign mark_hyp[c]         = '0;
-      assign dispatch_end[c]     = 1'b0;
       assign dispatch_end_hyp[c] = '0;
     end
   end
@@ -496,7 +493,7 @@ module ff_hyp_sched
       mon_o.record_hyp   = hyp_q;
     end
     for (int c = MaxCores - 1; c >= 0; c--) begin
-      if (dispatch_end[c]) begin
+      if (result_done[c]) begin
         mon_o.record_write = 1'b1;
         mon_o.record_hyp   = dispatch_end_hyp[c];
       end

@@ -84,15 +84,15 @@ file. The ring configuration and status run between ``ff_csr`` and ``ff_dci_out`
 ``ff_ring_cfg_t`` and ``ff_ring_status_t``. STATUS.IDLE is QUIESCE AND the scheduler's drained flag
 AND NOT the sink's busy flag, which covers the duplicate check, staged records and outstanding bursts.
 
-The body ends with the assertions that belong to the ports: TREADY, PREADY and ``irq_o`` low in
-reset, PREADY only in an access phase and PSLVERR only with PREADY. In the ring build, AWVALID and
-WVALID are checked low in reset and in the first cycle after it (a flop that sets one edge after
-reset marks that cycle), BREADY high out of reset, AW and W held with a stable payload until ready,
-and two counters track W beats against AW handshakes and bursts against responses, so that a W beat
-never comes before its burst, a burst is not issued before the W beats of the previous one have all
-been accepted, and no more than ``ring_outstanding`` bursts await a response. A further check holds
-``(RING_WR - RING_RD) mod 65536`` at or under ``2^RING_SIZE``. In the FIFO build the AXI4 request and
-the ring status must stay zero.
+The body ends with the assertions that belong to the ports: TREADY, PREADY and ``irq_o`` low in reset,
+PREADY only in an access phase and PSLVERR only with PREADY. In the ring build, AWVALID and WVALID are
+checked low in reset and in the first cycle after it (a flop that sets one edge after reset marks that
+cycle), BREADY low in reset and in that cycle and high after it, AW and W held with a stable payload
+until ready, and two counters track W beats against AW handshakes and bursts against responses, so
+that a W beat never comes before its burst, a burst is not issued before the W beats of the previous
+one have all been accepted, and no more than ``ring_outstanding`` bursts await a response. A further
+check holds ``(RING_WR - RING_RD) mod 65536`` at or under ``2^RING_SIZE``. In the FIFO build the AXI4
+request and the ring status must stay zero.
 
 ff_csr
 ------
@@ -515,16 +515,18 @@ in the same cycle in which RING_WR shows the new value. The register file return
 ``ring_cfg_i.halt``, and the writer issues again once that bit is clear and ``stale_q`` is zero, from
 the head, which holds the failed record.
 
-BREADY is driven from ``rst_ni`` so that it is high from the first cycle after reset and low while
-the reset is asserted. The staging count is zero in that first cycle, so AWVALID and WVALID stay low
-without a gate of their own. Reset drops the staged records and the outstanding bursts, which is safe
-only because the subordinate is reset with the block or the block was idle.
+BREADY comes from a flop that the reset clears and every later edge sets, to keep the reset net off
+the output port. It is low in the first cycle after reset and high from the second. No write response
+can be due in that first cycle, because the subordinate is reset with the block or no burst was
+outstanding. The staging count is zero in that first cycle, so AWVALID and WVALID stay low without a
+gate of their own. Reset drops the staged records and the outstanding bursts, which is safe only
+because the subordinate is reset with the block or the block was idle.
 
 The assertions at the end of the module cover the AXI4 handshakes (AWVALID and WVALID held with a
-stable payload, no W beat together with AWVALID, WLAST on beat 3 only, BREADY high), the limits
-(two staged records, ``Cfg.ring_outstanding`` bursts, no response without an outstanding burst) and
-the pointers (I minus RING_WR equals ``issued_q``, RING_WR and I never more than 2^RING_SIZE records
-ahead of RING_RD, no issue while halted).
+stable payload, no W beat together with AWVALID, WLAST on beat 3 only, BREADY low in reset and in the
+first cycle after it and high later), the limits (two staged records, ``Cfg.ring_outstanding`` bursts,
+no response without an outstanding burst) and the pointers (I minus RING_WR equals ``issued_q``,
+RING_WR and I never more than 2^RING_SIZE records ahead of RING_RD, no issue while halted).
 
 The latest path of the sink starts at the RING_BASE and RING_SIZE registers of ``ff_csr`` and runs
 through the mask and the slot addition to AWADDR. The B channel reaches the register file through two

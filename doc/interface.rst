@@ -635,7 +635,7 @@ AWPROT       0
 WDATA        beat b carries record words 2b (bits 31:0) and 2b + 1 (bits 63:32)
 WSTRB        all ones
 WLAST        on beat 3
-BREADY       high whenever the block is out of reset
+BREADY       high from the second cycle after reset (see Reset in the dual-core build)
 ===========  ===============================================================================
 
 AWVALID stays high until AWREADY. The W beats of a burst are presented from the cycle after its AW
@@ -664,7 +664,9 @@ Reset in the dual-core build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Reset drops every staged record and every outstanding burst, and sets RING_WR, RING_RD and I to zero.
-AWVALID and WVALID are low while ``rst_ni`` is low and in the first cycle after it rises. The AXI4
+AWVALID, WVALID and BREADY are low while ``rst_ni`` is low and in the first cycle after it rises.
+BREADY is registered. It rises at the first rising edge of ``clk_i`` at which ``rst_ni`` is high, so it
+is high from the second cycle after ``rst_ni`` rises and stays high until the next reset. The AXI4
 subordinate must be reset together with the block, as AXI4 requires. A reset of the block alone, with
 the subordinate live, is allowed only after STATUS.IDLE has been read as one with QUIESCE set, so that no
 burst is outstanding.

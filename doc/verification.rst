@@ -119,16 +119,16 @@ unit outputs                                            model functions, the Pyt
                                                         (``sc_core``), or the testbench's own model
 ======================================================  =================================================
 
-The ring reader reads each record from the memory that the responder keeps. Bytes never written
-read as a fill value and bytes of a burst answered with an error as a poison value, so a record that
-the block did not write with an OKAY response cannot match. A RING_WR read must match the count of
-OKAY responses around its read cycle and must never be more than a ring ahead of RING_RD. The
-responder checks every burst at its issue, the first cycle of its AWVALID, against the ring writer's
-rules: its AW fields, its address and pointer, room in the ring counted from issue, RING_ERROR clear,
-no discarded response awaited, fewer than two bursts outstanding and the W beats of the burst before
-accepted. It also checks that AW and W are held until accepted, WLAST and WSTRB, no AWVALID or
-WVALID in reset or in the first cycle after it, BREADY high out of reset, and that a record written
-again after an error carries the same data.
+The ring reader reads each record from the memory that the responder keeps. Bytes never written read
+as a fill value and bytes of a burst answered with an error as a poison value, so a record that the
+block did not write with an OKAY response cannot match. A RING_WR read must match the count of OKAY
+responses around its read cycle and must never be more than a ring ahead of RING_RD. The responder
+checks every burst at its issue, the first cycle of its AWVALID, against the ring writer's rules: its
+AW fields, its address and pointer, room in the ring counted from issue, RING_ERROR clear, no
+discarded response awaited, fewer than two bursts outstanding and the W beats of the burst before
+accepted. It also checks that AW and W are held until accepted, WLAST and WSTRB, no AWVALID or WVALID
+in reset or in the first cycle after it, BREADY low in reset and in that first cycle and high from the
+second cycle on, and that a record written again after an error carries the same data.
 
 For retries the model predicts every attempt of a hypothesis, its retry number and the decision that
 it inverts, so the flip list of the design is checked through the decisions and the records. For
@@ -188,11 +188,11 @@ py_model_trace_s1, _s2                the Python decoder against the model at T 
 Unit tests
 ~~~~~~~~~~
 
-Every ``ring_wr`` test compares AWVALID, AWADDR, the AW attributes, the W beats, the RECORD, OCC_DONE
-and error events, RING_WR and busy with the testbench's own model of the writer in every cycle, and
-its reader checks every record in memory. The ``hyp_sched`` tests compare every prep, attempt, record
-write, retire and bank release with the testbench's own cycle model of the scheduler, while stand-ins
-for the prep units and the cores play scripted attempt lengths and outcomes.
+Every ``ring_wr`` test compares AWVALID, AWADDR, the AW attributes, the W beats, BREADY, the RECORD,
+OCC_DONE and error events, RING_WR and busy with the testbench's own model of the writer in every
+cycle, and its reader checks every record in memory. The ``hyp_sched`` tests compare every prep,
+attempt, record write, retire and bank release with the testbench's own cycle model of the scheduler,
+while stand-ins for the prep units and the cores play scripted attempt lengths and outcomes.
 
 ====================================  ==================================================================
 Test                                  What it checks

@@ -65,6 +65,7 @@ module ff_ring_wr_props
   logic [AxiAddrWidth-1:0] issue_addr;
 
   // history of the ports, kept to the rules of the ring writer
+  logic settled_q;
   logic aw_wait_q;
   ptr_t issue_ptr_q;
   ptr_t wr_ptr_q;
@@ -110,6 +111,7 @@ module ff_ring_wr_props
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      settled_q <= 1'b0;
       aw_wait_q <= 1'b0;
       issue_ptr_q <= '0;
       wr_ptr_q <= '0;
@@ -123,6 +125,7 @@ module ff_ring_wr_props
       beat_q <= '0;
       wait_q <= '0;
     end else begin
+      settled_q <= 1'b1;
       aw_wait_q <= axi_req_o.aw_valid && !axi_rsp_i.aw_ready;
       if (issue) aw_ptr_q <= issue_ptr_q;
       if (aw_done) w_ptr_q <= aw_ptr;
@@ -217,9 +220,8 @@ module ff_ring_wr_props
   a_outstanding :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       outstanding_q + count_t'(issue) <= count_t'(MaxOutstanding));
-  // sampled together with the reset, since BREADY follows it
   a_b_ready :
-  assert property (@(posedge clk_i) !rst_ni || axi_req_o.b_ready);
+  assert property (@(posedge clk_i) axi_req_o.b_ready == settled_q);
 
   // write pointer
   a_wr_okay_only :

@@ -56,6 +56,7 @@ module ff_ring_wr
   logic w_active_q;
   logic [BeatWidth-1:0] w_beat_q;
   entry_t w_entry_q;
+  logic b_ready_q;
 
   logic take;
   logic issue;
@@ -175,6 +176,12 @@ module ff_ring_wr
     end
   end
 
+  // bready low in reset, high from the first edge after it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) b_ready_q <= 1'b0;
+    else b_ready_q <= 1'b1;
+  end
+
   // manager channels
   always_comb begin
     axi_req_o = '0;
@@ -190,8 +197,7 @@ module ff_ring_wr
     axi_req_o.w_data = stage_data_q[w_entry_q][w_beat_q];
     axi_req_o.w_strb = '1;
     axi_req_o.w_last = w_beat_q == BeatWidth'(RecordBeats - 1);
-    // bready follows the reset input so that it is high from the first cycle after reset
-    axi_req_o.b_ready = rst_ni;
+    axi_req_o.b_ready = b_ready_q;
   end
 
   // status and events
@@ -252,7 +258,7 @@ module ff_ring_wr
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       axi_rsp_i.b_valid |-> outstanding_q != '0);
   a_bready :
-  assert property (@(posedge clk_i) rst_ni |-> axi_req_o.b_ready);
+  assert property (@(posedge clk_i) axi_req_o.b_ready == out_of_reset_q);
   a_staged_limit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) staged_q <= count_t'(StageEntries));
   a_issued_answered :

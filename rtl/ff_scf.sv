@@ -301,8 +301,8 @@ module ff_scf
     assert property (@(posedge clk_i) !settled_q |-> !axi_req_o.aw_valid && !axi_req_o.w_valid)
     else $error("AWVALID or WVALID in reset or in the first cycle after it");
     a_bready :
-    assert property (@(posedge clk_i) rst_ni |-> axi_req_o.b_ready)
-    else $error("BREADY low out of reset");
+    assert property (@(posedge clk_i) axi_req_o.b_ready == settled_q)
+    else $error("BREADY high in reset or in the first cycle after it, or low later");
     a_aw_held :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         rst_ni & aw_stall |=> axi_req_o.aw_valid && aw_payload == $past(

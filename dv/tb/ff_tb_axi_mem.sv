@@ -277,7 +277,7 @@ module ff_tb_axi_mem
     if (block_rst_n && !block_rst_q && (req.aw_valid || req.w_valid)) begin
       fail("AWVALID or WVALID in the first cycle after reset");
     end
-    if (block_rst_n && !req.b_ready) fail("BREADY low out of reset");
+    if (req.b_ready != (block_rst_n && block_rst_q)) fail("BREADY differs from its reset rule");
   endfunction
 
   // RING_RD writes and RING_ERROR clears take effect in the cycle after their access cycle

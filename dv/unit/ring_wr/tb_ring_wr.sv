@@ -162,13 +162,18 @@ module tb_ring_wr;
     end
   end
 
+  // low in reset and in the first cycle after it
+  bit settled = 1'b0;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       model_reset();
       axi_rsp <= '0;
+      settled = 1'b0;
     end else begin
       check_cycle();
       respond();
+      settled = 1'b1;
     end
   end
 
@@ -224,7 +229,9 @@ module tb_ring_wr;
       if (axi_req.w_last != (w_beat == RecordBeats - 1)) fail("WLAST");
       if (axi_req.w_strb != '1) fail("WSTRB");
     end
-    if (!axi_req.b_ready) fail("BREADY low out of reset");
+    if (axi_req.b_ready != settled) begin
+      fail(settled ? "BREADY low out of reset" : "BREADY high in the first cycle after reset");
+    end
 
     // responses in order, stale ones change nothing
     b_done  = axi_rsp.b_valid && axi_req.b_ready;

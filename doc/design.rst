@@ -60,8 +60,9 @@ the AXI4 manager. ``ff_scf_ue`` and ``ff_scf_ue2`` are thin tops that fix ``Cfg`
 ``CfgUe2``, pass their ports through and declare ``mon`` (``ff_mon_t``), which the body drives for the
 testbench. ``ff_scf_ue`` ties the AXI4 response to zero and leaves the request unread, so its ports are
 those of the single-core build alone. Each top has its own file list (``rtl/ff_scf_ue.f``,
-``rtl/ff_scf_ue2.f``), and both lists name every unit, because ``ff_dci_out`` chooses its sink by a
-generate branch.
+``rtl/ff_scf_ue2.f``), which reads the shared list ``rtl/ff_scf.f`` with ``-f`` and adds the top. The
+shared list names every unit of both builds, because ``ff_dci_out`` chooses its sink by a generate
+branch.
 
 The configuration reaches the units as follows.
 

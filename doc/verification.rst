@@ -80,7 +80,10 @@ The unit testbenches are in ``dv/unit``: ``crc_flip`` (``ff_crc`` and ``ff_flip`
 FIFO sink and with the ring sink), ``dup`` (``ff_dup``), ``frozen``, ``hyp_sched`` (with stand-ins for
 the prep units and the cores, on one and two cores), ``llr_buf``, ``rate_rec``, ``ring_wr``
 (``ff_ring_wr`` with its own memory and reader) and ``sc_core`` (the whole core, with vectors from
-``gen_sc_core.py``).
+``gen_sc_core.py``). The ring sink of ``dci_out`` is chosen by the testbench's ``Ring`` parameter, which
+``tb_dci_out_ring`` sets, as ``tb_hyp_sched_ue2`` sets two cores in ``tb_hyp_sched``. The ``dci_out``
+and ``ring_wr`` testbenches include ``dv/unit/common/ff_unit_tb.svh`` for their clock, reset, error
+count, watchdog and random records.
 
 Expected values
 ---------------

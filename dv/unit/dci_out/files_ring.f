@@ -1,10 +1,3 @@
-rtl/ff_pkg.sv
-dv/models/fakeram7_256x32.sv
-rtl/ff_ram_256x32.sv
-rtl/ff_dup.sv
-rtl/ff_rec_fifo.sv
-rtl/ff_ring_wr.sv
-rtl/ff_dci_out.sv
+-f dv/unit/dci_out/files.f
 dv/unit/dci_out/tb_dci_out_ring.sv
-formal/ff_dup_props.sv
 formal/ff_ring_wr_props.sv

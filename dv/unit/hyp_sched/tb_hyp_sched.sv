@@ -1061,6 +1061,20 @@ module tb_hyp_sched #(
     while (now <= model.start + w) @(negedge clk_i);
   endtask
 
+  // one occasion from the stream to the last record, with an ABORT write in occasion cycle
+  // abort_cycle when it is given; o is the occasion's log index
+  task automatic run_occasion(output int o, input int num_cce, input ff_set_t set,
+                              input hyp_plan plan, input int abort_cycle = NoCycle,
+                              input ff_stamp_t stamp = '0);
+    int number;
+    number = next_number;
+    o = log_index(number);
+    queue_occasion(num_cce, stamp);
+    arm(set, plan);
+    if (abort_cycle != NoCycle) abort_in_cycle(number, abort_cycle);
+    wait_drained();
+  endtask
+
   function automatic ff_set_t empty_set();
     ff_set_t s;
     s = '0;
@@ -1111,6 +1125,27 @@ module tb_hyp_sched #(
     return p;
   endfunction
 
+  typedef struct packed {
+    status_e status;
+    int prep;
+    int attempt;
+    int completion;
+    int write;
+  } hyp_timeline_t;
+
+  // the mixed set under the mixed plan with no deadline, in occasion cycles
+  localparam hyp_timeline_t MixedTimeline[9] = '{
+      '{StatusFound, 1, 73, 172, 173},
+      '{StatusFailed, 73, 173, 222, 223},
+      '{StatusFound, 173, 245, 324, 325},
+      '{StatusInvalid, NoCycle, NoCycle, 245, 245},
+      '{StatusInvalid, NoCycle, NoCycle, 246, 246},
+      '{StatusFailed, 247, 327, 526, 527},
+      '{StatusInvalid, NoCycle, NoCycle, 327, 327},
+      '{StatusInvalid, NoCycle, NoCycle, 328, 328},
+      '{StatusFound, 329, 527, 556, 557}
+  };
+
   // n hypotheses at L = 2 with A = 40, one a candidate
   function automatic ff_set_t level2_set(int n, int retries, int deadline);
     ff_set_t s;
@@ -1147,6 +1182,14 @@ module tb_hyp_sched #(
           "hypothesis %0d attempts %0d, expected %0d", h, r.attempts, attempts));
   endtask
 
+  // hypotheses first to last of the mixed set as they run with no deadline
+  task automatic expect_mixed(int o, int first, int last);
+    for (int h = first; h <= last; h++) begin
+      expect_hyp(o, h, MixedTimeline[h].status, MixedTimeline[h].prep, MixedTimeline[h].attempt,
+                 MixedTimeline[h].completion, MixedTimeline[h].write);
+    end
+  endtask
+
   task automatic expect_attempt(int o, int h, int j, int cycle);
     check(log_attempt[o][h][j] == cycle, $sformatf(
           "hypothesis %0d attempt %0d at %0d, expected %0d", h, j, log_attempt[o][h][j], cycle));
@@ -1169,19 +1212,8 @@ module tb_hyp_sched #(
     int o;
     hyp_plan p;
     p = mixed_plan();
-    o = log_index(next_number);
-    queue_occasion(40, '{slot: 8'd17, symbol: 4'd3});
-    arm(mixed_set(32'hFFFFF), p);
-    wait_drained();
-    expect_hyp(o, 0, StatusFound, 1, 73, 172, 173);
-    expect_hyp(o, 1, StatusFailed, 73, 173, 222, 223);
-    expect_hyp(o, 2, StatusFound, 173, 245, 324, 325);
-    expect_hyp(o, 3, StatusInvalid, NoCycle, NoCycle, 245, 245);
-    expect_hyp(o, 4, StatusInvalid, NoCycle, NoCycle, 246, 246);
-    expect_hyp(o, 5, StatusFailed, 247, 327, 526, 527);
-    expect_hyp(o, 6, StatusInvalid, NoCycle, NoCycle, 327, 327);
-    expect_hyp(o, 7, StatusInvalid, NoCycle, NoCycle, 328, 328);
-    expect_hyp(o, 8, StatusFound, 329, 527, 556, 557);
+    run_occasion(o, 40, mixed_set(32'hFFFFF), p, NoCycle, '{slot: 8'd17, symbol: 4'd3});
+    expect_mixed(o, 0, 8);
     expect_retire(o, 0, 174);
     expect_retire(o, 1, 224);
     expect_retire(o, 2, 326);
@@ -1210,18 +1242,10 @@ module tb_hyp_sched #(
   // dispatch skip at 327 meets the invalid record of h6, and h8 is skipped at dispatch
   task automatic test_deadline_dispatch();
     int o;
-    o = log_index(next_number);
-    queue_occasion(40, '0);
-    arm(mixed_set(400), mixed_plan());
-    wait_drained();
-    expect_hyp(o, 0, StatusFound, 1, 73, 172, 173);
-    expect_hyp(o, 1, StatusFailed, 73, 173, 222, 223);
-    expect_hyp(o, 2, StatusFound, 173, 245, 324, 325);
-    expect_hyp(o, 3, StatusInvalid, NoCycle, NoCycle, 245, 245);
-    expect_hyp(o, 4, StatusInvalid, NoCycle, NoCycle, 246, 246);
+    run_occasion(o, 40, mixed_set(400), mixed_plan());
+    expect_mixed(o, 0, 4);
     expect_hyp(o, 5, StatusSkipped, 247, NoCycle, 327, 327);
-    expect_hyp(o, 6, StatusInvalid, NoCycle, NoCycle, 327, 327);
-    expect_hyp(o, 7, StatusInvalid, NoCycle, NoCycle, 328, 328);
+    expect_mixed(o, 6, 7);
     expect_hyp(o, 8, StatusSkipped, 329, NoCycle, 481, 481);
     expect_occasion(o, 480, 482);
   endtask
@@ -1229,18 +1253,12 @@ module tb_hyp_sched #(
   // the counter passes the deadline before h8 is decided
   task automatic test_deadline_counter();
     int o;
-    o = log_index(next_number);
-    queue_occasion(40, '0);
-    arm(mixed_set(300), mixed_plan());
-    wait_drained();
-    expect_hyp(o, 0, StatusFound, 1, 73, 172, 173);
-    expect_hyp(o, 1, StatusFailed, 73, 173, 222, 223);
+    run_occasion(o, 40, mixed_set(300), mixed_plan());
+    expect_mixed(o, 0, 1);
     expect_hyp(o, 2, StatusSkipped, 173, NoCycle, 245, 245);
-    expect_hyp(o, 3, StatusInvalid, NoCycle, NoCycle, 245, 245);
-    expect_hyp(o, 4, StatusInvalid, NoCycle, NoCycle, 246, 246);
+    expect_mixed(o, 3, 4);
     expect_hyp(o, 5, StatusSkipped, 247, NoCycle, 327, 327);
-    expect_hyp(o, 6, StatusInvalid, NoCycle, NoCycle, 327, 327);
-    expect_hyp(o, 7, StatusInvalid, NoCycle, NoCycle, 328, 328);
+    expect_mixed(o, 6, 7);
     expect_hyp(o, 8, StatusSkipped, NoCycle, NoCycle, 329, 329);
     expect_occasion(o, 329, 330);
   endtask
@@ -1248,10 +1266,7 @@ module tb_hyp_sched #(
   // deadline 0: every valid hypothesis is skipped at its decision from cycle 1
   task automatic test_deadline_zero();
     int o;
-    o = log_index(next_number);
-    queue_occasion(40, '0);
-    arm(mixed_set(0), mixed_plan());
-    wait_drained();
+    run_occasion(o, 40, mixed_set(0), mixed_plan());
     expect_hyp(o, 0, StatusSkipped, NoCycle, NoCycle, 1, 1);
     expect_hyp(o, 3, StatusInvalid, NoCycle, NoCycle, 4, 4);
     expect_hyp(o, 8, StatusSkipped, NoCycle, NoCycle, 9, 9);
@@ -1261,15 +1276,11 @@ module tb_hyp_sched #(
   // deadline 173: h0 fits exactly, h2 is decided with the counter equal to the deadline
   task automatic test_deadline_edge();
     int o;
-    o = log_index(next_number);
-    queue_occasion(40, '0);
-    arm(mixed_set(173), mixed_plan());
-    wait_drained();
-    expect_hyp(o, 0, StatusFound, 1, 73, 172, 173);
+    run_occasion(o, 40, mixed_set(173), mixed_plan());
+    expect_mixed(o, 0, 0);
     expect_hyp(o, 1, StatusSkipped, 73, NoCycle, 173, 173);
     expect_hyp(o, 2, StatusSkipped, 173, NoCycle, 245, 245);
-    expect_hyp(o, 3, StatusInvalid, NoCycle, NoCycle, 245, 245);
-    expect_hyp(o, 4, StatusInvalid, NoCycle, NoCycle, 246, 246);
+    expect_mixed(o, 3, 4);
     expect_hyp(o, 5, StatusSkipped, NoCycle, NoCycle, 247, 247);
     expect_hyp(o, 6, StatusInvalid, NoCycle, NoCycle, 248, 248);
     expect_hyp(o, 7, StatusInvalid, NoCycle, NoCycle, 249, 249);
@@ -1291,10 +1302,7 @@ module tb_hyp_sched #(
     set_cand(s, 3, 16, 0, 4'b0001);
     p = new();
     p.set_hyp(0, 50, 10, 1'b1);
-    o = log_index(next_number);
-    queue_occasion(10, '0);
-    arm(s, p);
-    wait_drained();
+    run_occasion(o, 10, s, p);
     expect_hyp(o, 0, StatusFound, 1, 73, 82, 83);
     for (int h = 1; h < 5; h++) expect_hyp(o, h, StatusInvalid, NoCycle, NoCycle, 72 + h, 72 + h);
     expect_occasion(o, 76, 84);
@@ -1320,6 +1328,11 @@ module tb_hyp_sched #(
         ));
   endtask
 
+  task automatic expect_first_invalid(int o);
+    expect_hyp(o, 0, StatusInvalid, NoCycle, NoCycle, 1, 1);
+    check(log_prep[o][1] == 2, $sformatf("hypothesis 1 prep at %0d, expected 2", log_prep[o][1]));
+  endtask
+
   // an invalid first hypothesis ends in cycle 1, and the next one is found from its own candidate
   // when that has a second size, and from the next candidate when it has not
   task automatic test_first_invalid();
@@ -1337,12 +1350,8 @@ module tb_hyp_sched #(
     p.set_hyp(1, 80, 60, 1'b1);
     p.set_hyp(2, 80, 50, 1'b0);
     p.set_hyp(3, 80, 40, 1'b1);
-    o = log_index(next_number);
-    queue_occasion(10, '0);
-    arm(s, p);
-    wait_drained();
-    expect_hyp(o, 0, StatusInvalid, NoCycle, NoCycle, 1, 1);
-    check(log_prep[o][1] == 2, $sformatf("hypothesis 1 prep at %0d, expected 2", log_prep[o][1]));
+    run_occasion(o, 10, s, p);
+    expect_first_invalid(o);
     expect_position(o, 0, 4, 0, 0, 40);
     expect_position(o, 1, 4, 0, 1, 64);
     expect_position(o, 2, 2, 4, 1, 64);
@@ -1357,33 +1366,33 @@ module tb_hyp_sched #(
     p = new();
     p.set_hyp(1, 80, 60, 1'b0);
     p.set_hyp(2, 80, 50, 1'b1);
-    o = log_index(next_number);
-    queue_occasion(10, '0);
-    arm(s, p);
-    wait_drained();
-    expect_hyp(o, 0, StatusInvalid, NoCycle, NoCycle, 1, 1);
-    check(log_prep[o][1] == 2, $sformatf("hypothesis 1 prep at %0d, expected 2", log_prep[o][1]));
+    run_occasion(o, 10, s, p);
+    expect_first_invalid(o);
     expect_position(o, 0, 2, 0, 1, 64);
     expect_position(o, 1, 4, 4, 0, 40);
     expect_position(o, 2, 4, 4, 2, 20);
   endtask
 
-  // a sink that takes a record only in occasion cycles 50 mod 100 stalls the ninth decision
-  task automatic test_rob_full();
+  // twelve invalid hypotheses at L = 3, then one found at L = 2
+  function automatic ff_set_t stall_set(ref hyp_plan p);
     ff_set_t s;
-    hyp_plan p;
-    int o;
     s = empty_set();
     set_size(s, 0, 1'b1, 40);
     for (int c = 0; c < 12; c++) set_cand(s, c, 3, 0, 4'b0001);
     set_cand(s, 12, 2, 0, 4'b0001);
     p = new();
     p.set_hyp(12, 70, 40, 1'b1);
+    return s;
+  endfunction
+
+  // a sink that takes a record only in occasion cycles 50 mod 100 stalls the ninth decision
+  task automatic test_rob_full();
+    ff_set_t s;
+    hyp_plan p;
+    int o;
+    s = stall_set(p);
     sink_mode = 2;
-    o = log_index(next_number);
-    queue_occasion(8, '0);
-    arm(s, p);
-    wait_drained();
+    run_occasion(o, 8, s, p);
     sink_mode = 0;
     for (int h = 0; h < 8; h++) expect_hyp(o, h, StatusInvalid, NoCycle, NoCycle, h + 1, h + 1);
     for (int h = 8; h < 12; h++) begin
@@ -1401,12 +1410,7 @@ module tb_hyp_sched #(
     int o;
     int hold;
     hold = 1_100_000;
-    s = empty_set();
-    set_size(s, 0, 1'b1, 40);
-    for (int c = 0; c < 12; c++) set_cand(s, c, 3, 0, 4'b0001);
-    set_cand(s, 12, 2, 0, 4'b0001);
-    p = new();
-    p.set_hyp(12, 70, 40, 1'b1);
+    s = stall_set(p);
     sink_mode = 3;
     sink_hold = hold;
     o = log_index(next_number);
@@ -1491,10 +1495,7 @@ module tb_hyp_sched #(
     p.set_hyp(1, 100, 30, 1'b0);
     p.list_len[1] = 1;
     p.set_attempt(1, 2, 30, 1'b0, 5);
-    o = log_index(next_number);
-    queue_occasion(8, '0);
-    arm(level2_set(2, 3, 32'hFFFFF), p);
-    wait_drained();
+    run_occasion(o, 8, level2_set(2, 3, 32'hFFFFF), p);
     expect_hyp(o, 0, StatusFound, 1, 73, 252, 253, 3);
     expect_attempt(o, 0, 2, 133);
     expect_attempt(o, 0, 3, 213);
@@ -1517,10 +1518,7 @@ module tb_hyp_sched #(
     p.list_len[0] = 2;
     p.set_attempt(0, 2, 20, 1'b1, 9);
     p.set_hyp(1, 100, 30, 1'b1);
-    o = log_index(next_number);
-    queue_occasion(8, '0);
-    arm(level2_set(2, 2, 32'hFFFFF), p);
-    wait_drained();
+    run_occasion(o, 8, level2_set(2, 2, 32'hFFFFF), p);
     expect_hyp(o, 0, StatusFound, 1, 73, 164, 165, 2);
     expect_attempt(o, 0, 2, 145);
     expect_hyp(o, 1, StatusFound, 73, 165, 194, 195);
@@ -1538,20 +1536,14 @@ module tb_hyp_sched #(
     p.set_attempt(0, 2, 50, 1'b0, 21);
     p.set_attempt(0, 3, 40, 1'b1, 22);
     for (int d = 0; d < 2; d++) begin
-      o = log_index(next_number);
-      queue_occasion(8, '0);
-      arm(level2_set(1, 3, (d == 0) ? 240 : 233), p);
-      wait_drained();
+      run_occasion(o, 8, level2_set(1, 3, (d == 0) ? 240 : 233), p);
       expect_hyp(o, 0, StatusRetriesCut, 1, 73, 183, 183, 2);
       expect_attempt(o, 0, 2, 133);
       check(log_record[o][0].flip_bit == 9'd21 && log_record[o][0].stop_bit == 9'(p.stop_bit[0][2]),
             "stop and flipped bit of a cut hypothesis");
       expect_occasion(o, 72, 184);
     end
-    o = log_index(next_number);
-    queue_occasion(8, '0);
-    arm(level2_set(1, 3, 232), p);
-    wait_drained();
+    run_occasion(o, 8, level2_set(1, 3, 232), p);
     expect_hyp(o, 0, StatusRetriesCut, 1, 73, 133, 133, 1);
     check(model.seen_cut >= 3, "retries cut");
   endtask
@@ -1564,10 +1556,7 @@ module tb_hyp_sched #(
     p.set_hyp(0, 50, 30, 1'b0);
     p.list_len[0] = 8;
     for (int j = 2; j <= MaxAttempts; j++) p.set_attempt(0, j, 20 + j, 1'b0, 100 + j);
-    o = log_index(next_number);
-    queue_occasion(8, '0);
-    arm(level2_set(1, 8, 32'hFFFFF), p);
-    wait_drained();
+    run_occasion(o, 8, level2_set(1, 8, 32'hFFFFF), p);
     check(log_record[o][0].status == StatusFailed && log_record[o][0].attempts == 4'd9,
           "nine attempts of T = 8");
     check(log_record[o][0].flip_bit == 9'd109, "flipped bit of retry 8");
@@ -1597,13 +1586,7 @@ module tb_hyp_sched #(
   // in the first prep: ABORT in cycle 20, effect in 22, every hypothesis ABORTED from 22 on
   task automatic test_abort_prep();
     int o;
-    int number;
-    number = next_number;
-    o = log_index(number);
-    queue_occasion(60, '0);
-    arm(abort_set(2), abort_plan());
-    abort_in_cycle(number, 20);
-    wait_drained();
+    run_occasion(o, 60, abort_set(2), abort_plan(), 20);
     check(log_abort[o] == 22, $sformatf("abort at %0d, expected 22", log_abort[o]));
     expect_hyp(o, 0, StatusAborted, 1, NoCycle, 22, 22);
     for (int h = 1; h < 4; h++) expect_hyp(o, h, StatusAborted, NoCycle, NoCycle, 22 + h, 22 + h);
@@ -1614,13 +1597,7 @@ module tb_hyp_sched #(
   // 73..144; ABORT in 100 ends both in 102
   task automatic test_abort_attempt();
     int o;
-    int number;
-    number = next_number;
-    o = log_index(number);
-    queue_occasion(60, '0);
-    arm(abort_set(2), abort_plan());
-    abort_in_cycle(number, 100);
-    wait_drained();
+    run_occasion(o, 60, abort_set(2), abort_plan(), 100);
     expect_hyp(o, 0, StatusAborted, 1, 73, 102, 102);
     expect_hyp(o, 1, StatusAborted, 73, NoCycle, 102, 102);
     expect_hyp(o, 2, StatusAborted, NoCycle, NoCycle, 103, 103);
@@ -1632,14 +1609,8 @@ module tb_hyp_sched #(
   // when retry 1 is ready, so h0 is ABORTED; ABORT in 132 ends retry 1, started in 133
   task automatic test_abort_retry();
     int o;
-    int number;
     for (int w = 131; w <= 132; w++) begin
-      number = next_number;
-      o = log_index(number);
-      queue_occasion(60, '0);
-      arm(abort_set(2), abort_plan());
-      abort_in_cycle(number, w);
-      wait_drained();
+      run_occasion(o, 60, abort_set(2), abort_plan(), w);
       check(log_abort[o] == w + 2, "abort cycle");
       expect_hyp(o, 0, StatusAborted, 1, 73, w + 2, w + 2);
       check(log_attempt[o][0][2] == ((w == 131) ? NoCycle : 133), "retry start before the abort");
@@ -1653,19 +1624,13 @@ module tb_hyp_sched #(
   task automatic test_abort_verdict();
     hyp_plan p;
     int o;
-    int number;
     p = abort_plan();
     p.set_attempt(0, 2, 20, 1'b1, 12);
     p.set_hyp(1, 100, 49, 1'b1);
     for (int w = 200; w >= 199; w--) begin
       for (int keep = 0; keep < 2; keep++) begin
-        number = next_number;
-        o = log_index(number);
         verdict_in_abort = keep;
-        queue_occasion(60, '0);
-        arm(abort_set(2), p);
-        abort_in_cycle(number, w);
-        wait_drained();
+        run_occasion(o, 60, abort_set(2), p, w);
         verdict_in_abort = 1'b0;
         expect_hyp(o, 0, StatusFound, 1, 73, 152, 153, 2);
         if (w == 200) begin
@@ -1724,12 +1689,7 @@ module tb_hyp_sched #(
     p = new();
     p.set_hyp(0, 100, 50, 1'b1);
     for (int w = 123; w >= 122; w--) begin
-      number = next_number;
-      o = log_index(number);
-      queue_occasion(60, '0);
-      arm(level2_set(1, 0, 32'hFFFFF), p);
-      abort_in_cycle(number, w);
-      wait_drained();
+      run_occasion(o, 60, level2_set(1, 0, 32'hFFFFF), p, w);
       expect_hyp(o, 0, StatusFound, 1, 73, 122, 123);
       check(log_abort[o] == NoCycle, "abort of a finished occasion took effect");
     end
@@ -1739,13 +1699,7 @@ module tb_hyp_sched #(
   // and h2 waits from 145; an abort in 152 ends all three in that cycle
   task automatic test_abort_waiting();
     int o;
-    int number;
-    number = next_number;
-    o = log_index(number);
-    queue_occasion(60, '0);
-    arm(abort_set(2), abort_plan());
-    abort_in_cycle(number, 150);
-    wait_drained();
+    run_occasion(o, 60, abort_set(2), abort_plan(), 150);
     expect_hyp(o, 0, StatusAborted, 1, 73, 152, 152);
     expect_attempt(o, 0, 2, 133);
     expect_hyp(o, 1, StatusAborted, 73, NoCycle, 152, 152);
@@ -1765,10 +1719,7 @@ module tb_hyp_sched #(
     p.set_hyp(2, 100, 50, 1'b1);
     p.set_hyp(3, 100, 50, 1'b0);
     p.set_hyp(4, 100, 50, 1'b1);
-    o = log_index(next_number);
-    queue_occasion(12, '0);
-    arm(level2_set(5, 1, 32'hFFFFF), p);
-    wait_drained();
+    run_occasion(o, 12, level2_set(5, 1, 32'hFFFFF), p);
     for (int h = 0; h < 5; h++) begin
       check(log_prep_core[o][h] == h % 2 && log_attempt_core[o][h] == h % 2, $sformatf(
             "hypothesis %0d on core %0d, expected %0d", h, log_attempt_core[o][h], h % 2));
@@ -1787,17 +1738,11 @@ module tb_hyp_sched #(
   task automatic test_dual_abort();
     hyp_plan p;
     int o;
-    int number;
     p = new();
     p.set_hyp(0, 200, 144, 1'b1);
     p.set_hyp(1, 100, 72, 1'b1);
     for (int h = 2; h < 5; h++) p.set_hyp(h, 100, 50, 1'b1);
-    number = next_number;
-    o = log_index(number);
-    queue_occasion(12, '0);
-    arm(level2_set(5, 1, 32'hFFFFF), p);
-    abort_in_cycle(number, 180);
-    wait_drained();
+    run_occasion(o, 12, level2_set(5, 1, 32'hFFFFF), p, 180);
     expect_hyp(o, 0, StatusAborted, 1, 73, 182, 182);
     expect_hyp(o, 1, StatusAborted, 73, 145, 182, 182);
     expect_hyp(o, 2, StatusAborted, 145, NoCycle, 182, 182);

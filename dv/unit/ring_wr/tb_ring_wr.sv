@@ -14,15 +14,9 @@ module tb_ring_wr;
   typedef logic [RingPtrWidth-1:0] ptr_t;
   typedef logic [AxiAddrWidth-1:0] addr_t;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b1;
-  int errors = 0;
-  int seed = 1;
-  int cycle = 0;
-  string test_name = "random";
+  `include "ff_unit_tb.svh"
 
-  always #5 clk = ~clk;
-  initial #1 rst_n = 1'b0;
+  string test_name = "random";
 
   ff_rec_t rec;
   logic rec_valid;
@@ -51,16 +45,6 @@ module tb_ring_wr;
       .occ_done_event_o(occ_done_event),
       .busy_o          (busy)
   );
-
-  task automatic fail(input string msg);
-    errors++;
-    $error("%s", msg);
-  endtask
-
-  task automatic step();
-    @(posedge clk);
-    #1;
-  endtask
 
   function automatic ptr_t ring_mask(input logic [RingLogSizeWidth-1:0] log_size);
     return ptr_t'((32'd1 << log_size) - 1);
@@ -152,11 +136,7 @@ module tb_ring_wr;
   end
 
   always @(posedge clk) begin
-    cycle++;
-    if (cycle > WatchdogCycles) begin
-      fail("watchdog expired");
-      $finish;
-    end
+    count_cycle();
     if (!rst_n && (axi_req.aw_valid || axi_req.w_valid || axi_req.b_ready)) begin
       fail("AXI active in reset");
     end
@@ -373,10 +353,7 @@ module tb_ring_wr;
   end
 
   task automatic offer();
-    ff_rec_t r;
-    for (int w = 0; w < RecordWords; w++) r.record[32*w+:32] = $urandom;
-    r.last = $urandom_range(3) == 0;
-    rec = r;
+    rec = random_record();
     rec_valid = 1'b1;
     records_to_send--;
   endtask
@@ -493,10 +470,8 @@ module tb_ring_wr;
   endtask
 
   initial begin
-    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     void'($value$plusargs("test=%s", test_name));
-    repeat (3) step();
-    rst_n = 1'b1;
+    start_test();
 
     case (test_name)
       "basic": begin
@@ -617,8 +592,7 @@ module tb_ring_wr;
              bursts, okays, error_responses, stale_responses, issue_with_error, full_stalls);
     $display("two outstanding %0d, resets with outstanding %0d, AW waits %0d", both_outstanding,
              resets_with_outstanding, aw_waits);
-    if (errors == 0) $display("TEST PASSED");
-    $finish;
+    finish_test();
   end
 
 endmodule

@@ -5,6 +5,9 @@ SIM := poppy sim
 TEST_SIM := $(SIM) -f @FILES@ --top @TOP@ --seed @SEED@ @PLUSARGS@
 TEST_RANDOM_START := --two-state=random:@SEED@ --two-state-module @MODULE@
 
+# gate-level runs: the netlist and the cell models as arguments, specify blocks off, four-state
+GLS_SIM = $(SIM) -nospecify -f @FILES@ $(1) $(2) --top @TOP@ --seed @SEED@ @PLUSARGS@
+
 # a mutant that does not compile is no kill, so compile it alone first
 SIM_COMPILE_ONLY = $(SIM) -f $(1) --top $(2) --lint-only
 

@@ -654,6 +654,7 @@ module ff_tb_scoreboard
     r = ff_record_t'(bits);
     records_read++;
     skip_empty();
+    if ($isunknown(bits)) fail($sformatf("record with unknown bits: %064h", bits));
 
     if (expected.size() == 0) begin
       fail($sformatf("record read with none retired: %s", record_text(bits)));

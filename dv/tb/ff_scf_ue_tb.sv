@@ -27,9 +27,7 @@ module ff_scf_ue_tb;
 
   assign mem_rst_n = (rst_n || mem_live) && !mem_reset;
 
-  ff_scf_ue2 #(
-      .Cfg(CfgUe2)
-  ) dut (
+  ff_scf_ue2 dut (
       .clk_i    (clk),
       .rst_ni   (rst_n),
       .llr_req_i(axis_req),
@@ -51,9 +49,7 @@ module ff_scf_ue_tb;
 `else
   localparam ff_cfg_t TbCfg = CfgUe;
 
-  ff_scf_ue #(
-      .Cfg(CfgUe)
-  ) dut (
+  ff_scf_ue dut (
       .clk_i    (clk),
       .rst_ni   (rst_n),
       .llr_req_i(axis_req),
@@ -63,6 +59,17 @@ module ff_scf_ue_tb;
       .stamp_i  (stamp),
       .irq_o    (irq)
   );
+`endif
+
+`ifdef FF_TB_GATE
+  // a netlist keeps no observation points, so the scoreboard works from the ports and records
+  localparam bit Observed = 1'b0;
+  ff_mon_t observed;
+  assign observed = '0;
+`else
+  localparam bit Observed = 1'b1;
+  ff_mon_t observed;
+  assign observed = dut.mon;
 `endif
 
   ff_tb_axis_source source (
@@ -90,15 +97,16 @@ module ff_scf_ue_tb;
   ) monitor (
       .clk_i (clk),
       .rst_ni(rst_n),
-      .mon_i (dut.mon)
+      .mon_i (observed)
   );
 
   ff_tb_scoreboard #(
-      .NumCores(TbCfg.num_cores)
+      .NumCores(TbCfg.num_cores),
+      .Observed(Observed)
   ) scoreboard (
       .clk_i     (clk),
       .rst_ni    (rst_n),
-      .mon_i     (dut.mon),
+      .mon_i     (observed),
       .axis_req_i(axis_req),
       .axis_rsp_i(axis_rsp),
       .apb_req_i (apb_req),
@@ -719,5 +727,40 @@ module ff_scf_ue_tb;
     run_test(test);
     finish_test();
   end
+
+`ifdef FF_TB_GATE
+  // a netlist starts from unknown values, and its reset falls before the first clock edge
+  a_control_known :
+  assert property (@(posedge clk) !$isunknown(
+      {axis_rsp.tready, apb_rsp.pready, apb_rsp.pslverr, irq}
+  ));
+  a_read_data_known :
+  assert property (@(posedge clk) apb_req.psel && apb_req.penable && apb_rsp.pready &&
+                   !apb_req.pwrite |-> !$isunknown(
+      apb_rsp.prdata
+  ));
+`ifdef FF_TB_UE2
+  a_manager_known :
+  assert property (@(posedge clk) !$isunknown(
+      {axi_req.aw_valid, axi_req.w_valid, axi_req.b_ready}
+  ));
+  a_aw_known :
+  assert property (@(posedge clk) axi_req.aw_valid |-> !$isunknown(
+      {
+        axi_req.aw_id,
+        axi_req.aw_addr,
+        axi_req.aw_len,
+        axi_req.aw_size,
+        axi_req.aw_burst,
+        axi_req.aw_cache,
+        axi_req.aw_prot
+      }
+  ));
+  a_w_known :
+  assert property (@(posedge clk) axi_req.w_valid |-> !$isunknown(
+      {axi_req.w_data, axi_req.w_strb, axi_req.w_last}
+  ));
+`endif
+`endif
 
 endmodule

@@ -484,16 +484,16 @@ task automatic reset_when(input string phase);
       while (!(axis_req.tvalid && axis_rsp.tready && !axis_req.tuser)) @(posedge clk);
       repeat ($urandom_range(30)) @(posedge clk);
     end
-    "prep": while (!dut.mon.sched.prep_start) @(posedge clk);
+    "prep": while (!observed.sched.prep_start) @(posedge clk);
     "apb": begin
-      while (!dut.mon.core[0].attempt_start) @(posedge clk);
+      while (!observed.core[0].attempt_start) @(posedge clk);
       while (!(apb_req.psel && !apb_req.penable)) @(posedge clk);
       $display("reset with an APB transfer in its access phase at cycle %0d", cycle);
       reset_block(1, 1'b1);
       return;
     end
     "attempt": begin
-      while (!dut.mon.core[0].attempt_start) @(posedge clk);
+      while (!observed.core[0].attempt_start) @(posedge clk);
       repeat ($urandom_range(20, 3)) @(posedge clk);
     end
     default: begin

@@ -3,7 +3,8 @@ module ff_tb_scoreboard
   import ff_tb_pkg::*;
   import ff_model_pkg::*;
 #(
-    parameter int unsigned NumCores = 1
+    parameter int unsigned NumCores = 1,
+    parameter bit          Observed = 1'b1
 ) (
     input logic         clk_i,
     input logic         rst_ni,
@@ -162,16 +163,25 @@ module ff_tb_scoreboard
     if (at > err_event[bit_index]) err_event[bit_index] = at;
   endfunction
 
+  // without the observation points the model retires each record as soon as it is written, which
+  // gives the design's timing only while the reorder buffer has room
+  function automatic bit retire_now();
+    if (Observed) return mon_i.sched.retire;
+    return sched.rob.size() != 0 && sched.rob[0].written && sched.rob[0].write_time < sched.now;
+  endfunction
+
   function automatic void step_cycle();
     ff_model_events ev;
     bit start_due;
+    bit occ_start;
 
     if (cycle > quiesce_cycle) quiesce = quiesce_next;
 
     // occasion start, from the first cycle in which every condition holds
     start_due = armed.size() != 0 && armed_cycle[0] < cycle && intake.closed.size() != 0 &&
         sched.can_start() && !quiesce;
-    if (mon_i.sched.occ_start && !start_due) begin
+    occ_start = Observed ? mon_i.sched.occ_start : start_due;
+    if (Observed && occ_start && !start_due) begin
       fail($sformatf(
            "occasion start seen but not due (armed %0d, full banks %0d, can start %0d)",
            armed.size(),
@@ -179,11 +189,11 @@ module ff_tb_scoreboard
            sched.can_start()
            ));
     end
-    if (!mon_i.sched.occ_start && start_due && !start_reported) begin
+    if (Observed && !occ_start && start_due && !start_reported) begin
       start_reported = 1'b1;
       fail($sformatf("occasion %0d due to start but not started", intake.closed[0].number));
     end
-    if (mon_i.sched.occ_start && armed.size() != 0 && intake.closed.size() != 0) begin
+    if (occ_start && armed.size() != 0 && intake.closed.size() != 0) begin
       tb_started_t s;
       s.plan = armed.pop_front();
       void'(armed_cycle.pop_front());
@@ -200,7 +210,7 @@ module ff_tb_scoreboard
              s.model.num_cce
              ));
       end
-      if (mon_i.sched.occasion != s.model.number) begin
+      if (Observed && mon_i.sched.occasion != s.model.number) begin
         fail($sformatf(
              "occasion start: number %0d, expected %0d", mon_i.sched.occasion, s.model.number));
       end
@@ -236,10 +246,12 @@ module ff_tb_scoreboard
       abort_full = intake.closed.size();
       abort_after_release = started.size() != 0 && released_count == started.size();
     end
-    sched.step(mon_i.sched.retire);
+    sched.step(retire_now());
     ev = sched.ev;
-    compare_events(ev);
-    for (int c = 0; c < int'(NumCores); c++) collect(c, mon_i.core[c]);
+    if (Observed) begin
+      compare_events(ev);
+      for (int c = 0; c < int'(NumCores); c++) collect(c, mon_i.core[c]);
+    end
     if (ev.retire) expected.push_back(ev.retired);
 
     if (ev.bank_release && started.size() != 0) begin
@@ -709,7 +721,9 @@ module ff_tb_scoreboard
       int key;
       records_found++;
       key = read_occ * MaxHyp + int'(r.hyp);
-      if (!passes.exists(key)) begin
+      if (!Observed) begin
+        // the decided bits are not seen, so the record's comparison with the model stands alone
+      end else if (!passes.exists(key)) begin
         fail($sformatf("%s record without a passing attempt", record_text(bits)));
       end else begin
         tb_pass_t p;
@@ -784,7 +798,7 @@ module ff_tb_scoreboard
         ff_model_hyp m;
         key  = read_occ * MaxHyp + int'(r.hyp);
         seen = lengths.exists(key) ? int'(lengths[key]) : -1;
-        if (seen != int'(s.plan.peer_length[h])) begin
+        if (Observed && seen != int'(s.plan.peer_length[h])) begin
           fail($sformatf(
                "last attempt of hyp %0d took %0d cycles, the generator's schedule gives %0d",
                h,

@@ -34,7 +34,7 @@ RTL_SOURCES := $(wildcard rtl/*.sv rtl/*/*.sv)
 DV_SOURCES := $(shell find dv formal -name '*.sv' -o -name '*.svh' | sort)
 
 .PHONY: help venv lint lint-verilator lint-slang elab test py-check bler mutant-proofs regs-check coverage synth \
-  mutants mutants-draw format-check tables tool-versions clean
+  gls mutants mutants-draw format-check tables tool-versions clean
 
 help:
 	@echo "make lint          Verilator -Wall and slang on each shipped build"
@@ -42,6 +42,7 @@ help:
 	@echo "make test          every test of $(TEST_LIST)"
 	@echo "make bler          full BLER sweep of the fixed-point against the double-precision model"
 	@echo "make synth         synthesis and timing at the slow corner"
+	@echo "make gls           top-level tests of the netlists of make synth"
 	@echo "make coverage      line and branch coverage under Verilator"
 	@echo "make formal        SymbiYosys proofs of the ring writer, reorder buffer, flip list and duplicate check"
 	@echo "make mutants       mutants of UNITS against their catching tests"
@@ -151,6 +152,31 @@ $(BUILD)/synth/%/report.txt: $(RTL_SOURCES) $(SYNTH_SDC) syn/synth.mk tools/synt
 	@echo "synthesis of $*"
 	@$(call SYNTH,$*,$(SYNTH_FILES_$*),$(@D)) > $(@D)/synth.log 2>&1 || { tail -20 $(@D)/synth.log; exit 1; }
 	@$(call SYNTH_ESTIMATE,$(@D)/synth.log) | tee -a $@ || true
+
+# gate-level tests of the synthesized tops, with the kit's cell models
+GLS_LIST := dv/tb/tests_gate.list
+GLS_CELL_DIR := $(PLATFORM_DIR)/verilog/stdcell
+GLS_CELL_MODELS = $(sort $(wildcard $(GLS_CELL_DIR)/*RVT*.v)) $(GLS_CELL_DIR)/empty.v
+GLS_TESTS_ue := ^gls_
+GLS_TESTS_ue2 := ^gls2_
+GLS_TIMEOUT ?= 1200
+
+GLS_NETLIST = $(abspath $(BUILD))/synth/$(TOP_$(1))/netlist.v
+
+# a netlist older than the RTL fails too, as it would not stand for the design under test
+gls: venv
+	@[[ -f "$(GLS_CELL_DIR)/empty.v" ]] || { echo "no cell models in $(GLS_CELL_DIR); set FLOW_HOME"; exit 1; }
+	@failed=0; \
+	$(foreach b,$(BUILDS),netlist=$(call GLS_NETLIST,$(b)); \
+	  if [[ ! -f $$netlist ]]; then echo "no netlist $$netlist, run make synth"; failed=1; \
+	  elif [[ -n "$$(find $(RTL_SOURCES) -newer $$netlist)" ]]; then \
+	    echo "$$netlist is older than the RTL, run make synth"; failed=1; \
+	  else \
+	    TEST_SIM='$(call GLS_SIM,$(call GLS_NETLIST,$(b)),$(GLS_CELL_MODELS))' TEST_FILTER='$(GLS_TESTS_$(b))' \
+	      JOBS=$(JOBS) TEST_TIMEOUT=$(GLS_TIMEOUT) PYTHON=$(PYTHON) \
+	      scripts/run_tests.sh $(GLS_LIST) $(BUILD)/gls || failed=1; \
+	  fi;) \
+	[[ $$failed -eq 0 ]]
 
 # mutants
 mutants: venv

@@ -565,6 +565,8 @@ Target                      What it does
                             loop, an undriven or multiply driven net, or any warning
 ``make synth``              synthesis and timing of ``ff_scf_ue``, ``ff_scf_ue2`` and ``ff_sc_core`` at
                             the ASAP7 slow corner and 480 MHz
+``make gls``                the tests of ``dv/tb/tests_gate.list`` on the netlists of ``make synth``
+                            (see Gate-level runs)
 ``make formal``             the SymbiYosys proofs (see Formal proofs)
 ``make coverage``           the same tests under Verilator, then the line and branch coverage gate
                             (see Coverage)
@@ -583,7 +585,8 @@ marked ``xfail`` is reported as an expected failure. Test folders are under ``bu
 runs ``make lint test elab`` with ``-k`` into ``build/ci.log``. It then runs ``make formal``,
 ``make coverage`` with a test time-out of 600 seconds, ``make mutants`` for every unit of
 ``MUTANT_UNITS`` and ``make mutant-proofs``. It fails when any of them fails or when the log holds no
-test summary line. ``make synth``, ``make bler`` and ``make format-check`` are not run in CI.
+test summary line. ``make synth``, ``make gls``, ``make bler`` and ``make format-check`` are not run
+in CI.
 
 Coverage
 --------
@@ -749,14 +752,84 @@ A task that ends in FAIL, UNKNOWN, TIMEOUT or ERROR fails the target, and each t
 seconds. The logs are in ``build/formal``, with any counterexample under
 ``build/formal/UNIT_TASK/engine_0``. The whole target takes about 40 seconds on two cores.
 
+Gate-level runs
+---------------
+
+``make gls`` runs the top-level testbench on the netlists that ``make synth`` writes for ``ff_scf_ue``
+and ``ff_scf_ue2``. The netlist is simulated with the standard-cell Verilog models of the ASAP7 kit
+(the RVT files and the empty models of the physical-only cells) and the simulation models of the
+SRAM macros in ``dv/models``. Specify blocks are off, so the run has zero delays and checks no timing.
+The simulator runs in four states and draws no random start, so every flop and memory word starts
+unknown and only the reset makes it known. The target fails when a netlist is missing or older than
+any RTL source, when a test fails or times out, and when a log lacks the pass line.
+
+The file lists ``ff_scf_ue_gate_tb.f`` and ``ff_scf_ue2_gate_tb.f`` build the same testbench as the
+RTL tests with ``FF_TB_GATE`` defined. They read ``ff_pkg`` and ``ff_tables_pkg`` for the types and
+tables, and no RTL module. The tests are listed in ``dv/tb/tests_gate.list``. Each runs the stimulus
+of the RTL test named after its prefix, without the expectations that need the observation points.
+
+========================================  ============================================================
+Test                                      Stimulus and what it must show
+========================================  ============================================================
+gls_smoke, gls2_smoke                     ``tb_smoke``, ``tb2_smoke``: one L = 8, A = 40 DCI must be found
+gls_n512, gls2_n512                       ``tb_n512``, ``tb2_n512``: directed DCIs at L = 4, 8 and 16, each
+                                          valid one must be found
+gls_flip_crc                              ``tb_flip_crc``: a retry that flips a CRC bit must pass, then a
+                                          noise occasion at T = 8
+gls2_dup_levels                           ``tb2_dup_levels``: one DCI at L = 16 and 8, exactly one DUPLICATE
+gls_registers, gls2_registers             ``tb_registers``, ``tb2_registers``
+gls_stream_errors, gls2_stream_errors     ``tb_stream_errors``, ``tb2_stream_errors``
+gls_quiesce_irq                           ``tb_quiesce_irq``: QUIESCE, STATUS and every interrupt source
+gls2_slow_reader                          ``tb2_slow_reader``: a slow ring reader with 13- and
+                                          64-hypothesis occasions queued
+========================================  ============================================================
+
+Every check made at the ports stays on. Each record read from the FIFO window or the ring is compared
+in all eight words with the record that the model retired in that position, so its status, attempts,
+stop and flipped bits, payload, stamp and completion cycle are checked against the model. Record
+order, the duplicate rule, the deadline on completion cycles, the generator's outcome of every
+hypothesis, ``+MUST_FIND``, TREADY against the bank ownership rules in every cycle, PSLVERR and the
+wait states of every access, ERR at the end and, in ``ff_scf_ue2``, every check of the memory
+responder are kept. Under ``FF_TB_GATE`` the testbench also asserts at every clock edge that TREADY,
+PREADY, PSLVERR and ``irq_o``, and in ``ff_scf_ue2`` AWVALID, WVALID and BREADY, are neither X nor Z.
+The clock starts after the reset has fallen, so these assertions hold from the first edge in reset
+on. PRDATA must be known in every completed read, and the AW and W payloads while their valid is
+high. In every run, gate-level or not, a record read with an X or Z bit fails.
+
+The netlist has no ``dut.mon``, so the gate-level run cannot observe the following:
+
+- prep starts, record writes into the reorder buffer, occasion aborts, and the attempt starts,
+  decisions, stops and aborts of each core, which the RTL runs compare with the model in every cycle;
+- the occasion start, so the model starts each occasion in the first cycle that the start rule
+  allows, and a netlist that started in another cycle would show it only through the records;
+- the retire into the duplicate check, so the model retires each record as soon as it is written.
+  This gives the design's timing only while the reorder buffer has room, and a sink that falls
+  behind shows as a record mismatch, never as a pass;
+- the invariants built on attempts: one attempt per core at a time, the retry order, no attempt
+  ending after the deadline, and the attempt lengths against the generator's schedule;
+- the checks of a FOUND or DUPLICATE record that rest on the bits its passing attempt decided: the
+  payload against those bits, the full CRC24C under the reported RNTI, no lower enabled entry
+  matching, and the reported entry enabled.
+
+Tests that wait for a monitor event (aborts aimed at a phase, resets in a prep or an attempt, the arm
+race, the measurements) or that require one through an ``+EXPECT_`` plusarg, such as an empty-mask
+stop or attempts on both cores, cannot run at gate level. Occasions whose records back up in the
+reorder buffer, because the sink is slow or many records are written in a row, fail on the retire
+rule above.
+
+With two jobs on a shared eight-core machine, ``make gls`` took 2 minutes 16 seconds. Each test
+compiles its netlist afresh, and ``gls_smoke`` and ``gls2_smoke``, of 744 and 754 cycles, took 11
+and 10 seconds with the compilation. The target needs the netlists of ``make synth``, which took
+4 minutes 8 seconds for the two tops, and neither runs in CI.
+
 Not yet covered
 ---------------
 
 - Cover points: the test plan has none, so ``make coverage`` gates line and branch points only.
 - A flip on CRC bits 0 to 7 that succeeds is not exercised at the top level. The model and decoder
   checks cover parity stops at those bits.
-- Layout, gate-level simulation of the synthesized netlist and equivalence checking of a netlist
-  against the RTL have not been run, and there is no ``make pnr`` target.
+- Layout and equivalence checking of a netlist against the RTL have not been run, and there is no
+  ``make pnr`` target. The gate-level runs use the synthesized netlist, not a routed one.
 - ``m025`` has no proof. eqy on the whole core did not finish, and no proof from reset was run.
 - The BLER figures come from the Python fixed-point decoder in ``bler.py``, not from the RTL. The RTL
   is tied to that decoder through the reference model, against which ``py_model_trace_s1`` and

@@ -164,17 +164,14 @@ module ff_dispatch_props
     end
   end
 
-  // scheduler and core side: a fill goes into a free set outside ta with a sequence number and
-  // hypothesis that no other set or pending mark uses, a prep ends only while in flight, and a
-  // verdict comes only for the running attempt
+  // scheduler and core side: a fill goes into a free set outside ta with a sequence number that
+  // no other set or pending mark uses, a prep ends only while in flight, and a verdict comes only
+  // for the running attempt
   logic fill_fresh;
 
   always_comb begin
     fill_fresh = !held[fill_set_i] && !abort_i && !(mark_q && mark_seq_q == fill_seq_i);
-    if (held[!fill_set_i] && (seq_q[!fill_set_i] == fill_seq_i ||
-        hyp_q[!fill_set_i] == fill_hyp_i)) begin
-      fill_fresh = 1'b0;
-    end
+    if (held[!fill_set_i] && seq_q[!fill_set_i] == fill_seq_i) fill_fresh = 1'b0;
   end
 
   m_fill_fresh :
@@ -230,8 +227,7 @@ module ff_dispatch_props
     sets_match = set_ready == ready_q && core_busy == running_q &&
         (!running_q || core_set == run_set_q) && (ready_q != '1 || set_older == first_q) &&
         (ready_q & ~held) == '0 && (prep_q & ~held) == '0 && (prep_q & ready_q) == '0 &&
-        (!running_q || (held[run_set_q] && !ready_q[run_set_q] && !prep_q[run_set_q])) &&
-        (!held[0] || !held[1] || hyp_q[0] != hyp_q[1]);
+        (!running_q || (held[run_set_q] && !ready_q[run_set_q] && !prep_q[run_set_q]));
     for (int s = 0; s < NumSets; s++) begin
       if (held[s] && (set_hyp[s] != hyp_q[s] || set_retry[s] != retry_q[s])) sets_match = 1'b0;
       if (held[s] && mark_q && mark_seq_q == seq_q[s]) sets_match = 1'b0;

@@ -1,0 +1,35 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 4
+cover: mode cover
+cover: depth 16
+timeout 300
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+# the design's own assertions use implications, which this reader does not take
+read_slang -DSYNTHESIS --top ff_hyp_sched_formal ff_pkg.sv ff_hyp_iter_cut.sv ff_rob.sv ff_dispatch.sv ff_hyp_sched.sv ff_rob_props.sv ff_dispatch_props.sv ff_hyp_sched_props.sv ff_hyp_sched_formal.sv
+# the iterator's outputs and the prep length are free, within the rules of ff_hyp_sched_props
+cutpoint -blackbox
+cutpoint ff_hyp_sched_formal/u_dut.prep_left_q
+# what the dispatch units and the reorder buffer assume of the scheduler is proved here
+chformal -assume -assume2assert ff_hyp_sched_formal/*.m_fill_fresh ff_hyp_sched_formal/*.m_prep_done ff_hyp_sched_formal/*.m_alloc_room ff_hyp_sched_formal/*.m_names ff_hyp_sched_formal/*.m_result_late
+prep -top ff_hyp_sched_formal
+async2sync
+
+[files]
+rtl/ff_pkg.sv
+rtl/ff_rob.sv
+rtl/ff_dispatch.sv
+rtl/ff_hyp_sched.sv
+formal/ff_hyp_iter_cut.sv
+formal/ff_rob_props.sv
+formal/ff_dispatch_props.sv
+formal/ff_hyp_sched_props.sv
+formal/ff_hyp_sched_formal.sv

@@ -638,39 +638,41 @@ the rows of a further draw and never changes the existing ones.
 Formal proofs
 -------------
 
-``make formal`` proves six units with SymbiYosys. For each unit, ``formal/`` holds a property module
-(``ff_llr_buf_props``, ``ff_dispatch_props``, ``ff_ring_wr_props``, ``ff_rob_props``, ``ff_flip_props``
-and ``ff_dup_props``) that keeps a history of the unit's ports by the rules of the interface
-specification and checks the ports and the unit's registers against it. A ``bind`` statement in the
-same file places the module in every instance of the unit. A formal top per unit (``ff_llr_buf_formal``
-and so on) leaves every input free, starts in reset and lets reset be asserted again in any later
-cycle. The design is read with ``SYNTHESIS`` defined, because its own assertions use implications that
-the formal front end does not take.
+``make formal`` proves seven units with SymbiYosys. For each unit, ``formal/`` holds a property module
+(``ff_llr_buf_props``, ``ff_hyp_sched_props``, ``ff_dispatch_props``, ``ff_ring_wr_props``,
+``ff_rob_props``, ``ff_flip_props`` and ``ff_dup_props``) that keeps a history of the unit's ports by
+the rules of the interface specification and checks the ports and the unit's registers against it. A
+``bind`` statement in the same file places the module in every instance of the unit. A formal top per
+unit (``ff_llr_buf_formal`` and so on) leaves every input free, starts in reset and lets reset be
+asserted again in any later cycle. The design is read with ``SYNTHESIS`` defined, because its own
+assertions use implications that the formal front end does not take.
 
-Every property is a concurrent assertion of one expression, so the simulator runs the same modules.
-The unit file lists of ``llr_buf``, ``ring_wr``, ``dci_out`` (ring sink), ``hyp_sched`` (reorder buffer
-and dispatch), ``crc_flip``, ``sc_core`` and ``dup`` read them, and there the constraints on the inputs
-(names starting with ``m_``) are checked as assertions too.
+Every property is a concurrent assertion of one expression, so the simulator runs the same modules. The
+unit file lists of ``llr_buf``, ``ring_wr``, ``dci_out`` (ring sink), ``hyp_sched`` (scheduler, dispatch
+and reorder buffer), ``crc_flip``, ``sc_core`` and ``dup`` read them, and there the constraints on the
+inputs (names starting with ``m_``) are checked as assertions too.
 
 Every proof is unbounded, by k-induction with smtbmc. The depth is that of the induction step, and the
 base case is checked to the same depth. A cover task per unit must reach every cover point of the
 property module within its depth, which shows that the constraints leave the cases of interest
 reachable.
 
-===============  ====================================================  =====================  ==========
-Unit             Size                                                  Proof                  Cover
-===============  ====================================================  =====================  ==========
-``ff_llr_buf``   two banks, 8-bit occasion numbers, SRAM macros cut    depth 4, Bitwuzla      24 steps
-                 with free read data
-``ff_dispatch``  one core with two input sets, deadline compare free   depth 4, Bitwuzla      16 steps
-``ff_ring_wr``   two staging entries, two bursts, 16-bit pointers,     depth 8, Bitwuzla      24 steps
-                 every RING_SIZE from 2 to 12
-``ff_rob``       8 slots, 4-bit sequence numbers, two cores with two   depth 4, Bitwuzla      24 steps
-                 input sets each
-``ff_flip``      8 entries, every T from 0 to 8                        depth 4, Yices         16 steps
-``ff_dup``       16 entries, and 2 entries                             depth 4, Bitwuzla,     16 steps,
-                                                                       for each size          2 entries
-===============  ====================================================  =====================  ==========
+================  ====================================================  =====================  ==========
+Unit              Size                                                  Proof                  Cover
+================  ====================================================  =====================  ==========
+``ff_llr_buf``    two banks, 8-bit occasion numbers, SRAM macros cut    depth 4, Bitwuzla      24 steps
+                  with free read data
+``ff_hyp_sched``  two cores with their dispatch units and the reorder     depth 4, Bitwuzla      16 steps
+                  buffer, iterator cut, prep length free
+``ff_dispatch``   one core with two input sets, deadline compare free   depth 4, Bitwuzla      16 steps
+``ff_ring_wr``    two staging entries, two bursts, 16-bit pointers,     depth 8, Bitwuzla      24 steps
+                  every RING_SIZE from 2 to 12
+``ff_rob``        8 slots, 4-bit sequence numbers, two cores with two   depth 4, Bitwuzla      24 steps
+                  input sets each
+``ff_flip``       8 entries, every T from 0 to 8                        depth 4, Yices         16 steps
+``ff_dup``        16 entries, and 2 entries                             depth 4, Bitwuzla,     16 steps,
+                                                                        for each size          2 entries
+================  ====================================================  =====================  ==========
 
 The sizes of ``ff_ring_wr``, ``ff_rob`` and ``ff_flip`` are fixed by ``ff_pkg`` and are small enough to
 prove as built. A ring of four records fills while two bursts are outstanding, and eight slots with two
@@ -688,105 +690,136 @@ between a start and a cut is unconstrained. Its properties take that choice from
 everything else, and the deadline rule itself is left to the scheduler's assertions ``a_fits_rule``
 and ``a_launch_fits`` in simulation.
 
+``ff_hyp_sched`` is proved in the configuration of ``ff_scf_ue2``, with both dispatch units and the
+reorder buffer as built and their property modules bound. The hypothesis iterator is replaced by an
+empty blackbox whose outputs are cut free, and ``ff_hyp_sched_props`` constrains them by the rules
+that the scheduler relies on (``m_iter_rules``): no hypothesis before the first occasion, a position
+that holds until the prep stage advances, a next position after an advance from one that is not the
+last and none after the last until the next occasion, at most 64 positions, any valid hypothesis
+exactly when the first cycle has a position and no valid one when none is valid. The same rules are
+checked against the real iterator in every ``hyp_sched`` unit test. The prep countdown register is cut
+too, so a prep lasts any number of cycles from one. The shadow set, ARMED, QUIESCE, the full bank,
+the done pulses of the prep units, L_full, the sink and the ABORT requests are free. The proof turns
+the input constraints of ``ff_dispatch_props`` (``m_fill_fresh``, ``m_prep_done``) and of
+``ff_rob_props`` (``m_alloc_room``, ``m_names``, ``m_result_late``) into assertions with ``chformal``,
+so it shows that the scheduler keeps what the proofs of those two units assume. Only the cores'
+constraint ``m_verdict_running`` stays an assumption. The one-core configuration of ``ff_scf_ue`` is
+covered by its unit tests, not by this proof.
+
 A bank is owned in the sense of Occasions and banks: from the cycle after its occasion starts (the
 bank take) until the cycle after the running occasion releases it, it holds the LLRs of that occasion
 and of no other, and STATUS reads state 3 for it.
 
-===============  ==========================  ========================================================
-Unit             Property                    Statement
-===============  ==========================  ========================================================
-``ff_llr_buf``   ``a_bank_states``,          every bank's state and occasion number, and the next full
-                 ``a_full_next``             bank offered to the scheduler, follow Occasions and banks
-                                             and Intake rules, with occasion k in bank k mod 2
-``ff_llr_buf``   ``a_one_owner``             at most one bank is owned
-``ff_llr_buf``   ``a_owned_until_release``,  an owned bank stays owned until a release that names its
-                 ``a_release_frees``         bank and occasion, and is free from the cycle after it, so
-                                             it is released exactly once and a release naming another
-                                             occasion changes nothing
-``ff_llr_buf``   ``a_no_write_owned``        a macro write enable is high only for a filling or full
-                                             bank, never for an owned or free one
-``ff_llr_buf``   ``a_ready_rule``,           TREADY is high only while filling, or outside an occasion
-                 ``a_ready_rises``           with the next occasion's bank free, and it is high in
-                                             every such cycle but the first after reset
-``ff_llr_buf``   ``a_hold_blocks``,          TREADY is low while a first beat is held, which covers
-                 ``a_first_cycle_low``       both banks taken, and in the first cycle after reset
-``ff_dispatch``  ``a_one_attempt``           an attempt starts only while none runs on the core
-``ff_dispatch``  ``a_dispatch``              a free core with a ready set starts or cuts one in that
-                                             cycle, the set that became ready first, or the earlier
-                                             hypothesis when both became ready together, with its
-                                             sequence number, hypothesis and retry count
-``ff_dispatch``  ``a_wait_bound``            while a set stays ready, the other set is started or cut
-                                             at most once
-``ff_dispatch``  ``a_verdict_record``,       a verdict that ends its hypothesis writes FOUND or FAILED
-                 ``a_cut_record``,           with the attempts made to the running set's sequence
-                 ``a_no_other_record``,      number and marks it done in the next cycle, a cut writes
-                 ``a_mark``                  DEADLINE_SKIPPED or RETRIES_CUT, and no other result is
-                                             written
-``ff_dispatch``  ``a_end_once``              from its fill, a set's hypothesis gets at most one verdict,
-                                             cut or abort, and none reaches a set that holds no
-                                             hypothesis
-``ff_dispatch``  ``a_free_after_end``,       a set reads free exactly when its hypothesis has ended,
-                 ``a_idle``                  a held set shows its sequence number to the abort, and the
-                                             core reads idle only with both sets free and no mark
-                                             pending
-``ff_ring_wr``   ``a_issue_room``            at every issue, (I - RING_RD) mod 65536 is below
-                                             2^RING_SIZE
-``ff_ring_wr``   ``a_issue_rule``            an issue needs a staged record not yet issued,
-                                             ERR.RING_ERROR clear, no discarded response awaited,
-                                             fewer than two bursts outstanding and the W beats of the
-                                             previous burst accepted
-``ff_ring_wr``   ``a_outstanding``           at most two bursts are outstanding
-``ff_ring_wr``   ``a_wr_okay_only``,         RING_WR advances by one on each OKAY response of a burst
-                 ``a_events``                that is not discarded and at no other time, with the
-                                             RECORD and RING_ERROR events
-``ff_ring_wr``   ``a_wr_behind_issue``,      (I - RING_WR) mod 65536 is at most 2, and RING_WR lies
-                 ``a_wr_unread``             between RING_RD and I
-``ff_ring_wr``   ``a_w_after_aw``,           W beats follow their AW handshake, four to a burst with
-                 ``a_w_last``,               WLAST on the last, and carry the record of the burst's
-                 ``a_w_data``                pointer
-``ff_ring_wr``   ``a_issue_address``,        AWADDR and the other AW signals of Ring writer
-                 ``a_aw_fields``
-``ff_ring_wr``   ``a_issue_bound``           a staged record is issued by the sixth cycle in a row
-                                             with ring room, ERR.RING_ERROR clear, no discarded
-                                             response awaited, fewer than two bursts outstanding, and
-                                             AWREADY and WREADY high
-``ff_rob``       ``a_retire_ready``          a record is offered when the oldest allocated sequence
-                                             number has ended, and at no other time
-``ff_rob``       ``a_retire_record``         the record carries the hypothesis, status, stop bit,
-                                             flipped bit and last flag of the last write to its
-                                             sequence number
-``ff_rob``       ``a_alloc_ports``           the allocated sequence number, room and empty follow the
-                                             allocations and retires
-``ff_rob``       ``a_result_open_slot``      a result lands on a busy slot that is not done
-``ff_rob``       ``a_abort_not_done``        an abort does not touch a slot that is done
-``ff_flip``      ``a_sorted``                the valid entries form a prefix in ascending magnitude
-``ff_flip``      ``a_ties_in_order``         equal magnitudes keep the order of insertion, checked
-                                             while the indices inserted since the clear rise, as the
-                                             decoder's do
-``ff_flip``      ``a_depth_after_insert``,   after an insert the list holds at most T entries, and
-                 ``a_fill_count``            min(inserts, T) when T has not changed since the clear
-``ff_flip``      ``a_least_reliable``        no kept entry has a larger magnitude than one given up
-                                             since the clear
-``ff_flip``      ``a_select``                retry selection reads entry ``select - 1``
-``ff_dup``       ``a_conservation``          records taken less records passed equals the record held
-                                             (0 or 1), and the input is ready while none is held
-``ff_dup``       ``a_offer_timing``          a record is offered from the second cycle after its take
-``ff_dup``       ``a_record_kept``,          only a FOUND record changes, in status, kept hypothesis
-                 ``a_only_found_changes``,   and unchecked flag only, and it passes as FOUND with the
-                 ``a_found_outcome``         unchecked flag when the table is full
-``ff_dup``       ``a_table_bound``           the table holds at most 16 entries (2 in the small
-                                             proof)
-===============  ==========================  ========================================================
+================  ==========================  ========================================================
+Unit              Property                    Statement
+================  ==========================  ========================================================
+``ff_llr_buf``    ``a_bank_states``,          every bank's state and occasion number, and the next full
+                  ``a_full_next``             bank offered to the scheduler, follow Occasions and banks
+                                              and Intake rules, with occasion k in bank k mod 2
+``ff_llr_buf``    ``a_one_owner``             at most one bank is owned
+``ff_llr_buf``    ``a_owned_until_release``,  an owned bank stays owned until a release that names its
+                  ``a_release_frees``         bank and occasion, and is free from the cycle after it, so
+                                              it is released exactly once and a release naming another
+                                              occasion changes nothing
+``ff_llr_buf``    ``a_no_write_owned``        a macro write enable is high only for a filling or full
+                                              bank, never for an owned or free one
+``ff_llr_buf``    ``a_ready_rule``,           TREADY is high only while filling, or outside an occasion
+                  ``a_ready_rises``           with the next occasion's bank free, and it is high in
+                                              every such cycle but the first after reset
+``ff_llr_buf``    ``a_hold_blocks``,          TREADY is low while a first beat is held, which covers
+                  ``a_first_cycle_low``       both banks taken, and in the first cycle after reset
+``ff_hyp_sched``  ``a_alloc_once``,           every hypothesis gets one reorder slot, in hypothesis
+                  ``a_advance_after_alloc``   order, and the iterator moves on only after it
+``ff_hyp_sched``  ``a_release_once``          an occasion releases its own bank and occasion number
+                                              once at most
+``ff_hyp_sched``  ``a_finish_complete``,      an occasion finishes only with its bank released, no
+                  ``a_open_count``            hypothesis left and every record written, and every
+                                              record not yet written is held by an input set or waits
+                                              for its mark
+``ff_hyp_sched``  ``m_fill_fresh``,           proved here as assertions: a prep goes into a free set
+                  ``m_prep_done``,            with a fresh sequence number and ends only while in
+                  ``m_alloc_room``,           flight, an allocation has room, and verdicts, cuts, marks
+                  ``m_names``,                and aborts name only open sequence numbers, each once
+                  ``m_result_late``
+``ff_dispatch``   ``a_one_attempt``           an attempt starts only while none runs on the core
+``ff_dispatch``   ``a_dispatch``              a free core with a ready set starts or cuts one in that
+                                              cycle, the set that became ready first, or the earlier
+                                              hypothesis when both became ready together, with its
+                                              sequence number, hypothesis and retry count
+``ff_dispatch``   ``a_wait_bound``            while a set stays ready, the other set is started or cut
+                                              at most once
+``ff_dispatch``   ``a_verdict_record``,       a verdict that ends its hypothesis writes FOUND or FAILED
+                  ``a_cut_record``,           with the attempts made to the running set's sequence
+                  ``a_no_other_record``,      number and marks it done in the next cycle, a cut writes
+                  ``a_mark``                  DEADLINE_SKIPPED or RETRIES_CUT, and no other result is
+                                              written
+``ff_dispatch``   ``a_end_once``              from its fill, a set's hypothesis gets at most one verdict,
+                                              cut or abort, and none reaches a set that holds no
+                                              hypothesis
+``ff_dispatch``   ``a_free_after_end``,       a set reads free exactly when its hypothesis has ended,
+                  ``a_idle``                  a held set shows its sequence number to the abort, and the
+                                              core reads idle only with both sets free and no mark
+                                              pending
+``ff_ring_wr``    ``a_issue_room``            at every issue, (I - RING_RD) mod 65536 is below
+                                              2^RING_SIZE
+``ff_ring_wr``    ``a_issue_rule``            an issue needs a staged record not yet issued,
+                                              ERR.RING_ERROR clear, no discarded response awaited,
+                                              fewer than two bursts outstanding and the W beats of the
+                                              previous burst accepted
+``ff_ring_wr``    ``a_outstanding``           at most two bursts are outstanding
+``ff_ring_wr``    ``a_wr_okay_only``,         RING_WR advances by one on each OKAY response of a burst
+                  ``a_events``                that is not discarded and at no other time, with the
+                                              RECORD and RING_ERROR events
+``ff_ring_wr``    ``a_wr_behind_issue``,      (I - RING_WR) mod 65536 is at most 2, and RING_WR lies
+                  ``a_wr_unread``             between RING_RD and I
+``ff_ring_wr``    ``a_w_after_aw``,           W beats follow their AW handshake, four to a burst with
+                  ``a_w_last``,               WLAST on the last, and carry the record of the burst's
+                  ``a_w_data``                pointer
+``ff_ring_wr``    ``a_issue_address``,        AWADDR and the other AW signals of Ring writer
+                  ``a_aw_fields``
+``ff_ring_wr``    ``a_issue_bound``           a staged record is issued by the sixth cycle in a row
+                                              with ring room, ERR.RING_ERROR clear, no discarded
+                                              response awaited, fewer than two bursts outstanding, and
+                                              AWREADY and WREADY high
+``ff_rob``        ``a_retire_ready``          a record is offered when the oldest allocated sequence
+                                              number has ended, and at no other time
+``ff_rob``        ``a_retire_record``         the record carries the hypothesis, status, stop bit,
+                                              flipped bit and last flag of the last write to its
+                                              sequence number
+``ff_rob``        ``a_alloc_ports``           the allocated sequence number, room and empty follow the
+                                              allocations and retires
+``ff_rob``        ``a_result_open_slot``      a result lands on a busy slot that is not done
+``ff_rob``        ``a_abort_not_done``        an abort does not touch a slot that is done
+``ff_flip``       ``a_sorted``                the valid entries form a prefix in ascending magnitude
+``ff_flip``       ``a_ties_in_order``         equal magnitudes keep the order of insertion, checked
+                                              while the indices inserted since the clear rise, as the
+                                              decoder's do
+``ff_flip``       ``a_depth_after_insert``,   after an insert the list holds at most T entries, and
+                  ``a_fill_count``            min(inserts, T) when T has not changed since the clear
+``ff_flip``       ``a_least_reliable``        no kept entry has a larger magnitude than one given up
+                                              since the clear
+``ff_flip``       ``a_select``                retry selection reads entry ``select - 1``
+``ff_dup``        ``a_conservation``          records taken less records passed equals the record held
+                                              (0 or 1), and the input is ready while none is held
+``ff_dup``        ``a_offer_timing``          a record is offered from the second cycle after its take
+``ff_dup``        ``a_record_kept``,          only a FOUND record changes, in status, kept hypothesis
+                  ``a_only_found_changes``,   and unchecked flag only, and it passes as FOUND with the
+                  ``a_found_outcome``         unchecked flag when the table is full
+``ff_dup``        ``a_table_bound``           the table holds at most 16 entries (2 in the small
+                                              proof)
+================  ==========================  ========================================================
 
 The inputs are constrained as follows, and ``ff_dup`` has no constraint:
 
 - ``ff_llr_buf``: a take comes only while the next bank in order is full, and only when no bank stays
   owned past that cycle, so the running occasion has released its bank in the same cycle or before.
   Releases, reads and the stream are free.
+- ``ff_hyp_sched``: the iterator rules above, and a verdict of a core only while an attempt runs on it,
+  naming its sequence number and retry.
 - ``ff_dispatch``: a fill goes into a set that holds no hypothesis, never in ta, with a sequence number
-  and hypothesis index that the other held set and a pending mark do not use. A prep ends only for a
-  set whose prep is in flight, and a verdict comes only while an attempt runs and names its sequence
-  number and retry. Aborts come in any cycle.
+  that the other held set and a pending mark do not use. A prep ends only for a set whose prep is in
+  flight, and a verdict comes only while an attempt runs and names its sequence number and retry.
+  Aborts come in any cycle.
 - ``ff_ring_wr``: RING_RD moves forward and never past RING_WR of the same cycle, which admits the
   register rule of Ring writer and the faster reader of the unit testbench. RING_SIZE stays within 2 to
   12, and RING_SIZE and RING_BASE change only while nothing is staged, no burst is outstanding and
@@ -798,35 +831,35 @@ The inputs are constrained as follows, and ``ff_dup`` has no constraint:
 - ``ff_flip``: T is at most 8, and no insert comes in a clear cycle.
 
 Each property module also ties the unit's registers to its history (``a_intake_match``,
-``a_sets_match``, ``a_counts_match``, ``a_slots_match``, ``a_state_match`` and similar), because the
-induction does not close without them, and ``a_model_sound`` states what the bank history of
-``ff_llr_buf_props`` itself keeps, which only serves the induction. The cover points are a first beat
-held while both banks are taken, a held beat opening its occasion after a release, a release naming
-another occasion, a take in the cycle of a release, a write to a bank that is already full, a start of
-a set that waited for the other, two sets becoming ready together, a cut of a retry, an abort with both
-sets held and an attempt running, a mark in the cycle of a fill, a full ring holding back a staged
-record, an error response behind a second burst and a later OKAY, a retire with all eight slots used,
-results of both cores in one cycle, an abort of two held sets and an abort in the cycle after an
-allocation, a full flip list giving up an entry and a tie in it, a duplicate, a full table and a table
-emptied by a new occasion.
+``a_stage_match``, ``a_links_match``, ``a_sets_match``, ``a_counts_match``, ``a_slots_match``,
+``a_state_match`` and similar), because the induction does not close without them, and ``a_model_sound``
+states what the bank history of ``ff_llr_buf_props`` itself keeps, which only serves the induction. The
+cover points are a first beat held while both banks are taken, an occasion that finishes after verdicts,
+one that finishes after an abort of held sets, marks of both cores in one cycle, a held beat opening its
+occasion after a release, a release naming another occasion, a take in the cycle of a release, a write
+to a bank that is already full, a start of a set that waited for the other, two sets becoming ready
+together, a cut of a retry, an abort with both sets held and an attempt running, a mark in the cycle of
+a fill, a full ring holding back a staged record, an error response behind a second burst and a later
+OKAY, a retire with all eight slots used, results of both cores in one cycle, an abort of two held sets
+and an abort in the cycle after an allocation, a full flip list giving up an entry and a tie in it, a
+duplicate, a full table and a table emptied by a new occasion.
 
 A task that ends in FAIL, UNKNOWN, TIMEOUT or ERROR fails the target, and each task stops after 150
-seconds. The logs are in ``build/formal``, with any counterexample under
-``build/formal/UNIT_TASK/engine_0``. The whole target takes about 70 seconds on two cores.
+seconds (300 for ``ff_hyp_sched``). The logs are in ``build/formal``, with any counterexample under
+``build/formal/UNIT_TASK/engine_0``. The whole target takes about three minutes on two cores, two
+thirds of it in the proof of ``ff_hyp_sched``.
 
-Every property of the table for ``ff_llr_buf`` and ``ff_dispatch`` was seen to fail on a one-line fault
-planted in a copy of its unit, in a bounded run of 20 steps from reset. Where a register-matching
-assertion failed first, the run was repeated with it turned into a cover point, so that the property
-of the table failed on its own. The faulty copies are not kept.
+Every property of the table for ``ff_llr_buf``, ``ff_hyp_sched`` and ``ff_dispatch`` was seen to fail on
+a one-line fault planted in a copy of its unit, in a bounded run of 10 to 20 steps from reset. Where
+another assertion failed first, the run was repeated with that one turned into a cover point, so that
+each property failed on its own. The faulty copies are not kept.
 
 Not yet covered
 ---------------
 
-- The link between the prep stage, the dispatch units and the reorder buffer is not proved. The proof
-  of ``ff_dispatch`` assumes fresh sequence numbers at each fill and that of ``ff_rob`` assumes that
-  every sequence number is ended once, which the other unit's proof shows for its own side. One
-  allocation per hypothesis and one bank release per occasion in ``ff_hyp_sched`` are checked by its
-  assertions (``a_bank_released_once``, ``a_finished_released``) and its unit tests only.
+- The scheduler proof covers the two-core configuration only, with the hypothesis iterator abstracted
+  by rules that the unit tests check. The iterator itself and the deadline rule of dispatch are not
+  proved, and the cores' verdict rule is assumed.
 - Cover points: the test plan has none, so ``make coverage`` gates line and branch points only.
 - A flip on CRC bits 0 to 7 that succeeds is not exercised at the top level. The model and decoder
   checks cover parity stops at those bits.

@@ -568,6 +568,8 @@ function automatic void report_measure_ue2();
       scoreboard.started[last_occ].model.set.size[0].a + CrcLen, last_write + 1);
   $display("measured: in that occasion core 0 is idle %0d cycles and core 1 %0d cycles of %0d",
            last_write + 1 - busy[0], last_write + 1 - busy[1], last_write + 1);
+  if (longest == 0 || worst == 0 || last_write == 0) fail("no attempt or record was measured");
+  if (busy[0] == 0 || busy[1] == 0) fail("a core ran no attempt in the measured occasion");
   if (worst > 1200) fail($sformatf("N = 512 attempt took %0d cycles from its LLRs", worst));
   if (last_write + 1 > 40_000) fail("64-hypothesis occasion past 40,000 cycles");
 endfunction

@@ -618,6 +618,7 @@ function automatic void report_measure();
   $display(
       "measured: N = 512 attempt length at most %0d cycles (K = %0d), at most %0d cycles from channel LLRs ready to attempt end at T = 0 (target 1,200)",
       max_length, max_k, max_ready);
+  if (max_length == 0 || max_ready == 0) fail("no N = 512 attempt was measured");
   if (max_ready > 1200) fail($sformatf("N = 512 attempt took %0d cycles from its LLRs", max_ready));
 
   begin
@@ -633,6 +634,7 @@ function automatic void report_measure();
     $display(
         "measured: 64-hypothesis N = 512 occasion with T = 0 and K = %0d takes %0d cycles from start to its last record written (target 78,000)",
         scoreboard.started[last_occ].model.set.size[0].a + CrcLen, last_write + 1);
+    if (last_write == 0) fail("no record of the measured occasion was written");
     if (last_write + 1 > 78_000) fail("64-hypothesis occasion past 78,000 cycles");
 
     // idle cycles of the core and of the prep stage over that occasion
@@ -1570,6 +1572,7 @@ function automatic void report_measure_retry();
   $display(
       "measured: N = 512 attempt latency at T = 8 with every attempt failing, at most %0d cycles from its input being ready to its last cycle over %0d attempts (target 1,200)",
       worst, attempts);
+  if (attempts == 0 || worst == 0) fail("no attempt of the measured occasion was seen");
   if (overlaps == 0) fail("no hypothesis was prepped during the first attempt of the one before");
   if (scoreboard.status_count[StatusFound] != 0) fail("an attempt passed");
   if (worst > 1200) fail($sformatf("N = 512 attempt took %0d cycles from its input", worst));

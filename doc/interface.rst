@@ -439,7 +439,8 @@ last cycle in ta - 1 and ends it, whose FOUND or FAILED record is written in ta 
   hypothesis whose prep is in flight (its prep ends in ta) and one whose failed attempt ended in ta - 1
   and would lead to a retry;
 - the bank of o is released if o has not released it yet;
-- every input set is free from ta + 1, and no attempt of o starts in ta or later.
+- every input set is free from ta + 1, and no dispatch decision is made for o in ta or later, so no
+  attempt of o starts and no hypothesis of o is skipped or cut at dispatch from ta on.
 
 From ta the prep stage writes an ABORTED record for each hypothesis that it has not finished with, by
 the prep stage rules above, so one record a cycle at most while the reorder buffer has room. The
@@ -551,6 +552,7 @@ ABORT of o in the cycle o's last record is written  accepted, no effect, since o
 verdict in ta - 1 that ends its hypothesis          the record is kept
 verdict in ta - 1 that leads to a retry             ABORTED
 attempt whose last cycle is ta or later             ended without a verdict, ABORTED
+set that a free core would skip or cut in ta        no dispatch decision, ABORTED
 abort of o after its bank was released              no release, the other bank's occasion is untouched
 RING_RD write in the cycle a burst is issued        the issue sees RING_RD before the write
 SLVERR or DECERR and a W1C of RING_ERROR together   RING_ERROR stays set, the writer stays halted

@@ -563,6 +563,10 @@ module ff_hyp_sched
       aborting |-> !attempt_req_o[0].valid && !attempt_req_o[1].valid && !prep_req_o.valid)
   else $error("attempt or prep start while an occasion is aborted");
 
+  a_no_dispatch_end_after_abort :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aborting |-> result_done == '0)
+  else $error("skip or cut at dispatch while an occasion is aborted");
+
   a_abort_frees_sets :
   assert property (@(posedge clk_i) disable iff (!rst_ni) abort_o |=> &core_idle)
   else $error("input set held after an abort");

@@ -1754,6 +1754,53 @@ module tb_hyp_sched #(
     expect_occasion(o, 152, 154);
   endtask
 
+  // no skip or cut in ta: h0 fails in 73..132 and its retry, ready in 133, misses DEADLINE 232,
+  // so ABORT in 131 meets the cut in 133; in the second plan h0 passes in 73..200 and h1, ready
+  // since 145, misses DEADLINE 300 in 201, where ABORT in 199 takes effect. Each plan runs once
+  // without the abort first.
+  task automatic test_abort_dispatch();
+    hyp_plan p;
+    int o;
+    int number;
+    p = new();
+    p.set_hyp(0, 100, 60, 1'b0);
+    p.list_len[0] = 1;
+    for (int aborted = 0; aborted < 2; aborted++) begin
+      number = next_number;
+      o = log_index(number);
+      queue_occasion(8, '0);
+      arm(level2_set(2, 1, 232), p);
+      if (aborted) abort_in_cycle(number, 131);
+      wait_drained();
+      if (aborted) begin
+        check(log_abort[o] == 133, $sformatf("abort at %0d, expected 133", log_abort[o]));
+        expect_hyp(o, 0, StatusAborted, 1, 73, 133, 133);
+        expect_hyp(o, 1, StatusAborted, 73, NoCycle, 133, 133);
+        expect_occasion(o, 133, 134);
+      end else begin
+        expect_hyp(o, 0, StatusRetriesCut, 1, 73, 133, 133, 1);
+        expect_hyp(o, 1, StatusSkipped, 73, NoCycle, 145, 145);
+      end
+    end
+
+    p = new();
+    p.set_hyp(0, 100, 128, 1'b1);
+    p.set_hyp(1, 150, 50, 1'b0);
+    for (int aborted = 0; aborted < 2; aborted++) begin
+      number = next_number;
+      o = log_index(number);
+      queue_occasion(8, '0);
+      arm(level2_set(2, 0, 300), p);
+      if (aborted) abort_in_cycle(number, 199);
+      wait_drained();
+      expect_hyp(o, 0, StatusFound, 1, 73, 200, 201);
+      expect_hyp(o, 1, aborted ? StatusAborted : StatusSkipped, 73, NoCycle, 201, 201);
+      expect_occasion(o, 144, 202);
+      if (aborted)
+        check(log_abort[o] == 201, $sformatf("abort at %0d, expected 201", log_abort[o]));
+    end
+  endtask
+
   // two cores: preps go to the core with more free sets, core 0 on a tie, and verdicts of both
   // cores in cycle 216 are written together in 217
   task automatic test_dual();
@@ -1978,6 +2025,7 @@ module tb_hyp_sched #(
         test_abort_twice();
         test_abort_waiting();
       end
+      if (test_name inside {"all", "abort_dispatch"}) test_abort_dispatch();
       if (test_name == "saturation") test_saturation();
     end else if (test_name inside {"all", "dual"}) begin
       test_dual();

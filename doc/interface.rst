@@ -657,10 +657,14 @@ RING_WR reads its new value in the same cycle in which IRQ_STATUS.RECORD or ERR.
 as set.
 
 A write of RING_RD with value v is accepted when ``(v - RING_RD) mod 65536 <= (RING_WR - RING_RD) mod
-65536``, and refused with PSLVERR otherwise. Writes of RING_BASE and RING_SIZE are refused with PSLVERR
-unless nothing is staged, no burst is outstanding and RING_WR equals RING_RD, and a RING_SIZE write
-outside 2 to 12 is refused too. The duplicate check and the reorder buffer may hold records during
-such a write, and those records go to the new ring.
+65536``, and refused with PSLVERR otherwise. A write of RING_BASE or RING_SIZE is accepted when no
+burst is outstanding, RING_WR equals RING_RD, and either nothing is staged or ERR.RING_ERROR is set.
+Otherwise it is refused with PSLVERR, and a RING_SIZE write outside 2 to 12 is refused too. The
+duplicate check and the reorder buffer may hold records during such a write, and those records go to
+the new ring. Records that stay staged after an error go there too: once ERR.RING_ERROR is cleared
+they are issued with pointer I = RING_WR, the failed one first, at addresses of the new ring. This is
+how software leaves an address range that keeps failing, because a reset of the block alone is not
+allowed while records are staged.
 
 Reset in the dual-core build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

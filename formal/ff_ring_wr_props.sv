@@ -83,7 +83,7 @@ module ff_ring_wr_props
   ptr_t rd_q;
   logic [RingLogSizeWidth-1:0] log_size_q;
   logic [AxiAddrWidth-1:RecordBytesLog] base_q;
-  logic idle_q;
+  logic movable_q;
   logic error_q;
   logic halt_q;
   logic errored_q;
@@ -157,7 +157,7 @@ module ff_ring_wr_props
       rd_q <= '0;
       log_size_q <= RingLogSizeWidth'(RingLogSizeMin);
       base_q <= '0;
-      idle_q <= 1'b1;
+      movable_q <= 1'b1;
       error_q <= 1'b0;
       halt_q <= 1'b0;
       errored_q <= 1'b0;
@@ -165,14 +165,16 @@ module ff_ring_wr_props
       rd_q <= ring_cfg_i.rd_ptr;
       log_size_q <= ring_cfg_i.log_size;
       base_q <= ring_cfg_i.base;
-      idle_q <= staged_q == '0 && outstanding_q == '0 && ring_status_o.wr_ptr == ring_cfg_i.rd_ptr;
+      movable_q <= (staged_q == '0 || ring_cfg_i.halt) && outstanding_q == '0 &&
+          ring_status_o.wr_ptr == ring_cfg_i.rd_ptr;
       error_q <= ring_status_o.error;
       halt_q <= ring_cfg_i.halt;
       if (b_error) errored_q <= 1'b1;
     end
   end
 
-  // register file: RING_RD moves forward up to RING_WR, the ring is placed only while idle
+  // register file: RING_RD moves forward up to RING_WR, the ring is placed only while idle or
+  // halted with every burst answered
   m_rd_forward :
   assume property (@(posedge clk_i) disable iff (!rst_ni)
       ring_cfg_i.rd_ptr - rd_q <= ring_status_o.wr_ptr - rd_q);
@@ -180,9 +182,9 @@ module ff_ring_wr_props
   assume property (@(posedge clk_i) disable iff (!rst_ni)
       ring_cfg_i.log_size >= RingLogSizeWidth'(RingLogSizeMin) &&
       ring_cfg_i.log_size <= RingLogSizeWidth'(RingLogSizeMax));
-  m_place_idle :
+  m_place_movable :
   assume property (@(posedge clk_i) disable iff (!rst_ni)
-      idle_q || (ring_cfg_i.log_size == log_size_q && ring_cfg_i.base == base_q));
+      movable_q || (ring_cfg_i.log_size == log_size_q && ring_cfg_i.base == base_q));
 
   // ERR.RING_ERROR: set in the cycle after an error event, and rises at no other time
   m_halt_set :

@@ -236,7 +236,7 @@ module ff_csr
   logic [RingPtrWidth-1:0] pwdata_ring_ptr;
   logic [RingPtrWidth-1:0] ring_unread;
   logic [RingPtrWidth-1:0] ring_rd_advance;
-  logic ring_idle;
+  logic ring_movable;
 
   assign setup_phase = apb_req_i.psel & ~apb_req_i.penable;
   assign access = apb_req_i.psel & apb_req_i.penable;
@@ -253,7 +253,11 @@ module ff_csr
   // ring pointer checks, modulo the pointer width
   assign ring_unread = ring_status_i.wr_ptr - ring_rd_q;
   assign ring_rd_advance = pwdata_ring_ptr - ring_rd_q;
-  assign ring_idle = ring_status_i.empty & (ring_status_i.wr_ptr == ring_rd_q);
+
+  // the ring may also move while RING_ERROR holds staged records back, once every burst has been
+  // answered, so that a range that keeps failing can be left without a reset
+  assign ring_movable = (ring_status_i.empty | (err_q[ErrRingError] & ring_status_i.bursts_idle))
+      & (ring_status_i.wr_ptr == ring_rd_q);
 
   always_comb begin
     any_rnti_enabled = 1'b0;
@@ -280,9 +284,9 @@ module ff_csr
         write_error = armed_q | (apb_req_i.pwdata[31] &
                                  ((pwdata_a < AWidth'(AMin)) | (pwdata_a > AWidth'(AMax))));
         RegDeadline, RegRnti, RegCand: write_error = armed_q;
-        RegRingBase: write_error = ~ring_idle;
+        RegRingBase: write_error = ~ring_movable;
         RegRingSize:
-        write_error = ~ring_idle | (pwdata_log_size < RingLogSizeWidth'(RingLogSizeMin))
+        write_error = ~ring_movable | (pwdata_log_size < RingLogSizeWidth'(RingLogSizeMin))
                       | (pwdata_log_size > RingLogSizeWidth'(RingLogSizeMax));
         RegRingRd: write_error = ring_rd_advance > ring_unread;
         default: write_error = 1'b0;
@@ -543,10 +547,10 @@ module ff_csr
   else $error("ring size out of range");
   a_ring_moved_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rst_ni & !ring_idle |=> ring_place == $past(
+      rst_ni & !ring_movable |=> ring_place == $past(
       ring_place
   ))
-  else $error("ring moved while records were in flight");
+  else $error("ring moved while records or bursts were in flight");
 `endif
 
 endmodule

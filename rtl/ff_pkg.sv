@@ -223,6 +223,7 @@ package ff_pkg;
     logic [RingPtrWidth-1:0] wr_ptr;
     logic                    error;
     logic                    empty;
+    logic                    bursts_idle;
   } ff_ring_status_t;
 
   typedef struct packed {

@@ -198,6 +198,7 @@ module ff_ring_wr
   assign ring_status_o.wr_ptr = wr_ptr_q;
   assign ring_status_o.error = b_error;
   assign ring_status_o.empty = staged_q == '0 && outstanding_q == '0;
+  assign ring_status_o.bursts_idle = outstanding_q == '0;
   assign record_event_o = b_okay;
   assign occ_done_event_o = b_okay && stage_last_q[head_q];
   assign busy_o = !ring_status_o.empty;

@@ -77,6 +77,8 @@ module tb_ring_wr;
   int b_latency_min = 1;
   int b_latency_max = 3;
   int error_pct = 0;
+  addr_t failing_base = '0;
+  int failing_bytes = 0;
   int send_gap_max = 0;
   int records_to_send = 0;
 
@@ -250,6 +252,11 @@ module tb_ring_wr;
     if (ring_status.empty != empty)
       fail($sformatf("empty %0b, expected %0b", ring_status.empty, empty));
     if (busy != !empty) fail("busy differs from empty");
+    if (ring_status.bursts_idle != (outstanding_stale.size() == 0)) begin
+      fail($sformatf(
+           "bursts idle %0b with %0d outstanding", ring_status.bursts_idle, outstanding_stale.size()
+           ));
+    end
 
     // model update: issue, then response, then channel progress, then intake
     w_done = axi_req.w_valid && axi_rsp.w_ready && w_active;
@@ -323,7 +330,9 @@ module tb_ring_wr;
           response.due = cycle + $urandom_range(b_latency_max, b_latency_min);
           if (response.due <= last_due) response.due = last_due + 1;
           last_due = response.due;
-          if ($urandom_range(99) < error_pct) begin
+          if ($urandom_range(
+                  99
+              ) < error_pct || write_bursts[0] - failing_base < addr_t'(failing_bytes)) begin
             response.resp = $urandom_range(1) ? RespSlvErr : RespDecErr;
           end else begin
             response.resp = $urandom_range(3) == 0 ? RespExOkay : RespOkay;
@@ -551,6 +560,36 @@ module tb_ring_wr;
           finish_checks();
         end
         if (error_responses == 0 || stale_responses == 0) fail("no error with a burst behind it");
+      end
+
+      // a range that fails every burst: once the error is set and every burst answered, the
+      // ring moves with records staged, and they go to the new range after the error is cleared
+      "error_move": begin
+        program_ring(27'h300_0000, 3);
+        failing_base = 32'h6000_0000;
+        failing_bytes = 8 * RecordBytes;
+        records_to_send = 40;
+        for (int n = 0; n < 2; n++) begin
+          int waited;
+          waited = 0;
+          while (!(halt_q && outstanding_stale.size() == 0) && waited < 10000) begin
+            step();
+            waited++;
+          end
+          if (!halt_q) fail("no error from the failing range");
+          if (staged.size() == 0 || ring_status.wr_ptr != ring_cfg.rd_ptr) begin
+            fail("no record held back by the error");
+          end
+          if (n == 0) clear_error_bit();
+        end
+        if (error_responses < 2) fail("the failed record was not issued again");
+        // access cycle of the RING_BASE write, which takes effect in the next one
+        step();
+        ring_cfg.base = 27'h300_0400;
+        clear_error_bit();
+        serve(100000);
+        finish_checks();
+        if (wr_count != 40) fail($sformatf("%0d records reached the moved ring", wr_count));
       end
 
       // resets with bursts outstanding, each followed by a record in the first cycle

@@ -474,9 +474,12 @@ the sink accepts it.
 FIFO sink
 ~~~~~~~~~
 
-In ``ff_scf_ue`` the FIFO writer accepts a record from the duplicate check when it is not already
-holding one, writes it to the FIFO memory in eight word cycles once the FIFO has room, and is ready for
-the next record in the cycle after the last word. Software reads it through the record window.
+In ``ff_scf_ue`` the FIFO writer takes a record from the duplicate check in a cycle in which it holds
+none, and holds it from the next cycle. It writes one word of the held record, word 0 first, in every
+cycle in which STATUS.FIFO_LEVEL is below 32 and the writer does not wait for a window read (see Record
+window), so the first word is written in the cycle after the take at the earliest. The writer holds
+none again, and can take the next record, from the cycle after the eighth word. Software reads the
+record through the record window.
 
 Records
 -------
@@ -555,6 +558,8 @@ attempt whose last cycle is ta or later             ended without a verdict, ABO
 set that a free core would skip or cut in ta        no dispatch decision, ABORTED
 abort of o after its bank was released              no release, the other bank's occasion is untouched
 RING_RD write in the cycle a burst is issued        the issue sees RING_RD before the write
+RING_BASE write in the cycle the writer takes a     decided on the staging before the take, and an
+record                                              accepted write sends the record to the new ring
 SLVERR or DECERR and a W1C of RING_ERROR together   RING_ERROR stays set, the writer stays halted
 ==================================================  ===================================================
 
@@ -609,9 +614,11 @@ is at address ``RING_BASE + 32 (p mod 2^RING_SIZE)``. The ring holds ``(RING_WR 
 records that software has not read. Software reads records from RING_RD up to RING_WR and then writes
 RING_RD.
 
-The writer stages up to two records, taken in order from the duplicate check whenever a staging entry
-is free. It keeps an issue pointer I, equal to RING_WR at reset. It issues the burst of the oldest
-staged record that has not been issued, with pointer I, when all of these hold:
+The writer stages up to two records, taken in order from the duplicate check whenever a staging entry is
+free. A record taken in cycle c is staged from c + 1, so its burst is issued in c + 1 at the earliest,
+and an entry freed by a response in cycle r takes the next record from r + 1. It keeps an issue pointer
+I, equal to RING_WR at reset. It issues the burst of the oldest staged record that has not been issued,
+with pointer I, when all of these hold:
 
 - ERR.RING_ERROR is clear;
 - fewer than two bursts are outstanding (a burst is outstanding from its issue until its write
@@ -657,14 +664,14 @@ RING_WR reads its new value in the same cycle in which IRQ_STATUS.RECORD or ERR.
 as set.
 
 A write of RING_RD with value v is accepted when ``(v - RING_RD) mod 65536 <= (RING_WR - RING_RD) mod
-65536``, and refused with PSLVERR otherwise. A write of RING_BASE or RING_SIZE is accepted when no
-burst is outstanding, RING_WR equals RING_RD, and either nothing is staged or ERR.RING_ERROR is set.
-Otherwise it is refused with PSLVERR, and a RING_SIZE write outside 2 to 12 is refused too. The
-duplicate check and the reorder buffer may hold records during such a write, and those records go to
-the new ring. Records that stay staged after an error go there too: once ERR.RING_ERROR is cleared
-they are issued with pointer I = RING_WR, the failed one first, at addresses of the new ring. This is
-how software leaves an address range that keeps failing, because a reset of the block alone is not
-allowed while records are staged.
+65536``, and refused with PSLVERR otherwise. A write of RING_BASE or RING_SIZE is accepted when no burst
+is outstanding, RING_WR equals RING_RD, and either nothing is staged or ERR.RING_ERROR is set. Otherwise
+it is refused with PSLVERR, and a RING_SIZE write outside 2 to 12 is refused too. The duplicate check
+and the reorder buffer may hold records during such a write, and those records go to the new ring, as
+does a record that the writer takes in the access cycle of the write. Records that stay staged after an
+error go there too: once ERR.RING_ERROR is cleared they are issued with pointer I = RING_WR, the failed
+one first, at addresses of the new ring. This is how software leaves an address range that keeps
+failing, because a reset of the block alone is not allowed while records are staged.
 
 Reset in the dual-core build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -453,8 +453,10 @@ Duplicate check
 
 Between the reorder buffer and the sink, every record passes the duplicate check. It keeps a table of
 up to 16 found DCIs, each with the hypothesis index, size index, RNTI index, payload, L and start CCE of
-a FOUND record. The table is emptied at reset and when a record's occasion number differs from that of
-the record before it. A FOUND record is handled in this order:
+a FOUND record. The table is emptied at reset and when a record with hypothesis index 0 arrives, which
+is the first record of every occasion that has hypotheses. The occasion number is not compared, because
+it repeats after 256 occasions and an occasion without hypotheses writes no record. A FOUND record is
+handled in this order:
 
 - when the table holds 16 entries, the record passes as FOUND with the unchecked flag set and is not
   entered;

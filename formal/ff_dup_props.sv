@@ -17,7 +17,6 @@ module ff_dup_props
     input logic    [                  1:0] check_state,
     input ff_rec_t                         check_held,
     input logic    [$clog2(Entries+1)-1:0] check_count,
-    input logic    [         OccWidth-1:0] check_last_occ,
     input logic                            check_full
 );
 
@@ -42,7 +41,6 @@ module ff_dup_props
   logic [TallyWidth-1:0] passed_q;
   ff_rec_t record_q;
   count_t entries_q;
-  logic [OccWidth-1:0] last_occ_q;
   logic seen_q;
   logic took_q;
   logic took_earlier_q;
@@ -50,7 +48,7 @@ module ff_dup_props
   assign take = rec_valid_i && rec_ready_o;
   assign accept = rec_valid_o && rec_ready_i;
   assign found = record_q.record.status == StatusFound;
-  assign fresh = !seen_q || record_q.record.occasion != last_occ_q;
+  assign fresh = record_q.record.hyp == '0;
   assign entries_before = fresh ? '0 : entries_q;
   assign full = entries_before == count_t'(Entries);
   assign entered = found && !full && rec_o.record.status == StatusFound;
@@ -60,7 +58,6 @@ module ff_dup_props
       taken_q <= '0;
       passed_q <= '0;
       entries_q <= '0;
-      last_occ_q <= '0;
       seen_q <= 1'b0;
       took_q <= 1'b0;
       took_earlier_q <= 1'b0;
@@ -71,7 +68,6 @@ module ff_dup_props
       took_earlier_q <= took_q && !accept;
       if (accept) begin
         seen_q <= 1'b1;
-        last_occ_q <= record_q.record.occasion;
         entries_q <= entries_before + count_t'(entered);
       end
     end
@@ -124,9 +120,8 @@ module ff_dup_props
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       busy_o == (check_state != StateEmpty) && rec_valid_o == (check_state == StateOffer) &&
       (!busy_o || check_held == record_q) &&
-      ((check_state == StateOffer) ? (check_count == entries_before && check_full == full &&
-      check_last_occ == record_q.record.occasion) : (check_count == entries_q &&
-      (!seen_q || check_last_occ == last_occ_q))));
+      ((check_state == StateOffer) ? (check_count == entries_before && check_full == full) :
+      check_count == entries_q));
 
   c_duplicate :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
@@ -142,18 +137,17 @@ endmodule
 bind ff_dup ff_dup_props #(
     .Entries(Entries)
 ) u_dup_props (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .rec_i         (rec_i),
-    .rec_valid_i   (rec_valid_i),
-    .rec_ready_o   (rec_ready_o),
-    .rec_o         (rec_o),
-    .rec_valid_o   (rec_valid_o),
-    .rec_ready_i   (rec_ready_i),
-    .busy_o        (busy_o),
-    .check_state   (state_q),
-    .check_held    (held_q),
-    .check_count   (count_q),
-    .check_last_occ(last_occ_q),
-    .check_full    (table_full_q)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .rec_i      (rec_i),
+    .rec_valid_i(rec_valid_i),
+    .rec_ready_o(rec_ready_o),
+    .rec_o      (rec_o),
+    .rec_valid_o(rec_valid_o),
+    .rec_ready_i(rec_ready_i),
+    .busy_o     (busy_o),
+    .check_state(state_q),
+    .check_held (held_q),
+    .check_count(count_q),
+    .check_full (table_full_q)
 );

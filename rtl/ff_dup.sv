@@ -39,7 +39,6 @@ module ff_dup
 
   entry_t [Entries-1:0] entry_q;
   logic [CountWidth-1:0] count_q;
-  logic [OccWidth-1:0] last_occ_q;
 
   logic [Entries-1:0] hit_q;
   logic table_full_q;
@@ -56,7 +55,7 @@ module ff_dup
   logic [SpanWidth-1:0] held_end;
   logic [Entries-1:0] hit;
 
-  assign fresh = held_q.record.occasion != last_occ_q;
+  assign fresh = held_q.record.hyp == '0;
   assign checked = held_q.record.status == StatusFound;
   assign held_end = SpanWidth'(held_q.record.start_cce) + SpanWidth'(held_q.record.level);
 
@@ -106,7 +105,6 @@ module ff_dup
     if (!rst_ni) begin
       state_q <= DupEmpty;
       count_q <= '0;
-      last_occ_q <= '0;
       hit_q <= '0;
       table_full_q <= 1'b0;
     end else begin
@@ -116,7 +114,6 @@ module ff_dup
         end
         DupCompare: begin
           state_q <= DupOffer;
-          last_occ_q <= held_q.record.occasion;
           hit_q <= fresh ? '0 : hit;
           table_full_q <= !fresh && (count_q == CountWidth'(Entries));
           if (fresh) count_q <= '0;

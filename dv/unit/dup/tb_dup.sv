@@ -45,8 +45,6 @@ module tb_dup;
 
   // reference: the duplicate check as the interface specification states it
   ff_record_t table_entries[$];
-  bit have_previous;
-  logic [OccWidth-1:0] previous;
 
   function automatic bit overlaps(ff_record_t x, ff_record_t y);
     return int'(x.start_cce) < int'(y.start_cce) + int'(y.level) &&
@@ -56,9 +54,7 @@ module tb_dup;
   function automatic ff_rec_t model_check(ff_rec_t r);
     ff_rec_t out;
     out = r;
-    if (have_previous && r.record.occasion != previous) table_entries.delete();
-    have_previous = 1'b1;
-    previous = r.record.occasion;
+    if (r.record.hyp == '0) table_entries.delete();
     if (r.record.status != StatusFound) return out;
     if (table_entries.size() == Entries) begin
       out.record.unchecked = 1'b1;
@@ -82,7 +78,6 @@ module tb_dup;
 
   function automatic void model_reset();
     table_entries.delete();
-    have_previous = 1'b0;
   endfunction
 
   // scoreboard and timing: a record is offered from the second cycle after it was taken, and the
@@ -94,6 +89,7 @@ module tb_dup;
   int duplicates;
   int unchecked;
   int found;
+  ff_record_t leaving[$];
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -120,6 +116,7 @@ module tb_dup;
         if (want.record.status == StatusDuplicate) duplicates++;
         if (want.record.unchecked) unchecked++;
         if (want.record.status == StatusFound) found++;
+        leaving.push_back(rec_out.record);
         passed_records++;
         holding = 1'b0;
       end
@@ -230,6 +227,24 @@ module tb_dup;
     drain();
   endtask
 
+  // an occasion number seen again after 256 occasions without records: hypothesis 0 empties the
+  // table, so the same DCI at another level is found again
+  task automatic occasion_wrap();
+    logic [AMax-1:0] p;
+    int first;
+    p = {$urandom, $urandom, $urandom, $urandom, $urandom};
+    first = leaving.size();
+    send(make(7, 0, StatusFound, 4, 0, 0, 0, p), 1'b1);
+    send(make(7, 0, StatusFound, 8, 0, 0, 0, p));
+    send(make(7, 1, StatusFound, 4, 0, 0, 0, p), 1'b1);
+    drain();
+    if (leaving.size() != first + 3 || leaving[first+1].status != StatusFound ||
+        leaving[first+2].status != StatusDuplicate || leaving[first+2].kept_hyp != '0) begin
+      $error("occasion number reused: table not emptied by hypothesis 0");
+      errors++;
+    end
+  endtask
+
   // random records over small value ranges, so that matches are frequent
   task automatic random_records(int count);
     int occ;
@@ -314,6 +329,7 @@ module tb_dup;
     gap_limit = 0;
     stall_percent = 0;
     directed();
+    occasion_wrap();
     gap_limit = 3;
     stall_percent = 60;
     directed();

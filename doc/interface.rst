@@ -458,13 +458,15 @@ is the first record of every occasion that has hypotheses. The occasion number i
 it repeats after 256 occasions and an occasion without hypotheses writes no record. A FOUND record is
 handled in this order:
 
-- when the table holds 16 entries, the record passes as FOUND with the unchecked flag set and is not
-  entered;
 - when an entry has the same size index, the same RNTI index, the same payload (bits 0 to 139), a
   different L and a CCE range that overlaps the record's (the range of a hypothesis is s to s + L - 1),
   the record becomes DUPLICATE, with kept hypothesis set to the hypothesis index of the first such entry
   in table order, and is not entered;
+- otherwise, when the table holds 16 entries, the record passes as FOUND with the unchecked flag set
+  and is not entered, so a later duplicate of it is not detected;
 - otherwise the record is entered at the end of the table and passes unchanged.
+
+A full table is therefore still searched, and a DUPLICATE record never has the unchecked flag set.
 
 Every other record passes unchanged. A DUPLICATE record keeps every other field of the FOUND record.
 Since records arrive in hypothesis order, the kept hypothesis always comes before the duplicate.
@@ -500,7 +502,7 @@ Word  Bits     Field             Content
 0     26:24    RNTI index        matched RNTI entry (FOUND, DUPLICATE), else 0
 0     31:27    L                 aggregation level as programmed
 1     6:0      start CCE         as programmed
-1     7        unchecked         FOUND record not checked for duplicates, table full
+1     7        unchecked         FOUND record not entered in the duplicate table, table full
 1     15:8     A                 A of the SIZE entry as programmed
 1     24:16    stop bit          bit index of the stop bit of the last attempt, else 0
 2     8:0      flipped bit       bit inverted by the last attempt, 0 for a first attempt

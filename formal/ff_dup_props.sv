@@ -96,7 +96,7 @@ module ff_dup_props
     unchanged.record.kept_hyp = record_q.record.kept_hyp;
     unchanged.record.unchecked = record_q.record.unchecked;
     expected = record_q;
-    expected.record.unchecked = record_q.record.unchecked || full;
+    expected.record.unchecked = 1'b1;
   end
 
   a_record_kept :
@@ -106,9 +106,9 @@ module ff_dup_props
       !rec_valid_o || found || rec_o == record_q);
   a_found_outcome :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !rec_valid_o || !found || (rec_o.record.unchecked == expected.record.unchecked &&
-      (full ? rec_o == expected : (rec_o.record.status == StatusFound ? rec_o == record_q :
-      rec_o.record.status == StatusDuplicate))));
+      !rec_valid_o || !found || ((rec_o.record.status == StatusDuplicate) ?
+      rec_o.record.unchecked == record_q.record.unchecked : (full ? rec_o == expected :
+      rec_o == record_q)));
 
   // table size
   a_table_bound :
@@ -128,6 +128,9 @@ module ff_dup_props
       accept && found && rec_o.record.status == StatusDuplicate);
   c_table_full :
   cover property (@(posedge clk_i) disable iff (!rst_ni) accept && found && full);
+  c_full_duplicate :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      accept && found && full && rec_o.record.status == StatusDuplicate);
   c_new_occasion :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       accept && seen_q && fresh && entries_q != '0);

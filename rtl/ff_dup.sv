@@ -83,11 +83,12 @@ module ff_dup
     end
   end
 
-  assign duplicate = checked && !table_full_q && (hit_q != '0);
+  // a match is taken even from a full table, and only an unmatched record goes unchecked
+  assign duplicate = checked && (hit_q != '0);
 
   always_comb begin
     rec_o = held_q;
-    if (checked && table_full_q) begin
+    if (checked && table_full_q && !duplicate) begin
       rec_o.record.unchecked = 1'b1;
     end
     if (duplicate) begin

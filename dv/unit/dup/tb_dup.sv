@@ -56,10 +56,6 @@ module tb_dup;
     out = r;
     if (r.record.hyp == '0) table_entries.delete();
     if (r.record.status != StatusFound) return out;
-    if (table_entries.size() == Entries) begin
-      out.record.unchecked = 1'b1;
-      return out;
-    end
     foreach (table_entries[e]) begin
       ff_record_t k;
       k = table_entries[e];
@@ -71,6 +67,10 @@ module tb_dup;
         out.record.kept_hyp = k.hyp;
         return out;
       end
+    end
+    if (table_entries.size() == Entries) begin
+      out.record.unchecked = 1'b1;
+      return out;
     end
     table_entries.push_back(r.record);
     return out;
@@ -211,12 +211,12 @@ module tb_dup;
     send(make(occ, 15, StatusFound, 4, 4, 0, 1, p ^ AMax'(1)));  // first bit differs, entered
     send(make(occ, 16, StatusFound, 1, 4, 0, 1, p ^ (AMax'(1) << (AMax - 1))), 1'b1);  // last bit
 
-    // a full table passes FOUND records unchecked, duplicates included
+    // a full table still finds a duplicate, and passes an unmatched FOUND record unchecked
     occ = 11;
     for (int h = 0; h < Entries; h++) begin
       send(make(occ, h, StatusFound, 1, h, 0, 0, p ^ AMax'(h)));
     end
-    send(make(occ, Entries, StatusFound, 2, 0, 0, 0, p));  // would duplicate entry 0
+    send(make(occ, Entries, StatusFound, 2, 0, 0, 0, p));  // duplicate of entry 0
     send(make(occ, Entries + 1, StatusFailed, 2, 2, 0, 0, '0));
     send(make(occ, Entries + 2, StatusFound, 4, 40, 1, 3, q), 1'b1);
 
@@ -241,6 +241,24 @@ module tb_dup;
     if (leaving.size() != first + 3 || leaving[first+1].status != StatusFound ||
         leaving[first+2].status != StatusDuplicate || leaving[first+2].kept_hyp != '0) begin
       $error("occasion number reused: table not emptied by hypothesis 0");
+      errors++;
+    end
+  endtask
+
+  // a full table: the last entry's DCI at another level is DUPLICATE, an unmatched record unchecked
+  task automatic full_table_match();
+    logic [AMax-1:0] p;
+    int first;
+    p = {$urandom, $urandom, $urandom, $urandom, $urandom};
+    first = leaving.size();
+    for (int h = 0; h < Entries; h++) send(make(13, h, StatusFound, 1, h, 0, 0, p ^ AMax'(h)));
+    send(make(13, Entries, StatusFound, 2, Entries - 2, 0, 0, p ^ AMax'(Entries - 1)));
+    send(make(13, Entries + 1, StatusFound, 2, 0, 0, 0, ~p), 1'b1);
+    drain();
+    if (leaving.size() != first + Entries + 2 || leaving[first+Entries].status != StatusDuplicate ||
+        int'(leaving[first+Entries].kept_hyp) != Entries - 1 || leaving[first+Entries].unchecked ||
+        leaving[first+Entries+1].status != StatusFound || !leaving[first+Entries+1].unchecked) begin
+      $error("full table: match not taken, or unmatched record not marked unchecked");
       errors++;
     end
   endtask
@@ -330,6 +348,7 @@ module tb_dup;
     stall_percent = 0;
     directed();
     occasion_wrap();
+    full_table_match();
     gap_limit = 3;
     stall_percent = 60;
     directed();

@@ -377,8 +377,8 @@ Prep stage
 
 One prep stage takes the hypotheses in order. It may decide on hypothesis h from cycle 1 for h = 0, and
 from the cycle after it finished with h-1 otherwise. It decides in the first such cycle in which the
-reorder buffer holds fewer than 8 records (counting a record from the cycle its hypothesis is decided
-until the cycle it retires, inclusive) and one of these holds, checked in this order:
+reorder buffer holds fewer than 8 records (see Results and the reorder buffer) and one of these holds,
+checked in this order:
 
 - the occasion is being aborted (from the cycle the abort takes effect): an ABORTED record is written in
   that cycle, and the stage is finished with h;
@@ -416,10 +416,14 @@ Results and the reorder buffer
 An attempt whose last cycle is ``t_e`` and that ends its hypothesis writes its record into the reorder
 buffer in cycle ``t_e + 1``: FOUND if it passed, FAILED if it failed and leads to no retry. Verdicts of
 both cores may write records in the same cycle. Records retire from the reorder buffer into the
-duplicate check in hypothesis order, one per cycle at most, from the cycle after they were written,
-whenever the duplicate check accepts one. An occasion has finished from the cycle after its last record
-was written into the reorder buffer, and an occasion with no hypotheses has finished from occasion
-cycle 2.
+duplicate check in the order in which the prep stage decided on their hypotheses, which is by occasion
+and then by hypothesis, one per cycle at most, from the cycle after they were written, whenever the
+duplicate check accepts one. The reorder buffer is shared by all occasions. A record counts against its
+8 slots from the cycle in which the prep stage decides on its hypothesis until the cycle in which it
+retires, inclusive, whatever its occasion, so records of an earlier occasion that have not retired delay
+the prep stage of the next one, and its records retire after them. An occasion has finished from the
+cycle after its last record was written into the reorder buffer, and an occasion with no hypotheses has
+finished from occasion cycle 2.
 
 Abort
 ~~~~~

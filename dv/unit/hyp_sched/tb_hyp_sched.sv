@@ -1801,6 +1801,49 @@ module tb_hyp_sched #(
     end
   endtask
 
+  // records of an earlier occasion hold slots of the shared reorder buffer: occasion A writes eight
+  // INVALID records in cycles 1 to 8 and finishes, B starts in A's cycle 9 with the sink held until
+  // B's cycle 50, so B's h0 is decided in 51, the cycle after the first of A's records retires, and
+  // every record of A retires before B's first
+  task automatic test_rob_shared();
+    ff_set_t s_invalid;
+    hyp_plan p;
+    hyp_plan p_none;
+    int oa;
+    int ob;
+    s_invalid = empty_set();
+    set_size(s_invalid, 0, 1'b1, 40);
+    for (int c = 0; c < RobDepth; c++) set_cand(s_invalid, c, 3, 0, 4'b0001);
+    p = new();
+    p.set_hyp(0, 100, 50, 1'b1);
+    p.set_hyp(1, 100, 50, 1'b0);
+    p_none = new();
+    oa = log_index(next_number);
+    ob = log_index(next_number + 1);
+    queue_occasion(8, '0);
+    queue_occasion(8, '0);
+    sink_mode = 3;
+    sink_hold = 50;
+    arm(s_invalid, p_none);
+    arm(level2_set(2, 0, 32'hFFFFF), p);
+    wait_drained();
+    sink_mode = 0;
+    check(log_start[ob] - log_start[oa] == 9, $sformatf(
+          "second occasion starts in cycle %0d of the first, expected 9",
+          log_start[ob] - log_start[oa]
+          ));
+    for (int h = 0; h < RobDepth; h++) begin
+      expect_hyp(oa, h, StatusInvalid, NoCycle, NoCycle, h + 1, h + 1);
+      check(log_retire[oa][h] - log_start[ob] == 50 + h, $sformatf(
+            "first occasion's hypothesis %0d retired in cycle %0d of the second",
+            h,
+            log_retire[oa][h] - log_start[ob]
+            ));
+    end
+    expect_hyp(ob, 0, StatusFound, 51, 123, 172, 173);
+    check(log_retire[ob][0] > log_retire[oa][RobDepth-1], "records of the second occasion first");
+  endtask
+
   // two cores: preps go to the core with more free sets, core 0 on a tie, and verdicts of both
   // cores in cycle 216 are written together in 217
   task automatic test_dual();
@@ -2026,6 +2069,7 @@ module tb_hyp_sched #(
         test_abort_waiting();
       end
       if (test_name inside {"all", "abort_dispatch"}) test_abort_dispatch();
+      if (test_name inside {"all", "rob_shared"}) test_rob_shared();
       if (test_name == "saturation") test_saturation();
     end else if (test_name inside {"all", "dual"}) begin
       test_dual();

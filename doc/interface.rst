@@ -585,11 +585,7 @@ sched.occasion           number of the running occasion
 sched.cycle              occasion counter
 sched.prep_start         high in the first cycle of a prep, with sched.prep_hyp
 sched.record_write       high when a record is written into the reorder buffer, with
-                         sched.record_hyp; of several records written in one cycle it
-                         shows an attempt's record first (core 0 before core 1), then a
-                         skip or cut at dispatch (core 0 before core 1), then the prep
-                         stage's record; the ABORTED records of hypotheses that hold a set
-                         are not shown (see sched.occ_abort)
+                         sched.record_hyp (see below for several records in one cycle)
 sched.retire             high when a record retires into the duplicate check
 sched.occ_abort          high in the cycle ta in which an abort takes effect
 core[c].attempt_start    high in the first cycle of an attempt, with hyp and retry (0 for a
@@ -601,6 +597,12 @@ core[c].attempt_stop     high in the last cycle of an attempt, with pass and sto
 core[c].attempt_abort    high in cycle ta when the core's attempt is ended by an abort; the
                          attempt then shows no attempt_stop
 =======================  ==================================================================
+
+When several records are written into the reorder buffer in one cycle, sched.record_write shows only
+one of them, the first in this order: an attempt's record (core 0 before core 1), a skip or cut at
+dispatch (core 0 before core 1), the prep stage's record. The others are not shown in that cycle or any
+later one, and neither are the ABORTED records of hypotheses that hold a set when an abort takes effect
+(see sched.occ_abort).
 
 Decisions reported after the stop bit's cycle belong to no attempt, nor do those reported in cycle ta
 of an attempt ended by an abort. Core 1 reads zero in ``ff_scf_ue``.

@@ -127,8 +127,8 @@ cycle.
 ==============  =====================================================================================
 Write           Refused with PSLVERR when
 ==============  =====================================================================================
-RING_BASE       the writer holds a staged record or an outstanding burst, or RING_WR differs from
-                RING_RD
+RING_BASE       a burst is outstanding, RING_WR differs from RING_RD, or a record is staged while
+                ERR.RING_ERROR is clear
 RING_SIZE       as RING_BASE, or bits 3:0 are outside 2 to 12
 RING_RD         ``(v - RING_RD) mod 65536`` exceeds ``(RING_WR - RING_RD) mod 65536``
 RING_WR         always (read-only)
@@ -440,20 +440,21 @@ Cycle     Action
 ========  ====================================================================================
 x         ``rec_ready_o`` is high, the record is taken into the holding register
 x + 1     every entry is compared in parallel and the 16 match bits and the full flag are
-          registered; a record of another occasion than the previous one empties the table
+          registered; a record of hypothesis 0 empties the table
 x + 2     the first matching entry in table order gives the kept hypothesis, and the record is
           offered with ``rec_valid_o``
-y         the sink accepts it, a FOUND record that was neither a duplicate nor unchecked is
-          written at the end of the table, and ``rec_ready_o`` is high again from y + 1
+y         the sink accepts it, a FOUND record that matched no entry is written at the end of
+          the table unless it is full, and ``rec_ready_o`` is high again from y + 1
 ========  ====================================================================================
 
 An entry matches when it is valid (below the entry count), its size index, RNTI index and payload
 equal the record's, its L differs, and the CCE ranges overlap, that is ``s_e < s_r + L_r`` and
 ``s_r < s_e + L_e`` on 8-bit sums. The compare cycle holds one 140-bit equality and two 8-bit
 additions per entry, and the offer cycle a 16-bit priority select and a 6-bit multiplexer in front of
-the sink's own register. A table holding 16 entries sets the unchecked flag on every FOUND record of
-the occasion and checks none. Records of other statuses pass unchanged but still update the previous
-occasion number. ``busy_o`` is high from x + 1 to y.
+the sink's own register. A table holding 16 entries is still searched, and only a FOUND record that
+matches none of its entries gets the unchecked flag. The table is emptied on hypothesis 0 rather than
+on a change of occasion number, because the number repeats after 256 occasions and an occasion without
+hypotheses writes no record. ``busy_o`` is high from x + 1 to y.
 
 ff_dci_out
 ----------

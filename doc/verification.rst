@@ -209,8 +209,10 @@ dci_out_ring_s1, _s2                  ring sink: records in memory in order behi
 dci_out_ring_random_start             the same from a random initial state of ``ff_dci_out``
 dup_s1, _s2                           every case of the duplicate rule (overlap at another L, same L,
                                       adjacent ranges, other RNTI, other size, one payload bit apart,
-                                      first match in table order), a full table passing FOUND records
-                                      unchecked, a new occasion emptying the table, 1,200 random records
+                                      first match in table order), a full table that still finds a
+                                      duplicate and passes an unmatched FOUND record unchecked,
+                                      hypothesis 0 emptying the table also when the occasion number
+                                      repeats, 1,200 random records
                                       under sink stalls, the take and offer timing, reset with a record
                                       held
 dup_random_start                      the same from a random initial state of ``ff_dup``
@@ -234,6 +236,12 @@ hyp_sched_abort                       aborts in the first prep, in an attempt wi
                                       flight, around a retry, next to a passing attempt that ends in
                                       ta - 1 or in ta, after the last prep, twice, in the cycle of the
                                       last record, and with the prep stage waiting for a set
+hyp_sched_abort_dispatch              a retry cut and a dispatch skip that fall in ta give ABORTED
+                                      records and no dispatch decision, each against a run without the
+                                      abort
+hyp_sched_rob_shared                  records of an occasion that has finished hold reorder slots, so
+                                      the next occasion's first decision waits for a retire and its
+                                      records retire after them
 hyp_sched_random_s1, _s2, _s3         twelve occasions of random sets, outcomes, flip lists, sink
                                       stalls, prep latencies and aborts
 hyp_sched_retry_random_s1, _s2        30 occasions of short hypotheses with long flip lists and tight
@@ -263,6 +271,9 @@ ring_wr_wrap                          rings of 4 to 4,096 records, each filled t
                                       ending at the top of the address space
 ring_wr_error_s1, _s2                 20% of responses SLVERR or DECERR, clears at random times, and an
                                       error with a burst behind it
+ring_wr_error_move                    a range that fails every burst, cleared once and failing again,
+                                      then the ring moved with records staged, which must reach the new
+                                      range exactly once
 ring_wr_reset_s1, _s2                 eight resets in mid-traffic, at least one with a burst outstanding,
                                       each followed by a record in the first cycle after reset, with
                                       AWVALID and WVALID low in reset and in that cycle
@@ -721,7 +732,8 @@ Unit            Property                    Statement
 ``ff_dup``      ``a_offer_timing``          a record is offered from the second cycle after its take
 ``ff_dup``      ``a_record_kept``,          only a FOUND record changes, in status, kept hypothesis
                 ``a_only_found_changes``,   and unchecked flag only, and it passes as FOUND with the
-                ``a_found_outcome``         unchecked flag when the table is full
+                ``a_found_outcome``         unchecked flag when the table is full and it matches no
+                                            entry
 ``ff_dup``      ``a_table_bound``           the table holds at most 16 entries (2 in the small
                                             proof)
 ==============  ==========================  ========================================================
@@ -730,8 +742,8 @@ The inputs are constrained as follows, and ``ff_dup`` has no constraint:
 
 - ``ff_ring_wr``: RING_RD moves forward and never past RING_WR of the same cycle, which admits the
   register rule of Ring writer and the faster reader of the unit testbench. RING_SIZE stays within 2 to
-  12, and RING_SIZE and RING_BASE change only while nothing is staged, no burst is outstanding and
-  RING_WR equals RING_RD. ERR.RING_ERROR is set in the cycle after an error event and rises at no other
+  12, and RING_SIZE and RING_BASE change only while no burst is outstanding, RING_WR equals RING_RD,
+  and nothing is staged or ERR.RING_ERROR is set. ERR.RING_ERROR is set in the cycle after an error event and rises at no other
   time. A write response comes only for a burst whose last W beat was accepted.
 - ``ff_rob``: an allocation needs room. Results, completions and aborts name only sequence numbers that
   are allocated and have not ended, each at most once in a cycle, and a result never comes in the
@@ -743,7 +755,8 @@ Each property module also ties the unit's registers to its history (``a_counts_m
 The cover points are a full ring holding back a staged record, an error response behind a second
 burst and a later OKAY, a retire with all eight slots used, results of both cores in one cycle, an
 abort of two held sets and an abort in the cycle after an allocation, a full flip list giving up an
-entry and a tie in it, a duplicate, a full table and a table emptied by a new occasion.
+entry and a tie in it, a duplicate, a full table, a duplicate found in a full table and a table
+emptied by a new occasion.
 
 A task that ends in FAIL, UNKNOWN, TIMEOUT or ERROR fails the target, and each task stops after 150
 seconds. The logs are in ``build/formal``, with any counterexample under

@@ -611,8 +611,6 @@ package ff_model_pkg;
   class ff_model_dup;
     int entries;
     ff_record_t kept[$];
-    bit have_previous;
-    logic [OccWidth-1:0] previous;
 
     function new(int entries = 16);
       this.entries = entries;
@@ -621,8 +619,6 @@ package ff_model_pkg;
 
     function void reset();
       kept.delete();
-      have_previous = 1'b0;
-      previous = '0;
     endfunction
 
     function bit overlaps(ff_record_t x, ff_record_t y);
@@ -633,16 +629,11 @@ package ff_model_pkg;
       return x_first <= y_first + int'(y.level) - 1 && y_first <= x_first + int'(x.level) - 1;
     endfunction
 
+    // hypothesis 0 starts every occasion that has records, and occasion numbers repeat
     function ff_record_t apply(ff_record_t r);
-      if (have_previous && r.occasion != previous) kept.delete();
-      have_previous = 1'b1;
-      previous = r.occasion;
+      if (r.hyp == 0) kept.delete();
       if (r.status != StatusFound) return r;
 
-      if (kept.size() >= entries) begin
-        r.unchecked = 1'b1;
-        return r;
-      end
       foreach (kept[i]) begin
         if (kept[i].size_idx == r.size_idx && kept[i].rnti_idx == r.rnti_idx &&
             kept[i].payload == r.payload && kept[i].level != r.level && overlaps(
@@ -652,6 +643,10 @@ package ff_model_pkg;
           r.kept_hyp = kept[i].hyp;
           return r;
         end
+      end
+      if (kept.size() >= entries) begin
+        r.unchecked = 1'b1;
+        return r;
       end
       kept.push_back(r);
       return r;

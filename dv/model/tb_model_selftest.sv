@@ -1129,6 +1129,86 @@ module tb_model_selftest;
     check_aborted(occ.hyps[3], 201, "two cores");
   endtask
 
+  // no dispatch decision from ta on: a retry due to be cut in ta, and a set due to be skipped there
+  task automatic test_abort_dispatch();
+    ff_model_occasion occ;
+    ff_model_sched sched;
+    bit accepted;
+    int te;
+
+    // retry 1 of hyp 0 would be cut in te + 1, which is ta
+    occ   = failing_occasion(1, 1);
+    sched = new();
+    void'(run_traced(sched, occ, -1, 0, accepted));
+    te = occ.hyps[0].attempts[0].last_cycle;
+    check(occ.hyps[0].attempts.size() == 2, "cut in ta: the first attempt leads to retry 1");
+    occ.set.deadline = cycle_t'(te + occ.hyps[0].code.l_full);
+    sched = new();
+    void'(run_traced(sched, occ, -1, 0, accepted));
+    check(occ.hyps[0].record.status == StatusRetriesCut && occ.hyps[0].write_cycle == te + 1,
+          "cut in ta: RETRIES_CUT in te + 1 without an abort");
+    sched = new();
+    void'(run_traced(sched, occ, te - 1, 9, accepted));
+    check(accepted && abort_marks.size() == 1 && abort_marks[0] == te + 1, "cut in ta: ta");
+    check(starts.size() == 1 && stops.size() == 1 && cut_short.size() == 0 && occ.hyps[0].made == 1,
+          "cut in ta: the first attempt only");
+    check_aborted(occ.hyps[0], te + 1, "cut in ta");
+    check(shown.size() == 0, "cut in ta: the ABORTED record is not shown");
+
+    // hyp 1, ready before te, would be skipped in te + 1, where hyp 0's verdict is kept
+    occ   = failing_occasion(2, 0);
+    sched = new();
+    void'(run_traced(sched, occ, -1, 0, accepted));
+    te = occ.hyps[0].attempts[0].last_cycle;
+    check(occ.hyps[1].ready <= te, "skip in ta: hyp 1 ready before te");
+    occ.set.deadline = cycle_t'(occ.hyps[0].attempt_start + occ.hyps[0].code.l_full);
+    sched = new();
+    void'(run_traced(sched, occ, -1, 0, accepted));
+    check(
+        occ.hyps[0].record.status == StatusFailed && occ.hyps[0].write_cycle == te + 1 &&
+            occ.hyps[1].record.status == StatusSkipped && occ.hyps[1].write_cycle == te + 1,
+        "skip in ta: FAILED and DEADLINE_SKIPPED in te + 1 without an abort");
+    sched = new();
+    void'(run_traced(sched, occ, te - 1, 9, accepted));
+    check(occ.hyps[0].record.status == StatusFailed && occ.hyps[0].write_cycle == te + 1,
+          "skip in ta: the verdict of ta - 1 is kept");
+    check_aborted(occ.hyps[1], te + 1, "skip in ta");
+    check(starts.size() == 1 && shown.size() == 1 && shown[0].cycle == te + 1 && shown[0].hyp == 0,
+          "skip in ta: only the verdict is shown");
+  endtask
+
+  // records of one occasion still held when the next starts delay its prep stage and retire first
+  task automatic test_shared_rob();
+    ff_model_occasion first;
+    ff_model_occasion second;
+    ff_model_sched sched;
+    ff_record_t retired[$];
+    first = new_occasion(8, 40, 0, ModelCycleMax);
+    second = new_occasion(8, 40, 0, ModelCycleMax);
+    second.number = 8'd10;
+    for (int c = 0; c < 8; c++) begin
+      first.set.cand[c]  = '{level: 5'd3, start_cce: 7'd0, size_mask: 4'b0001};
+      second.set.cand[c] = '{level: 5'd3, start_cce: 7'd0, size_mask: 4'b0001};
+    end
+    sched = new();
+    sched.start(first);
+    for (int x = 0; x < 12; x++) sched.step(1'b0);
+    check(sched.can_start() && sched.rob.size() == 8, "shared: finished with eight records held");
+    sched.start(second);
+    for (int x = 0; x < 50; x++) begin
+      sched.step(x == 8 || x >= 20 && x <= 48 && x % 2 == 0);
+      if (sched.ev.retire) retired.push_back(sched.ev.retired);
+    end
+    check(second.hyps[0].write_cycle == 9,
+          "shared: the retire in cycle 8 still counts, so hyp 0 is decided in cycle 9");
+    check(second.hyps[1].write_cycle == 21, "shared: hyp 1 waits for the next retire");
+    check(retired.size() == 16, "shared: sixteen records retired");
+    foreach (retired[i]) begin
+      check(retired[i].occasion == (i < 8 ? 9 : 10) && int'(retired[i].hyp) == i % 8, $sformatf(
+            "shared: retire %0d is occasion %0d hyp %0d", i, retired[i].occasion, retired[i].hyp));
+    end
+  endtask
+
   // abort while the reorder buffer is full waits for room
   task automatic test_abort_full();
     ff_model_occasion occ;
@@ -1207,24 +1287,37 @@ module tb_model_selftest;
     check(out == r, "other records pass unchanged");
     check(dup.kept.size() == 7, "seven entries");
 
-    // a full table leaves FOUND unchecked
+    // a full table is searched first, and only an unmatched FOUND passes unchecked
     for (int h = 11; h < 20; h++) void'(dup.apply(found(h, 2, 2 * h, 0, 0, payload ^ h)));
     check(dup.kept.size() == 16, "table full");
     out = dup.apply(found(20, 1, 0, 1, 2, payload));
+    check(
+        out.status == StatusDuplicate && out.kept_hyp == 0 && !out.unchecked &&
+              dup.kept.size() == 16,
+        "full table: a match is still a duplicate");
+    out = dup.apply(found(21, 1, 40, 1, 2, payload));
     check(out.status == StatusFound && out.unchecked && dup.kept.size() == 16,
-          "full table: unchecked, not a duplicate");
-    r = found(21, 1, 0, 1, 2, payload);
+          "full table: no match, unchecked");
+    out = dup.apply(found(22, 2, 40, 1, 2, payload));
+    check(out.status == StatusFound && out.unchecked,
+          "full table: an unchecked record is not entered");
+    r = found(23, 1, 0, 1, 2, payload);
     r.status = StatusInvalid;
     check(dup.apply(r) == r, "full table: other records unchanged");
 
-    // occasion change and reset
+    // hypothesis 0 empties the table, whatever its status and occasion number
     out = dup.apply(found(0, 8, 8, 1, 2, payload, 2));
-    check(out.status == StatusFound && dup.kept.size() == 1, "a new occasion empties the table");
-    r = found(1, 8, 8, 1, 2, payload, 3);
+    check(out.status == StatusFound && dup.kept.size() == 1, "hypothesis 0 empties the table");
+    out = dup.apply(found(1, 16, 0, 1, 2, payload, 3));
+    check(out.status == StatusDuplicate && out.kept_hyp == 0,
+          "another occasion number alone keeps the table");
+    r = found(0, 8, 8, 1, 2, payload, 3);
     r.status = StatusAborted;
-    void'(dup.apply(r));
-    out = dup.apply(found(2, 16, 0, 1, 2, payload, 3));
-    check(out.status == StatusFound && dup.kept.size() == 1, "any record changes the occasion");
+    check(dup.apply(r) == r && dup.kept.size() == 0, "an ABORTED hypothesis 0 empties the table");
+    void'(dup.apply(found(0, 4, 0, 1, 2, payload, 7)));
+    out = dup.apply(found(0, 8, 0, 1, 2, payload, 7));
+    check(out.status == StatusFound && dup.kept.size() == 1,
+          "the same occasion number 256 occasions later");
     dup.reset();
     check(dup.kept.size() == 0, "reset");
   endtask
@@ -1336,7 +1429,9 @@ module tb_model_selftest;
     test_alternation();
     test_write_order();
     test_abort();
+    test_abort_dispatch();
     test_abort_full();
+    test_shared_rob();
     test_duplicates();
     test_duplicate_occasion();
     test_intake();

@@ -224,9 +224,6 @@ def duplicate_check(occasion, results):
         if not result["found"]:
             records.append((STATUS["failed"], 0, 0))
             continue
-        if len(table) == DUP_ENTRIES:
-            records.append((STATUS["found"], 0, 1))
-            continue
         key = (size_index, int(result["rnti_index"]), payload_hex(result["payload"]))
         kept = [
             entry_hyp
@@ -236,6 +233,8 @@ def duplicate_check(occasion, results):
         ]
         if kept:
             records.append((STATUS["duplicate"], kept[0], 0))
+        elif len(table) == DUP_ENTRIES:
+            records.append((STATUS["found"], 0, 1))
         else:
             table.append((hyp, key, level, start))
             records.append((STATUS["found"], 0, 0))
@@ -781,7 +780,7 @@ def case_dup_full(rng):
     first_pair = [(DUP_LEVEL, 2 * DUP_LEVEL), (DUP_LEVEL // 2, 2 * DUP_LEVEL)]
     late_pair = [(DUP_LEVEL, DUP_LEVEL), (DUP_LEVEL // 2, DUP_LEVEL)]
     candidates = first_pair + [(1, cce) for cce in range(small)] + late_pair + [(1, small)]
-    expected = ["found", "duplicate"] + ["found"] * (small + 3)
+    expected = ["found", "duplicate"] + ["found"] * (small + 1) + ["duplicate", "found"]
 
     def build():
         occasion = case_occasion(3 * DUP_LEVEL, 0, table, a, candidates, CLEAN_DB, rng)
@@ -795,11 +794,11 @@ def case_dup_full(rng):
 
     occasion, records = dup_draws("dup_full", build, expected)
     unchecked = [hyp for hyp, record in enumerate(records) if record[2]]
+    late = len(records) - 2
     return occasion, (
         f"A={a}, {len(records)} hypotheses all found: hypothesis 1 is a DUPLICATE of 0, "
-        f"hypotheses {unchecked} pass unchecked once {DUP_ENTRIES} DCIs are held, "
-        f"although {unchecked[0]} repeats {unchecked[0] - 1} "
-        f"at the other level"
+        f"hypothesis {late} is a DUPLICATE of {records[late][1]} found in the full table of "
+        f"{DUP_ENTRIES} DCIs, and hypotheses {unchecked} pass unchecked"
     )
 
 

@@ -394,8 +394,10 @@ class CaseTest(unittest.TestCase):
         self.assertEqual(records[1], ["7", "0", "0"])
         self.assertEqual(sum(record[0] in ("1", "7") for record in records), len(records))
         self.assertGreater(len(records), gen_vectors.DUP_ENTRIES + 1)
+        late = gen_vectors.DUP_ENTRIES + 1
+        self.assertEqual(records[late], ["7", str(late - 1), "0"])
         unchecked = [hyp for hyp, record in enumerate(records) if record[2] == "1"]
-        self.assertEqual(unchecked, list(range(gen_vectors.DUP_ENTRIES + 1, len(records))))
+        self.assertEqual(unchecked, list(range(late + 1, len(records))))
 
 
 class TraceTest(unittest.TestCase):

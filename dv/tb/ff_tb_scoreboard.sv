@@ -81,8 +81,6 @@ module ff_tb_scoreboard
 
   // the duplicate rule applied to the records in read order, apart from the model
   ff_record_t            dup_table            [       $];
-  bit                    dup_have_previous;
-  logic            [7:0] dup_previous;
 
   int unsigned           lengths              [int];
   bit                    start_reported;
@@ -139,7 +137,6 @@ module ff_tb_scoreboard
     attempt_open = '{default: 1'b0};
     start_reported = 1'b0;
     dup_table.delete();
-    dup_have_previous = 1'b0;
     err_expected = '0;
     err_event = '{default: 0};
   end
@@ -613,9 +610,7 @@ module ff_tb_scoreboard
 
   function automatic void check_duplicate(ff_record_t r);
     int kept_index;
-    if (dup_have_previous && r.occasion != dup_previous) dup_table.delete();
-    dup_have_previous = 1'b1;
-    dup_previous = r.occasion;
+    if (r.hyp == 0) dup_table.delete();
     if (!(r.status inside {StatusFound, StatusDuplicate})) begin
       if (r.unchecked || r.kept_hyp != 0) begin
         fail($sformatf("unchecked flag or kept hypothesis on a %s", record_text(r)));
@@ -624,26 +619,30 @@ module ff_tb_scoreboard
     end
     kept_index = -1;
     foreach (dup_table[i]) if (kept_index < 0 && same_dci(dup_table[i], r)) kept_index = i;
-    if (dup_table.size() >= int'(DupEntries)) begin
-      if (r.status != StatusFound || !r.unchecked) begin
+    if (kept_index >= 0) begin
+      if (r.status != StatusDuplicate || r.kept_hyp != dup_table[kept_index].hyp || r.unchecked) begin
         fail($sformatf(
-             "FOUND with the duplicate table full should pass unchecked: %s", record_text(r)));
+             "should be DUPLICATE of hyp %0d: %s", dup_table[kept_index].hyp, record_text(r)));
+      end
+      return;
+    end
+    if (r.status == StatusDuplicate) begin
+      fail($sformatf("DUPLICATE with no matching FOUND before it: %s", record_text(r)));
+    end
+    if (dup_table.size() >= int'(DupEntries)) begin
+      if (!r.unchecked) begin
+        fail($sformatf(
+             "unmatched FOUND with the duplicate table full should pass unchecked: %s",
+             record_text(
+                 r
+             )
+             ));
       end
       return;
     end
     if (r.unchecked)
       fail($sformatf("unchecked with room in the duplicate table: %s", record_text(r)));
-    if (kept_index >= 0) begin
-      if (r.status != StatusDuplicate || r.kept_hyp != dup_table[kept_index].hyp) begin
-        fail($sformatf(
-             "should be DUPLICATE of hyp %0d: %s", dup_table[kept_index].hyp, record_text(r)));
-      end
-    end else begin
-      if (r.status == StatusDuplicate) begin
-        fail($sformatf("DUPLICATE with no matching FOUND before it: %s", record_text(r)));
-      end
-      dup_table.push_back(r);
-    end
+    dup_table.push_back(r);
   endfunction
 
   // one record in the sink's order

@@ -49,6 +49,15 @@ module ff_tb_axi_mem
   longint unsigned                    hold_until;
   logic            [             1:0] planned_resp       [longint unsigned];
 
+  // cycle and address of every burst at its issue
+  longint unsigned                    issue_cycle        [    $];
+  logic            [AxiAddrWidth-1:0] issue_addr         [    $];
+
+  // every burst into this address range is answered with failing_resp
+  logic            [AxiAddrWidth-1:0] failing_base;
+  logic            [AxiAddrWidth-1:0] failing_end;
+  logic            [             1:0] failing_resp;
+
   // the manager's reset, which differs from rst_ni when the responder stays live through it
   logic                               block_rst_n;
 
@@ -113,6 +122,9 @@ module ff_tb_axi_mem
     b_hold = 1'b0;
     hold_number = '1;
     hold_until = 0;
+    failing_base = '0;
+    failing_end = '0;
+    failing_resp = RespDecErr;
     cycle = 0;
     errors = 0;
     aw_accepted = 0;
@@ -150,6 +162,14 @@ module ff_tb_axi_mem
   // error response for the burst accepted `after` bursts from now
   function automatic void inject_error(int unsigned after, logic [1:0] resp);
     planned_resp[aw_accepted+after] = resp;
+  endfunction
+
+  // an address range that fails every burst, as an unmapped or faulty target would
+  function automatic void fail_range(logic [AxiAddrWidth-1:0] base, int unsigned bytes,
+                                     logic [1:0] resp);
+    failing_base = base;
+    failing_end  = base + AxiAddrWidth'(bytes);
+    failing_resp = resp;
   endfunction
 
   // the response to burst `number` is presented from cycle `release_cycle` on, and not before
@@ -358,6 +378,8 @@ module ff_tb_axi_mem
     if (stale_left != 0) fail("burst issued while responses after an error are awaited");
     if (b_fire) issues_at_response++;
     if (b_fire && b_wait[0].resp[1] && stale_left == 0) issues_at_error++;
+    issue_cycle.push_back(cycle);
+    issue_addr.push_back(req.aw_addr);
     issued++;
     issue_pointer = ring_issue;
     ring_issue++;
@@ -380,6 +402,7 @@ module ff_tb_axi_mem
     end else begin
       b.resp = $urandom_range(7) == 0 ? RespExOkay : RespOkay;
     end
+    if (req.aw_addr >= failing_base && req.aw_addr < failing_end) b.resp = failing_resp;
     aw_accepted++;
     w_wait.push_back(b);
   endfunction

@@ -1612,6 +1612,12 @@ task automatic run_test(input string name);
     "quiesce_irq": test_quiesce_irq();
     "arm_race": test_arm_race();
     "w1c": test_w1c();
+    "rv_abort_cut": test_rv_abort_cut();
+    "rv_abort_skip": test_rv_abort_skip();
+    "rv_fifo_take": test_rv_fifo_take();
+    "rv_dup_wrap": test_rv_dup_wrap();
+    "rv_rob_share": test_rv_rob_share();
+    "rv_dup_full_match": test_rv_dup_full_match();
 `ifdef FF_TB_UE2
     default: run_ue2_test(name);
 `else
@@ -1621,4 +1627,469 @@ task automatic run_test(input string name);
   if (plan.size() != 0) run_plan(plan, plan_records(plan));
   if (name == "measure") report_measure();
   if (name == "measure_retry") report_measure_retry();
+endtask
+
+// cases of the review of retries, aborts, the duplicate check and the sinks
+
+// the records read so far of one hypothesis of the occasion numbered `number`
+function automatic void rv_records(input int unsigned number, input int unsigned hyp,
+                                   ref ff_record_t found[$]);
+  found.delete();
+  foreach (records_seen[i]) begin
+    if (records_seen[i].occasion == 8'(number) && records_seen[i].hyp == HypWidth'(hyp)) begin
+      found.push_back(records_seen[i]);
+    end
+  end
+endfunction
+
+// noise occasion of `count` candidates of one code side by side, with eight RNTIs
+function automatic tb_occasion rv_noise_occasion(int unsigned count, int unsigned level,
+                                                 int unsigned a, int unsigned retries);
+  tb_occasion occ;
+  occ = new();
+  occ.noise(count * level);
+  occ.enable_rntis(NumRnti);
+  occ.set.retries = RetryWidth'(retries);
+  occ.set.size[0] = '{valid: 1'b1, a: AWidth'(a)};
+  for (int c = 0; c < int'(count); c++) begin
+    occ.set.cand[c] = '{
+        level: LevelWidth'(level),
+        start_cce: CceWidth'(c * level),
+        size_mask: 4'b0001
+    };
+  end
+  return occ;
+endfunction
+
+// a noiseless codeword of one payload of size entry z under RNTI entry rnti_idx, over the CCEs of
+// candidate c
+function automatic void rv_put_dci(tb_occasion occ, int unsigned c, int unsigned z,
+                                   int unsigned rnti_idx, logic [AMax-1:0] payload);
+  ff_model_code code;
+  bit coded[$];
+  int unsigned first;
+  code = new(occ.set.cand[c].level, occ.set.size[z].a);
+  encode_dci(code, payload, occ.set.rnti[rnti_idx].rnti, coded);
+  first = occ.set.cand[c].start_cce * CceLlrs;
+  foreach (coded[i]) occ.llr[first+i] = coded[i] ? -llr_in_t'(16) : llr_in_t'(16);
+  occ.word[c][z] = '{valid: 1'b1, rnti_idx: rnti_idx, payload: payload};
+endfunction
+
+function automatic logic [AMax-1:0] rv_payload(int unsigned a);
+  logic [AMax-1:0] payload;
+  payload = '0;
+  for (int j = 0; j < int'(a); j++) payload[j] = 1'($urandom);
+  return payload;
+endfunction
+
+// the plan's first occasion is aborted so that ta is occasion cycle x; the plan runs to its end
+task automatic rv_run_abort(input tb_occasion plan[$], input int x, output int unsigned index);
+  longint unsigned start;
+  index = monitor.starts.size();
+  fork
+    arm_all(plan, 0);
+    begin
+      foreach (plan[i]) source.send(plan[i]);
+    end
+    begin
+      wait_start(index, start);
+      abort_at(plan[0].number, start + longint'(x) - AbortLatency);
+    end
+  join
+  wait_records(plan_records(plan));
+  if (monitor.aborts.size() == 0 || monitor.aborts[$].occ_index != index ||
+      monitor.aborts[$].cycle != longint'(x)) begin
+    fail($sformatf("the abort did not take effect in occasion cycle %0d", x));
+  end
+endtask
+
+// the attempts that the monitor saw in occasion `index`
+function automatic int unsigned rv_attempts(int unsigned index, int unsigned hyp);
+  int unsigned count;
+  count = 0;
+  foreach (monitor.attempts[i]) begin
+    count += monitor.attempts[i].occ_index == index && monitor.attempts[i].hyp == hyp;
+  end
+  return count;
+endfunction
+
+// retry 1 of hypothesis 0 would be cut in te + 1, and the abort takes effect there
+task automatic test_rv_abort_cut();
+  tb_occasion plan[$];
+  tb_occasion occ;
+  ff_model_occasion m;
+  ff_record_t seen[$];
+  int unsigned index;
+  int te;
+  int draws;
+
+  draws = 0;
+  do begin
+    occ = rv_noise_occasion(1, 8, 40, 1);
+    m   = predict(occ);
+    draws++;
+  end while (m.hyps[0].attempts.size() != 2 && draws < 100);
+  if (m.hyps[0].attempts.size() != 2) $fatal(1, "no first attempt that leads to retry 1");
+  te = m.hyps[0].attempts[0].last_cycle;
+  occ.set.deadline = cycle_t'(te + m.hyps[0].code.l_full);
+  m = predict(occ);
+  if (m.hyps[0].record.status != StatusRetriesCut || m.hyps[0].write_cycle != te + 1) begin
+    $fatal(1, "without an abort retry 1 is not cut in cycle %0d", te + 1);
+  end
+  $display("first attempt ends in cycle %0d, DEADLINE %0d cuts retry 1 in cycle %0d", te,
+           occ.set.deadline, te + 1);
+  plan.push_back(occ);
+  plan.push_back(rv_noise_occasion(3, 2, 24, 2));
+  rv_run_abort(plan, te + 1, index);
+
+  rv_records(occ.number, 0, seen);
+  if (seen.size() != 1 || seen[0].status != StatusAborted || seen[0].cycle != cycle_t'(te + 1)) begin
+    fail($sformatf("hypothesis 0 should have one ABORTED record written in cycle %0d", te + 1));
+  end
+  if (count_status(StatusRetriesCut) != 0) fail("a retry was cut in the abort cycle");
+  if (rv_attempts(index, 0) != 1) fail("hypothesis 0 should make its first attempt only");
+endtask
+
+// hypothesis 1, ready before te, would be skipped in te + 1, where hypothesis 0's verdict is kept
+task automatic test_rv_abort_skip();
+  tb_occasion plan[$];
+  tb_occasion occ;
+  ff_model_occasion m;
+  ff_record_t seen[$];
+  int unsigned index;
+  int te;
+  int draws;
+
+  draws = 0;
+  do begin
+    occ = rv_noise_occasion(2, 8, 40, 0);
+    m   = predict(occ);
+    te  = m.hyps[0].attempts[0].last_cycle;
+    draws++;
+  end while (m.hyps[1].ready > te && draws < 200);
+  if (m.hyps[1].ready > te) $fatal(1, "no first attempt that outlasts the next prep");
+  occ.set.deadline = cycle_t'(m.hyps[0].attempt_start + m.hyps[0].code.l_full);
+  m = predict(occ);
+  if (m.hyps[0].write_cycle != te + 1 || m.hyps[1].record.status != StatusSkipped ||
+      m.hyps[1].write_cycle != te + 1) begin
+    $fatal(1, "without an abort hypothesis 1 is not skipped in cycle %0d", te + 1);
+  end
+  $display("hypothesis 0 ends in cycle %0d, hypothesis 1 ready in cycle %0d, DEADLINE %0d", te,
+           m.hyps[1].ready, occ.set.deadline);
+  plan.push_back(occ);
+  plan.push_back(rv_noise_occasion(3, 2, 24, 2));
+  rv_run_abort(plan, te + 1, index);
+
+  rv_records(occ.number, 0, seen);
+  if (seen.size() != 1 || !(seen[0].status inside {StatusFound, StatusFailed}) ||
+      seen[0].cycle != cycle_t'(te)) begin
+    fail($sformatf("hypothesis 0 should keep its verdict of cycle %0d", te));
+  end
+  rv_records(occ.number, 1, seen);
+  if (seen.size() != 1 || seen[0].status != StatusAborted || seen[0].cycle != cycle_t'(te + 1)) begin
+    fail($sformatf("hypothesis 1 should have one ABORTED record written in cycle %0d", te + 1));
+  end
+  if (count_status(StatusSkipped) != 0) fail("a hypothesis was skipped in the abort cycle");
+  if (rv_attempts(index, 1) != 0) fail("hypothesis 1 started an attempt");
+endtask
+
+// with no window read and room in the FIFO, a record taken in cycle c is written in c + 1 to
+// c + 8 and the writer takes the next one from c + 9, which sets every retire and the slot rule
+task automatic test_rv_fifo_take();
+  tb_occasion occ;
+  ff_record_t seen[$];
+  int unsigned index;
+  int unsigned base;
+  longint unsigned start;
+  int retire[$];
+  int dup_free;
+  int writer_free;
+  int due;
+  int valid_hyp;
+  int prep_seen;
+  bit done;
+
+  reader_on = 1'b0;
+  occ = new();
+  occ.noise(2);
+  occ.enable_rntis(4);
+  occ.set.size[0] = '{valid: 1'b1, a: 8'd40};
+  valid_hyp = 10;
+  for (int c = 0; c < 12; c++) begin
+    occ.set.cand[c] = '{
+        level: c == valid_hyp ? 5'd1 : 5'd3,
+        start_cce: 7'd0,
+        size_mask: 4'b0001
+    };
+  end
+  index = monitor.starts.size();
+  base  = monitor.retires.size();
+  arm(occ, done);
+  source.send(occ);
+  wait_start(index, start);
+  while (monitor.retires.size() < base + occ.hyps()) @(posedge clk);
+  reader_on = 1'b1;
+  wait_records(occ.hyps());
+
+  // the sink's rules applied to the write cycles, from the completion cycles of the records
+  dup_free = 0;
+  writer_free = 0;
+  for (int h = 0; h < int'(occ.hyps()); h++) begin
+    int write;
+    int take;
+    rv_records(occ.number, h, seen);
+    if (seen.size() != 1) begin
+      fail($sformatf("hypothesis %0d has %0d records", h, seen.size()));
+      return;
+    end
+    write = int'(seen[0].cycle) + (seen[0].status inside {StatusFound, StatusFailed});
+    retire.push_back(ff_model_max(write + 1, dup_free));
+    take = ff_model_max(retire[h] + 2, writer_free);
+    dup_free = take + 1;
+    writer_free = take + 9;
+  end
+  for (int h = 0; h < int'(occ.hyps()); h++) begin
+    longint unsigned seen_at;
+    seen_at = monitor.retires[base+h] - start;
+    if (seen_at != longint'(retire[h])) begin
+      fail($sformatf(
+           "hypothesis %0d retired in cycle %0d, the sink's timing gives %0d", h, seen_at, retire[h]
+           ));
+    end
+  end
+
+  // the prep of the valid hypothesis starts once fewer than 8 records are held, a retire counting
+  // in its own cycle
+  rv_records(occ.number, valid_hyp - 1, seen);
+  due = int'(seen[0].cycle) + 1;
+  forever begin
+    int held;
+    held = valid_hyp;
+    foreach (retire[h]) held -= retire[h] < due;
+    if (held < int'(ModelRobDepth)) break;
+    due++;
+  end
+  prep_seen = -1;
+  foreach (monitor.preps[p]) begin
+    if (monitor.preps[p].occ_index == index && monitor.preps[p].hyp == valid_hyp) begin
+      prep_seen = int'(monitor.preps[p].cycle);
+    end
+  end
+  begin
+    string text;
+    text = "";
+    foreach (retire[h]) text = {text, $sformatf(" %0d", retire[h])};
+    $display("retires in cycles%s, prep of hypothesis %0d in cycle %0d, expected %0d", text,
+             valid_hyp, prep_seen, due);
+  end
+  if (prep_seen != due) fail("the prep of the valid hypothesis is not in the expected cycle");
+endtask
+
+// one DCI found at L = 4 in occasion 7 and at L = 8 in occasion 7 again, 256 occasions later,
+// with no record in between
+task automatic test_rv_dup_wrap();
+  tb_occasion plan[$];
+  tb_occasion first;
+  tb_occasion again;
+  ff_set_t set;
+  ff_record_t seen[$];
+  ff_model_occasion m4;
+  ff_model_occasion m8;
+  logic [AMax-1:0] payload;
+  int unsigned offset;
+
+  set = '0;
+  set.deadline = 20'hFFFFF;
+  for (int i = 0; i < 2; i++) set.rnti[i] = '{enable: 1'b1, rnti: 16'($urandom)};
+  set.size[0] = '{valid: 1'b1, a: 8'd40};
+  payload = rv_payload(40);
+  first = new();
+  first.set = set;
+  first.set.cand[0] = '{level: 5'd4, start_cce: 7'd0, size_mask: 4'b0001};
+  first.noise(4);
+  rv_put_dci(first, 0, 0, 1, payload);
+  again = new();
+  again.set = set;
+  again.set.cand[0] = '{level: 5'd8, start_cce: 7'd0, size_mask: 4'b0001};
+  again.noise(8);
+  rv_put_dci(again, 0, 0, 1, payload);
+  m4 = predict(first);
+  m8 = predict(again);
+  if (m4.hyps[0].record.status != StatusFound || m8.hyps[0].record.status != StatusFound) begin
+    $fatal(1, "the DCI is not found at both levels");
+  end
+  first.must_find = 1'b1;
+  again.must_find = 1'b1;
+
+  offset = (256 + 7 - source.next_number % 256) % 256;
+  for (int i = 0; i <= int'(offset) + 256; i++) begin
+    tb_occasion occ;
+    if (i == int'(offset)) occ = first;
+    else if (i == int'(offset) + 256) occ = again;
+    else begin
+      occ = new();
+      occ.set = set;
+      occ.noise(1);
+    end
+    plan.push_back(occ);
+  end
+  run_plan(plan, plan_records(plan));
+
+  rv_records(7, 0, seen);
+  if (first.number != 7 || again.number != 7 || seen.size() != 2) begin
+    fail($sformatf(
+         "occasions %0d and %0d gave %0d records of occasion 7 hypothesis 0",
+         first.number,
+         again.number,
+         seen.size()
+         ));
+    return;
+  end
+  foreach (seen[i]) begin
+    if (seen[i].status != StatusFound || seen[i].unchecked || seen[i].payload != payload ||
+        seen[i].level != LevelWidth'(i == 0 ? 4 : 8)) begin
+      fail($sformatf("occasion 7 record %0d should be FOUND: %s", i, record_text(seen[i])));
+    end
+  end
+endtask
+
+// the FIFO full, an occasion of eight INVALID records held in the reorder buffer, and the next
+// occasion started behind it
+task automatic test_rv_rob_share();
+  tb_occasion plan[$];
+  tb_occasion fill;
+  tb_occasion held;
+  tb_occasion next;
+  int unsigned base;
+  int unsigned next_index;
+  longint unsigned start;
+  longint unsigned first_prep;
+  int unsigned last_held;
+  int unsigned first_next;
+  logic [31:0] status;
+  bit done;
+
+  reader_on = 1'b0;
+  fill = new();
+  fill.noise(1);
+  fill.enable_rntis(2);
+  fill.set.size[0] = '{valid: 1'b1, a: 8'd40};
+  for (int c = 0; c < 34; c++)
+    fill.set.cand[c] = '{level: 5'd3, start_cce: 7'd0, size_mask: 4'b0001};
+  held = new();
+  held.noise(1);
+  held.set = fill.set;
+  for (int c = 8; c < NumCand; c++) held.set.cand[c] = '0;
+  next = rv_noise_occasion(3, 1, 40, 0);
+  plan = '{fill, held, next};
+
+  // the FIFO, the writer and the duplicate check full, and the reorder buffer empty
+  base = monitor.retires.size();
+  next_index = monitor.starts.size() + 2;
+  fork
+    arm_all(plan, 0);
+    begin
+      source.send(fill);
+      while (monitor.retires.size() < base + fill.hyps()) @(posedge clk);
+      source.send(held);
+      source.send(next);
+    end
+  join
+  wait_start(next_index, start);
+  repeat (300) @(posedge clk);
+  reg_read(RegStatus, status);
+  if (status[21:16] != 6'd32) fail($sformatf("FIFO level %0d, expected 32", status[21:16]));
+  if (monitor.retires.size() != base + fill.hyps()) fail("a record retired with the FIFO full");
+  foreach (monitor.preps[p]) begin
+    if (monitor.preps[p].occ_index == next_index)
+      fail("a prep started with the reorder buffer full");
+  end
+
+  // one record read frees the FIFO, the first held record retires, and the next occasion's first
+  // prep starts in the cycle after it
+  read_record(done);
+  while (monitor.retires.size() <= base + fill.hyps()) @(posedge clk);
+  first_prep = 0;
+  while (first_prep == 0) begin
+    @(posedge clk);
+    foreach (monitor.preps[p]) begin
+      if (monitor.preps[p].occ_index == next_index && first_prep == 0) begin
+        first_prep = start + monitor.preps[p].cycle;
+      end
+    end
+  end
+  $display("first retire after the read in cycle %0d, first prep of the next occasion in cycle %0d",
+           monitor.retires[base+fill.hyps()], first_prep);
+  if (first_prep != monitor.retires[base+fill.hyps()] + 1) begin
+    fail("the next occasion's first prep is not in the cycle after the first retire");
+  end
+  reader_on = 1'b1;
+  wait_records(plan_records(plan));
+
+  // every held record leaves before the next occasion's
+  last_held  = 0;
+  first_next = records_seen.size();
+  foreach (records_seen[i]) begin
+    if (records_seen[i].occasion == 8'(held.number)) last_held = i;
+    if (records_seen[i].occasion == 8'(next.number) && i < first_next) first_next = i;
+  end
+  if (last_held > first_next) fail("a record of the next occasion left before a held one");
+endtask
+
+// sixteen FOUND records fill the duplicate table, then a match of the first, unmatched FOUND
+// records, and the duplicate of an unchecked record
+task automatic test_rv_dup_full_match();
+  tb_occasion occ;
+  tb_occasion plan[$];
+  ff_model_occasion m;
+  ff_record_t seen[$];
+
+  occ = new();
+  occ.noise(48);
+  occ.enable_rntis(NumRnti);
+  occ.set.size[0] = '{valid: 1'b1, a: 8'd40};
+  occ.set.cand[0] = '{level: 5'd16, start_cce: 7'd0, size_mask: 4'b0001};
+  for (int c = 1; c < 16; c++) begin
+    occ.set.cand[c] = '{level: 5'd1, start_cce: 7'(15 + c), size_mask: 4'b0001};
+  end
+  occ.set.cand[16] = '{level: 5'd8, start_cce: 7'd0, size_mask: 4'b0001};
+  occ.set.cand[17] = '{level: 5'd1, start_cce: 7'd31, size_mask: 4'b0001};
+  occ.set.cand[18] = '{level: 5'd16, start_cce: 7'd32, size_mask: 4'b0001};
+  occ.set.cand[19] = '{level: 5'd8, start_cce: 7'd32, size_mask: 4'b0001};
+  rv_put_dci(occ, 0, 0, 3, rv_payload(40));
+  for (int c = 1; c < 16; c++) rv_put_dci(occ, c, 0, $urandom_range(NumRnti - 1), rv_payload(40));
+  rv_put_dci(occ, 17, 0, 5, rv_payload(40));
+  rv_put_dci(occ, 18, 0, 6, rv_payload(40));
+
+  // the L = 8 candidates see the first half of an L = 16 codeword, which is their own codeword
+  occ.word[16][0] = occ.word[0][0];
+  occ.word[19][0] = occ.word[18][0];
+  m = predict(occ);
+  foreach (m.hyps[h]) begin
+    if (m.hyps[h].record.status != StatusFound) $fatal(1, "hypothesis %0d is not found", h);
+  end
+  occ.must_find = 1'b1;
+  plan.push_back(occ);
+  run_plan(plan, plan_records(plan));
+
+  for (int h = 0; h < 20; h++) begin
+    bit want_duplicate;
+    bit want_unchecked;
+    want_duplicate = h == 16;
+    want_unchecked = h >= 17;
+    rv_records(occ.number, h, seen);
+    if (seen.size() != 1 ||
+        seen[0].status != (want_duplicate ? StatusDuplicate : StatusFound) ||
+        seen[0].unchecked != want_unchecked || seen[0].kept_hyp != 0) begin
+      fail($sformatf(
+           "hypothesis %0d should be %s%s: %s",
+           h,
+           want_duplicate ? "DUPLICATE of 0" : "FOUND",
+           want_unchecked ? " unchecked" : "",
+           seen.size() ? record_text(
+               seen[0]
+           ) : "no record"
+           ));
+    end
+  end
 endtask

@@ -583,8 +583,503 @@ task automatic run_ue2_test(input string name);
     "ring_error": test_ring_error();
     "reset_ring": test_reset_ring();
     "quiesce_ue2": test_quiesce_ue2();
+    "rv_abort_cores": test_rv_abort_cores();
+    "rv_record_lanes": test_rv_record_lanes();
+    "rv_ring_move": test_rv_ring_move();
+    "rv_ring_take": test_rv_ring_take();
+    "rv_rob_wait": test_rv_rob_wait();
     default: $fatal(1, "unknown test %s", name);
   endcase
   if (plan.size() != 0) run_plan(plan, plan_records(plan));
   if (name == "measure_ue2") report_measure_ue2();
+endtask
+
+// cases of the review of the dual-core build
+
+function automatic int rv_key(int level, int a);
+  return 1000 * level + a;
+endfunction
+
+// first-attempt length and L_full of every code on LLRs that are all zero, for codes whose first
+// attempt fails, keyed by rv_key
+function automatic void rv_zero_codes(input ff_rnti_t [NumRnti-1:0] rnti, ref int length[int],
+                                      ref int full[int]);
+  int levels[5];
+  levels = '{1, 2, 4, 8, 16};
+  length.delete();
+  full.delete();
+  foreach (levels[l]) begin
+    for (int a = AMin; a <= AMax; a++) begin
+      ff_model_code code;
+      ff_model_attempt at;
+      ff_model_llrs_t y;
+      byte zeros[$];
+      code = new(levels[l], a);
+      if (!code.valid) continue;
+      repeat (code.e) zeros.push_back(8'sd0);
+      ff_model_rate_recover(code, zeros, y);
+      at = ff_model_decode(code, y, rnti, -1, 1);
+      if (at.pass) continue;
+      length[rv_key(levels[l], a)] = at.length;
+      full[rv_key(levels[l], a)]   = code.l_full;
+    end
+  end
+endfunction
+
+// an occasion of all-zero LLRs, so that every attempt length follows from its code alone
+function automatic tb_occasion rv_zero_occasion();
+  tb_occasion occ;
+  occ = new();
+  repeat (NumCce / 4 * CceLlrs) occ.llr.push_back('0);
+  occ.enable_rntis(NumRnti);
+  return occ;
+endfunction
+
+// hypothesis 0 on core 0 and hypothesis 1 on core 1 end their first attempts in the same cycle te,
+// and both retries would be cut in te + 1, which is ta
+task automatic test_rv_abort_cores();
+  tb_occasion plan[$];
+  tb_occasion occ;
+  ff_model_occasion m;
+  ff_record_t seen[$];
+  int length[int];
+  int full[int];
+  int unsigned index;
+  int te;
+  bit hit;
+
+  occ = rv_zero_occasion();
+  occ.set.retries = 1;
+  rv_zero_codes(occ.set.rnti, length, full);
+  hit = 1'b0;
+  foreach (length[k0]) begin
+    foreach (length[k1]) begin
+      int p0;
+      int p1;
+      int deadline;
+      if (hit) break;
+      p0 = prep_cycles(LevelWidth'(k0 / 1000));
+      p1 = prep_cycles(LevelWidth'(k1 / 1000));
+      if (length[k0] != p1 + length[k1]) continue;
+      te = p0 + length[k0];
+      deadline = te + ff_model_min(full[k0], full[k1]);
+      if (1 + p0 + full[k0] > deadline || 1 + p0 + p1 + full[k1] > deadline) continue;
+      occ.set.deadline = cycle_t'(deadline);
+      occ.set.size[0] = '{valid: 1'b1, a: AWidth'(k0 % 1000)};
+      occ.set.size[1] = '{valid: 1'b1, a: AWidth'(k1 % 1000)};
+      occ.set.cand[0] = '{level: LevelWidth'(k0 / 1000), start_cce: 7'd0, size_mask: 4'b0001};
+      occ.set.cand[1] = '{level: LevelWidth'(k1 / 1000), start_cce: 7'd0, size_mask: 4'b0010};
+      m = predict_ue2(occ);
+      hit = 1'b1;
+      for (int h = 0; h < 2; h++) begin
+        hit &= m.hyps[h].record.status == StatusRetriesCut && m.hyps[h].write_cycle == te + 1 &&
+            m.hyps[h].core == h;
+      end
+    end
+    if (hit) break;
+  end
+  if (!hit) $fatal(1, "no pair of codes whose retries are cut on both cores in one cycle");
+  $display("L %0d A %0d on core 0 and L %0d A %0d on core 1 end in cycle %0d, DEADLINE %0d",
+           occ.set.cand[0].level, occ.set.size[0].a, occ.set.cand[1].level, occ.set.size[1].a, te,
+           occ.set.deadline);
+  plan.push_back(occ);
+  plan.push_back(rv_noise_occasion(4, 2, 24, 2));
+  rv_run_abort(plan, te + 1, index);
+
+  for (int h = 0; h < 2; h++) begin
+    rv_records(occ.number, h, seen);
+    if (seen.size() != 1 || seen[0].status != StatusAborted || seen[0].cycle != cycle_t'(te + 1))
+    begin
+      fail($sformatf("hypothesis %0d should have one ABORTED record written in cycle %0d", h, te + 1
+           ));
+    end
+    if (rv_attempts(index, h) != 1) fail($sformatf("hypothesis %0d made more than one attempt", h));
+  end
+  foreach (monitor.attempts[i]) begin
+    if (monitor.attempts[i].occ_index == index && monitor.attempts[i].core != monitor.attempts[i].hyp)
+    begin
+      fail($sformatf(
+           "hypothesis %0d ran on core %0d", monitor.attempts[i].hyp, monitor.attempts[i].core));
+    end
+  end
+  if (count_status(StatusRetriesCut) != 0) fail("a retry was cut in the abort cycle");
+endtask
+
+// both cores' verdicts, a skip at dispatch and the prep stage's INVALID record written in one cycle
+// x, of which the monitor shows core 0's record only
+task automatic test_rv_record_lanes();
+  tb_occasion plan[$];
+  tb_occasion occ;
+  ff_model_occasion m;
+  ff_record_t seen[$];
+  int length[int];
+  int full[int];
+  int levels[5];
+  int unsigned index;
+  int x;
+  int shown;
+  bit hit;
+
+  levels = '{1, 2, 4, 8, 16};
+  occ = rv_zero_occasion();
+  rv_zero_codes(occ.set.rnti, length, full);
+  hit = 1'b0;
+
+  // prep of h0, h1, h2 and h3 back to back, h2 and h3 in the second sets, and h4 decided in x:
+  // len(h1) = P(h2) + P(h3) and len(h0) = P(h1) + len(h1)
+  foreach (length[k1]) begin
+    foreach (levels[l2]) begin
+      foreach (levels[l3]) begin
+        foreach (length[k0]) begin
+          int p0;
+          int p1;
+          int p2;
+          int p3;
+          int deadline;
+          int k2;
+          if (hit) break;
+          p0 = prep_cycles(LevelWidth'(k0 / 1000));
+          p1 = prep_cycles(LevelWidth'(k1 / 1000));
+          p2 = prep_cycles(LevelWidth'(levels[l2]));
+          p3 = prep_cycles(LevelWidth'(levels[l3]));
+          if (length[k1] != p2 + p3 || length[k0] != p1 + length[k1]) continue;
+          x = p0 + length[k0] + 1;
+          deadline = ff_model_max(1 + p0 + full[k0], 1 + p0 + p1 + full[k1]);
+
+          // h2 with the longest L_full at its level, so that it does not fit in x
+          k2 = -1;
+          foreach (full[k]) begin
+            if (k / 1000 == levels[l2] && (k2 < 0 || full[k] > full[k2])) k2 = k;
+          end
+          if (k2 < 0 || x + full[k2] <= deadline) continue;
+          occ.set.deadline = cycle_t'(deadline);
+          occ.set.size[0] = '{valid: 1'b1, a: AWidth'(k0 % 1000)};
+          occ.set.size[1] = '{valid: 1'b1, a: AWidth'(k1 % 1000)};
+          occ.set.size[2] = '{valid: 1'b1, a: AWidth'(k2 % 1000)};
+          occ.set.size[3] = '{valid: 1'b1, a: AWidth'(k2 % 1000)};
+          occ.set.cand[0] = '{
+              level: LevelWidth'(k0 / 1000),
+              start_cce: 7'd0,
+              size_mask: 4'b0001
+          };
+          occ.set.cand[1] = '{
+              level: LevelWidth'(k1 / 1000),
+              start_cce: 7'd0,
+              size_mask: 4'b0010
+          };
+          occ.set.cand[2] = '{
+              level: LevelWidth'(levels[l2]),
+              start_cce: 7'd0,
+              size_mask: 4'b0100
+          };
+          occ.set.cand[3] = '{
+              level: LevelWidth'(levels[l3]),
+              start_cce: 7'd0,
+              size_mask: 4'b1000
+          };
+          occ.set.cand[4] = '{level: 5'd3, start_cce: 7'd0, size_mask: 4'b0001};
+          m = predict_ue2(occ);
+          hit = m.hyps[0].core == 0 && m.hyps[1].core == 1 && m.hyps[2].core == 0 &&
+              m.hyps[0].write_cycle == x && m.hyps[1].write_cycle == x &&
+              m.hyps[2].record.status == StatusSkipped && m.hyps[2].write_cycle == x &&
+              m.hyps[4].record.status == StatusInvalid && m.hyps[4].write_cycle == x;
+        end
+      end
+    end
+    if (hit) break;
+  end
+  if (!hit) $fatal(1, "no set of codes that writes four records in one cycle");
+  $display("records of hypotheses 0, 1, 2 and 4 written in cycle %0d", x);
+  plan.push_back(occ);
+  index = monitor.starts.size();
+  run_plan(plan, plan_records(plan));
+
+  // the completion cycles place every write in x
+  for (int h = 0; h < 5; h++) begin
+    int write;
+    if (h == 3) continue;
+    rv_records(occ.number, h, seen);
+    if (seen.size() != 1) begin
+      fail($sformatf("hypothesis %0d has %0d records", h, seen.size()));
+      continue;
+    end
+    write = int'(seen[0].cycle) + (seen[0].status inside {StatusFound, StatusFailed});
+    if (write != x) fail($sformatf("hypothesis %0d written in cycle %0d, not %0d", h, write, x));
+  end
+
+  // one write shown in x, core 0's, and none of the others later
+  shown = 0;
+  foreach (monitor.writes[w]) begin
+    if (monitor.writes[w].occ_index != index) continue;
+    if (monitor.writes[w].cycle == longint'(x)) begin
+      shown++;
+      if (monitor.writes[w].hyp != 0)
+        fail($sformatf("cycle %0d shows hypothesis %0d", x, monitor.writes[w].hyp));
+    end
+    if (monitor.writes[w].hyp inside {1, 2, 4}) begin
+      fail($sformatf(
+           "the write of hypothesis %0d is shown in cycle %0d",
+           monitor.writes[w].hyp,
+           monitor.writes[w].cycle
+           ));
+    end
+  end
+  if (shown != 1) fail($sformatf("%0d writes shown in cycle %0d", shown, x));
+endtask
+
+// the ring moved out of a range that fails every burst, once RING_ERROR had been cleared and the
+// failed record had failed again, with the moves refused while a response is awaited
+task automatic test_rv_ring_move();
+  tb_occasion plan[$];
+  tb_occasion occ;
+  logic [31:0] failing;
+  logic [31:0] moved;
+  longint unsigned number;
+  int unsigned failed;
+  int unsigned first_issue;
+  int unsigned pointer;
+  int unsigned polls;
+
+  // a first occasion read in full, so RING_WR equals RING_RD
+  occ = new();
+  occ.noise(8);
+  occ.random_set(8, 5, 0);
+  plan.push_back(occ);
+  run_plan(plan, plan_records(plan));
+  while (mem.outstanding() != 0) @(posedge clk);
+
+  failing = 32'h9000_0000;
+  mem.fail_range(failing, ring_records() * RecordBits / 8, 2'b11);
+  reg_write(RegRingBase, failing);
+  ring_base = failing;
+
+  occ = new();
+  occ.noise(2);
+  occ.enable_rntis(2);
+  occ.set.size[0] = '{valid: 1'b1, a: 8'd40};
+  for (int c = 0; c < 6; c++) begin
+    occ.set.cand[c] = '{level: c < 4 ? 5'd3 : 5'd1, start_cce: 7'(c % 2), size_mask: 4'b0001};
+  end
+  plan.push_back(occ);
+  failed = mem.resp_count[3];
+  fork
+    arm_all(plan, 1);
+    source.send(occ);
+  join
+
+  // the first burst fails, and the second one's response changes nothing
+  polls = 0;
+  while ((mem.resp_count[3] == failed || mem.outstanding() != 0) && polls < 20_000) begin
+    @(posedge clk);
+    polls++;
+  end
+  if (mem.resp_count[3] == failed) fail("no burst into the failing range was answered");
+  reg_check(RegErr, 32'(1) << ErrRing, 32'(1) << ErrRing, "RING_ERROR after the first failure");
+  pointer = ring_rd;
+  reg_check(RegRingWr, 32'hFFFF_FFFF, 32'(pointer), "RING_WR after the first failure");
+
+  // cleared once: the failed record fails again, and the next burst's response is held back
+  number = mem.aw_accepted + 1;
+  mem.hold_response(number, '1);
+  failed = mem.resp_count[3];
+  reg_write(RegErr, 32'(1) << ErrRing);
+  polls = 0;
+  while ((mem.resp_count[3] == failed || mem.outstanding() != 1 || mem.aw_accepted <= number) &&
+         polls < 20_000) begin
+    @(posedge clk);
+    polls++;
+  end
+  if (mem.outstanding() != 1 || mem.aw_accepted <= number) begin
+    fail("no failed burst with the next one still outstanding");
+  end
+  reg_check(RegErr, 32'(1) << ErrRing, 32'(1) << ErrRing, "RING_ERROR after the second failure");
+
+  // a response is awaited, so no move yet
+  moved = 32'h8000_8000;
+  reg_write(RegRingBase, moved, 1'b1);
+  reg_write(RegRingSize, 32'd4, 1'b1);
+  reg_check(RegRingBase, 32'hFFFF_FFFF, failing, "RING_BASE after a refused move");
+  mem.hold_response(number, 0);
+  while (mem.outstanding() != 0) @(posedge clk);
+
+  // RING_ERROR set, records staged and every response in: the move is accepted, and the staged
+  // records are issued into the new ring from slot RING_WR once RING_ERROR is cleared
+  ring_log_size = 4;
+  mem.fill(moved, ring_records() * RecordBits / 8, RingPoison);
+  reg_write(RegRingBase, moved);
+  reg_write(RegRingSize, 32'(ring_log_size));
+  ring_base = moved;
+  reg_check(RegRingWr, 32'hFFFF_FFFF, 32'(pointer), "RING_WR after the move");
+  first_issue = mem.issue_addr.size();
+  reg_write(RegErr, 32'(1) << ErrRing);
+  wait_records(plan_records(plan));
+  while (mem.outstanding() != 0) @(posedge clk);
+
+  if (mem.issue_addr.size() - first_issue != occ.hyps()) begin
+    fail($sformatf(
+         "%0d bursts into the new ring for %0d records",
+         mem.issue_addr.size() - first_issue,
+         occ.hyps()
+         ));
+  end
+  for (int i = int'(first_issue); i < mem.issue_addr.size(); i++) begin
+    logic [31:0] want;
+    want = moved + 32'(RecordBits / 8) * 32'((pointer + i - first_issue) % ring_records());
+    if (mem.issue_addr[i] != want) begin
+      fail($sformatf(
+           "burst %0d after the move at %08h, expected %08h",
+           i - first_issue,
+           mem.issue_addr[i],
+           want
+           ));
+    end
+  end
+endtask
+
+// RING_BASE written in the cycle in which the writer takes a record, with nothing staged before:
+// the write is accepted, and the record's burst, issued from the next cycle, uses the new base
+task automatic test_rv_ring_take();
+  tb_occasion plan[$];
+  tb_occasion occ;
+  tb_occasion single;
+  ff_model_occasion m;
+  logic [31:0] moved;
+  longint unsigned start;
+  longint unsigned retire;
+  int unsigned index;
+  int unsigned pointer;
+  int unsigned first_issue;
+  int write;
+  logic error;
+  bit done;
+
+  occ = new();
+  occ.noise(8);
+  occ.random_set(8, 5, 0);
+  plan.push_back(occ);
+  run_plan(plan, plan_records(plan));
+  reader_on = 1'b0;
+  while (reg_busy || mem.outstanding() != 0) @(posedge clk);
+  pointer = ring_rd;
+
+  // the record is written in cycle `write`, retires in the next cycle and is offered, and taken,
+  // two cycles after that
+  single = rv_noise_occasion(1, 1, 40, 0);
+  m = predict_ue2(single);
+  write = m.hyps[0].write_cycle;
+  moved = ring_base + 32'h4000;
+  mem.fill(moved, ring_records() * RecordBits / 8, RingPoison);
+  index = monitor.starts.size();
+  first_issue = mem.issue_addr.size();
+  plan.push_back(single);
+  fork
+    begin
+      arm(single, done);
+      source.send(single);
+    end
+    begin
+      wait_start(index, start);
+      write_at(RegRingBase, moved, start + longint'(write + 3), error);
+      if (error) fail("RING_BASE written in the cycle of the take was refused");
+      ring_base = moved;
+    end
+  join
+  reader_on = 1'b1;
+  wait_records(plan_records(plan));
+
+  retire = monitor.retires[$];
+  if (retire != start + longint'(write + 1)) begin
+    fail($sformatf("the record retired in occasion cycle %0d, not %0d", retire - start, write + 1));
+  end
+  if (mem.issue_addr.size() != first_issue + 1) begin
+    fail($sformatf("%0d bursts for one record", mem.issue_addr.size() - first_issue));
+  end else begin
+    logic [31:0] want;
+    want = moved + 32'(RecordBits / 8) * 32'(pointer % ring_records());
+    $display("record taken in cycle %0d, its burst issued in cycle %0d at %08h", retire + 2 - start,
+             mem.issue_cycle[first_issue] - start, mem.issue_addr[first_issue]);
+    if (mem.issue_cycle[first_issue] < retire + 3) fail("the burst was issued in the take cycle");
+    if (mem.issue_addr[first_issue] != want) begin
+      fail($sformatf(
+           "the burst went to %08h, not to %08h in the new ring", mem.issue_addr[first_issue], want
+           ));
+    end
+  end
+endtask
+
+// hypothesis 0 retries long while 1 to 7 are written behind it, so 8 to 10 wait for its record to
+// retire and the reorder buffer never holds more than 8
+task automatic test_rv_rob_wait();
+  tb_occasion plan[$];
+  tb_occasion occ;
+  ff_model_occasion m;
+  ff_record_t seen[$];
+  longint unsigned start;
+  longint unsigned first_retire;
+  int unsigned index;
+  int prep_cycle[int];
+  int last_written;
+  int draws;
+
+  draws = 0;
+  do begin
+    occ = new();
+    occ.noise(24);
+    occ.enable_rntis(NumRnti);
+    occ.set.retries = MaxRetries;
+    occ.set.size[0] = '{valid: 1'b1, a: 8'd140};
+    occ.set.size[1] = '{valid: 1'b1, a: 8'd40};
+    occ.set.cand[0] = '{level: 5'd8, start_cce: 7'd0, size_mask: 4'b0001};
+    for (int c = 1; c <= 10; c++) begin
+      occ.set.cand[c] = '{level: 5'd1, start_cce: 7'(7 + c), size_mask: 4'b0010};
+      rv_put_dci(occ, c, 1, $urandom_range(NumRnti - 1), rv_payload(40));
+    end
+    m = predict_ue2(occ);
+    draws++;
+  end while (!(m.hyps[0].made == MaxRetries + 1 && m.hyps[8].prep_start > m.hyps[0].write_cycle) &&
+             draws < 20);
+  if (m.hyps[8].prep_start <= m.hyps[0].write_cycle) $fatal(1, "hypothesis 8 does not wait");
+  occ.must_find = 1'b1;
+  plan.push_back(occ);
+  index = monitor.starts.size();
+  run_plan(plan, plan_records(plan));
+  start = monitor.starts[index].cycle;
+
+  // at every prep start fewer than 8 records were held, a retire counting in its own cycle
+  foreach (monitor.preps[p]) begin
+    int held;
+    if (monitor.preps[p].occ_index != index) continue;
+    prep_cycle[monitor.preps[p].hyp] = int'(monitor.preps[p].cycle);
+    held = 0;
+    foreach (monitor.preps[q]) begin
+      held += monitor.preps[q].occ_index == index && monitor.preps[q].cycle < monitor.preps[p].cycle;
+    end
+    foreach (monitor.retires[r]) begin
+      held -= monitor.retires[r] >= start && monitor.retires[r] < start + monitor.preps[p].cycle;
+    end
+    if (held >= int'(ModelRobDepth)) begin
+      fail($sformatf("prep of hypothesis %0d with %0d records held", monitor.preps[p].hyp, held));
+    end
+  end
+
+  // the case: 1 to 7 written before 0, and 8 prepped only after 0 retired
+  last_written = 0;
+  for (int h = 1; h <= 7; h++) begin
+    rv_records(occ.number, h, seen);
+    if (seen.size() == 1 && int'(seen[0].cycle) > last_written) last_written = int'(seen[0].cycle);
+  end
+  rv_records(occ.number, 0, seen);
+  first_retire = 0;
+  foreach (monitor.retires[r]) begin
+    if (first_retire == 0 && monitor.retires[r] >= start) first_retire = monitor.retires[r];
+  end
+  $display(
+      "hypothesis 0 completes in cycle %0d, 1 to 7 by cycle %0d, 0 retires in %0d, 8 prepped in %0d",
+      seen[0].cycle, last_written, first_retire - start, prep_cycle[8]);
+  if (seen.size() != 1 || int'(seen[0].cycle) <= last_written) begin
+    fail("hypothesis 0 did not end after hypotheses 1 to 7");
+  end
+  if (!prep_cycle.exists(8) || start + longint'(prep_cycle[8]) <= first_retire) begin
+    fail("hypothesis 8 was prepped before hypothesis 0 retired");
+  end
 endtask

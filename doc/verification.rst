@@ -478,8 +478,68 @@ tb_dup_disjoint, tb2_dup_disjoint     one payload and RNTI on adjacent CCE range
                                       FOUND
 tb_dup_other_rnti                     one payload at L = 8 and 16 from CCE 0 under two RNTIs, both FOUND
 tb2_dup_other_rnti                    the same in ``ff_scf_ue2``
-tb_dup_full, tb2_dup_full             19 DCIs found, so that after 16 entries the later FOUND records
-                                      pass unchecked, one that would be a DUPLICATE included
+tb_dup_full, tb2_dup_full             19 DCIs found. After 16 entries a FOUND record that matches an
+                                      entry is still a DUPLICATE, and the unmatched one after it passes
+                                      unchecked
+====================================  ==================================================================
+
+Review cases
+~~~~~~~~~~~~
+
+These tests build the failing cases of the review of retries, aborts, the duplicate check and the
+sinks. Each one runs against the model like every other test, and also checks the outcome that the
+case is about directly. The cases with exact cycles are placed with the model's schedule. The
+dual-core cases with two cores in step use occasions whose LLRs are all zero, so that the length of
+every attempt follows from its code. The test searches the codes for lengths that make the preps and
+attempts line up, and checks the alignment with the model before it runs.
+
+====================================  ==================================================================
+Test                                  What it checks
+====================================  ==================================================================
+tb_rv_abort_cut                       T = 1, a failed first attempt with last cycle te, and DEADLINE
+                                      that would cut retry 1 in te + 1, which is ta. The hypothesis gets
+                                      exactly one record, ABORTED in ta, and no retry starts
+tb_rv_abort_skip                      hypothesis 1 ready before te, and DEADLINE that would skip it in
+                                      ta = te + 1. Hypothesis 0 keeps its verdict of te, hypothesis 1 is
+                                      ABORTED in ta and never starts
+tb2_rv_abort_cut                      the same cut on both cores in one ta, from two codes whose first
+                                      attempts end in the same cycle
+tb2_rv_ring_move                      a ring on a range that answers every burst DECERR. After the
+                                      first failure RING_ERROR is cleared once and the failed record
+                                      fails again. RING_BASE and RING_SIZE writes are refused while the
+                                      other burst's response is awaited and accepted once it is in,
+                                      with records staged. After the clear every record is issued once
+                                      into the new ring, from slot RING_WR on, and read in order
+tb2_rv_ring_take                      RING_BASE written in the cycle in which the writer takes a record,
+                                      with RING_WR equal to RING_RD and nothing staged. The write is
+                                      accepted, and the record's burst is issued from the next cycle at
+                                      the new base
+tb_rv_fifo_take                       ten INVALID records, a valid hypothesis and another INVALID one,
+                                      with no window read. Every retire follows from the first word
+                                      written in the cycle after the take and the writer free again from
+                                      the cycle after the eighth word, and the valid hypothesis is
+                                      prepped in the first cycle with fewer than 8 records held
+tb_rv_dup_wrap, tb2_rv_dup_wrap       one DCI found at L = 4 in occasion 7, then 255 occasions without
+                                      hypotheses, and the same DCI at L = 8 over the same CCEs in the
+                                      next occasion numbered 7. Both records are FOUND
+tb_rv_rob_share                       the FIFO full and an occasion of eight INVALID records held in the
+                                      reorder buffer when the next occasion starts. No prep starts until
+                                      a read frees the FIFO, the first prep of the next occasion is in
+                                      the cycle after the first retire, and every held record leaves
+                                      first
+tb2_rv_rob_wait                       hypothesis 0 makes nine failing attempts while 1 to 7 are written.
+                                      At every prep start fewer than 8 records are held, counted from the
+                                      monitor, and hypothesis 8 is prepped only after hypothesis 0 has
+                                      retired
+tb_rv_dup_full_match,                 sixteen FOUND records fill the table, then a DCI of the first one
+tb2_rv_dup_full_match                 at another level over the same CCEs (DUPLICATE, not unchecked),
+                                      an unmatched FOUND record and an L = 16 DCI (both unchecked), and
+                                      that DCI again at L = 8 (FOUND unchecked, since the unchecked
+                                      record was not entered)
+tb2_rv_record_lanes                   both cores' verdicts, a skip at dispatch and the prep stage's
+                                      INVALID record written in one cycle x. The monitor shows core 0's
+                                      record in x and none of the others in x or later, and the
+                                      completion cycles place all four writes in x
 ====================================  ==================================================================
 
 Registers
@@ -556,7 +616,8 @@ burst is issued as soon as they allow, and it takes a RING_WR read that lags the
 cycle. Both are checked exactly in the ``ring_wr`` tests and by the proof of ``ff_ring_wr``. The
 top-level model takes the retire cycles from the design, so the timing of the duplicate check and
 the sinks is checked in the ``dup``, ``dci_out`` and ``ring_wr`` tests, not by the top-level
-scoreboard.
+scoreboard. At the top level only ``tb_rv_fifo_take`` checks retire cycles, for one occasion with no
+window read, and ``tb2_rv_ring_take`` checks one take cycle against its burst.
 
 Every top-level abort test aborts noise occasions, so no passing verdict meets an abort there.
 ``hyp_sched_abort`` covers that case in the unit test of the scheduler. A test that draws its own T

@@ -513,7 +513,8 @@ tb2_rv_ring_move                      a ring on a range that answers every burst
 tb2_rv_ring_take                      RING_BASE written in the cycle in which the writer takes a record,
                                       with RING_WR equal to RING_RD and nothing staged. The write is
                                       accepted, and the record's burst is issued from the next cycle at
-                                      the new base
+                                      the new base. Written one cycle later, with the record staged, it
+                                      is refused and the burst uses the old base
 tb_rv_fifo_take                       ten INVALID records, a valid hypothesis and another INVALID one,
                                       with no window read. Every retire follows from the first word
                                       written in the cycle after the take and the writer free again from

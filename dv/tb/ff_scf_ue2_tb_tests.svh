@@ -936,42 +936,39 @@ task automatic test_rv_ring_move();
   end
 endtask
 
-// RING_BASE written in the cycle in which the writer takes a record, with nothing staged before:
-// the write is accepted, and the record's burst, issued from the next cycle, uses the new base
-task automatic test_rv_ring_take();
-  tb_occasion plan[$];
-  tb_occasion occ;
+// one record taken by the writer in a known cycle c, with RING_WR equal to RING_RD and nothing
+// staged before, and RING_BASE written in cycle c + offset
+task automatic rv_take_and_move(input int offset);
   tb_occasion single;
   ff_model_occasion m;
+  logic [31:0] previous_base;
   logic [31:0] moved;
+  logic [31:0] want;
   longint unsigned start;
-  longint unsigned retire;
+  longint unsigned take;
   int unsigned index;
   int unsigned pointer;
   int unsigned first_issue;
+  int unsigned records;
   int write;
   logic error;
   bit done;
 
-  occ = new();
-  occ.noise(8);
-  occ.random_set(8, 5, 0);
-  plan.push_back(occ);
-  run_plan(plan, plan_records(plan));
   reader_on = 1'b0;
   while (reg_busy || mem.outstanding() != 0) @(posedge clk);
   pointer = ring_rd;
+  records = scoreboard.records_read;
 
   // the record is written in cycle `write`, retires in the next cycle and is offered, and taken,
   // two cycles after that
   single = rv_noise_occasion(1, 1, 40, 0);
   m = predict_ue2(single);
   write = m.hyps[0].write_cycle;
+  previous_base = ring_base;
   moved = ring_base + 32'h4000;
   mem.fill(moved, ring_records() * RecordBits / 8, RingPoison);
   index = monitor.starts.size();
   first_issue = mem.issue_addr.size();
-  plan.push_back(single);
   fork
     begin
       arm(single, done);
@@ -979,32 +976,47 @@ task automatic test_rv_ring_take();
     end
     begin
       wait_start(index, start);
-      write_at(RegRingBase, moved, start + longint'(write + 3), error);
-      if (error) fail("RING_BASE written in the cycle of the take was refused");
-      ring_base = moved;
+      take = start + longint'(write + 3);
+      write_at(RegRingBase, moved, take + longint'(offset), error);
+      if (offset == 0 && error) fail("RING_BASE written in the cycle of the take was refused");
+      if (offset != 0 && !error) fail("RING_BASE written with a record staged was accepted");
+      if (!error) ring_base = moved;
     end
   join
   reader_on = 1'b1;
-  wait_records(plan_records(plan));
+  wait_records(records + 1);
 
-  retire = monitor.retires[$];
-  if (retire != start + longint'(write + 1)) begin
-    fail($sformatf("the record retired in occasion cycle %0d, not %0d", retire - start, write + 1));
+  if (monitor.retires[$] != start + longint'(write + 1)) begin
+    fail($sformatf(
+         "the record retired in occasion cycle %0d, not %0d", monitor.retires[$] - start, write + 1
+         ));
   end
   if (mem.issue_addr.size() != first_issue + 1) begin
     fail($sformatf("%0d bursts for one record", mem.issue_addr.size() - first_issue));
-  end else begin
-    logic [31:0] want;
-    want = moved + 32'(RecordBits / 8) * 32'(pointer % ring_records());
-    $display("record taken in cycle %0d, its burst issued in cycle %0d at %08h", retire + 2 - start,
-             mem.issue_cycle[first_issue] - start, mem.issue_addr[first_issue]);
-    if (mem.issue_cycle[first_issue] < retire + 3) fail("the burst was issued in the take cycle");
-    if (mem.issue_addr[first_issue] != want) begin
-      fail($sformatf(
-           "the burst went to %08h, not to %08h in the new ring", mem.issue_addr[first_issue], want
-           ));
-    end
+    return;
   end
+  want = (error ? previous_base : moved) + 32'(RecordBits / 8) * 32'(pointer % ring_records());
+  $display("RING_BASE written in cycle c + %0d (%s), the burst issued in c + %0d at %08h", offset,
+           error ? "refused" : "accepted", mem.issue_cycle[first_issue] - take,
+           mem.issue_addr[first_issue]);
+  if (mem.issue_cycle[first_issue] <= take) fail("the burst was issued in the take cycle");
+  if (mem.issue_addr[first_issue] != want) begin
+    fail($sformatf("the burst went to %08h, not to %08h", mem.issue_addr[first_issue], want));
+  end
+endtask
+
+// RING_BASE written in the take cycle is accepted and the record goes to the new ring, and in the
+// cycle after it is refused and the record stays in the old one
+task automatic test_rv_ring_take();
+  tb_occasion plan[$];
+  tb_occasion occ;
+  occ = new();
+  occ.noise(8);
+  occ.random_set(8, 5, 0);
+  plan.push_back(occ);
+  run_plan(plan, plan_records(plan));
+  rv_take_and_move(0);
+  rv_take_and_move(1);
 endtask
 
 // hypothesis 0 retries long while 1 to 7 are written behind it, so 8 to 10 wait for its record to

@@ -588,6 +588,7 @@ task automatic run_ue2_test(input string name);
     "rv_ring_move": test_rv_ring_move();
     "rv_ring_take": test_rv_ring_take();
     "rv_rob_wait": test_rv_rob_wait();
+    "rv_ring_retire": test_rv_ring_retire();
     default: $fatal(1, "unknown test %s", name);
   endcase
   if (plan.size() != 0) run_plan(plan, plan_records(plan));
@@ -1017,6 +1018,67 @@ task automatic test_rv_ring_take();
   run_plan(plan, plan_records(plan));
   rv_take_and_move(0);
   rv_take_and_move(1);
+endtask
+
+// every retire of one occasion of INVALID records from the ring sink's timing: a record taken in
+// cycle c frees the duplicate check from c + 1, and an entry freed by a response in cycle r takes
+// the next record from r + 1
+task automatic test_rv_ring_retire();
+  tb_occasion occ;
+  ff_record_t seen[$];
+  longint unsigned start;
+  int unsigned index;
+  int unsigned first_retire;
+  int unsigned first_response;
+  int retire[$];
+  int write[$];
+  int response[$];
+  string text;
+
+  occ = new();
+  occ.noise(1);
+  occ.enable_rntis(2);
+  occ.set.size[0] = '{valid: 1'b1, a: 8'd40};
+  for (int c = 0; c < 16; c++)
+    occ.set.cand[c] = '{level: 5'd3, start_cce: 7'd0, size_mask: 4'b0001};
+  index = monitor.starts.size();
+  first_retire = monitor.retires.size();
+  first_response = mem.response_cycle.size();
+  run_plan('{occ}, scoreboard.records_read + occ.hyps());
+  while (mem.outstanding() != 0) @(posedge clk);
+  start = monitor.starts[index].cycle;
+
+  for (int h = 0; h < int'(occ.hyps()); h++) begin
+    rv_records(occ.number, h, seen);
+    if (seen.size() != 1) begin
+      fail($sformatf("hypothesis %0d has %0d records", h, seen.size()));
+      return;
+    end
+    write.push_back(int'(seen[0].cycle));
+    response.push_back(int'(mem.response_cycle[first_response+h] - start));
+  end
+  retire.push_back(write[0] + 1);
+  for (int h = 0; h < int'(occ.hyps()) - 1; h++) begin
+    int take;
+    take = retire[h] + 2;
+    if (h >= int'(CfgUe2.ring_outstanding)) begin
+      take = ff_model_max(take, response[h-CfgUe2.ring_outstanding] + 1);
+    end
+    retire.push_back(ff_model_max(take + 1, write[h+1] + 1));
+  end
+
+  text = "";
+  foreach (retire[h]) begin
+    longint unsigned seen_at;
+    seen_at = monitor.retires[first_retire+h] - start;
+    text = {text, $sformatf(" %0d/%0d", seen_at, response[h])};
+    if (seen_at != longint'(retire[h])) begin
+      fail($sformatf(
+           "hypothesis %0d retired in cycle %0d, the sink's timing gives %0d", h, seen_at, retire[h]
+           ));
+    end
+  end
+  $display("retire and response cycles:%s", text);
 endtask
 
 // hypothesis 0 retries long while 1 to 7 are written behind it, so 8 to 10 wait for its record to

@@ -49,9 +49,10 @@ module ff_tb_axi_mem
   longint unsigned                    hold_until;
   logic            [             1:0] planned_resp       [longint unsigned];
 
-  // cycle and address of every burst at its issue
+  // cycle and address of every burst at its issue, and cycle of every response
   longint unsigned                    issue_cycle        [    $];
   logic            [AxiAddrWidth-1:0] issue_addr         [    $];
+  longint unsigned                    response_cycle     [    $];
 
   // every burst into this address range is answered with failing_resp
   logic            [AxiAddrWidth-1:0] failing_base;
@@ -442,6 +443,7 @@ module ff_tb_axi_mem
   function automatic void respond();
     burst_t b;
     b = b_wait.pop_front();
+    response_cycle.push_back(cycle);
     responded++;
     resp_count[b.resp]++;
     if (stale_left != 0) begin

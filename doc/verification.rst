@@ -515,6 +515,11 @@ tb2_rv_ring_take                      RING_BASE written in the cycle in which th
                                       accepted, and the record's burst is issued from the next cycle at
                                       the new base. Written one cycle later, with the record staged, it
                                       is refused and the burst uses the old base
+tb2_rv_ring_retire                    sixteen INVALID records through the ring. Every retire follows
+                                      from the duplicate check free in the cycle after the writer's
+                                      take, and from a staging entry freed by a response in cycle r
+                                      taking the next record in r + 1, with the response cycles taken
+                                      from the responder
 tb_rv_fifo_take                       ten INVALID records, a valid hypothesis and another INVALID one,
                                       with no window read. Every retire follows from the first word
                                       written in the cycle after the take and the writer free again from
@@ -617,8 +622,9 @@ burst is issued as soon as they allow, and it takes a RING_WR read that lags the
 cycle. Both are checked exactly in the ``ring_wr`` tests and by the proof of ``ff_ring_wr``. The
 top-level model takes the retire cycles from the design, so the timing of the duplicate check and
 the sinks is checked in the ``dup``, ``dci_out`` and ``ring_wr`` tests, not by the top-level
-scoreboard. At the top level only ``tb_rv_fifo_take`` checks retire cycles, for one occasion with no
-window read, and ``tb2_rv_ring_take`` checks one take cycle against its burst.
+scoreboard. At the top level only ``tb_rv_fifo_take`` and ``tb2_rv_ring_retire`` check retire
+cycles, for one occasion each with no window read and no error response, and ``tb2_rv_ring_take``
+checks one take cycle against its burst.
 
 Every top-level abort test aborts noise occasions, so no passing verdict meets an abort there.
 ``hyp_sched_abort`` covers that case in the unit test of the scheduler. A test that draws its own T

@@ -377,8 +377,8 @@ Prep stage
 
 One prep stage takes the hypotheses in order. It may decide on hypothesis h from cycle 1 for h = 0, and
 from the cycle after it finished with h-1 otherwise. It decides in the first such cycle in which the
-reorder buffer holds fewer than 8 records (counting a record from the cycle its hypothesis is decided
-until the cycle it retires, inclusive) and one of these holds, checked in this order:
+reorder buffer holds fewer than 8 records (see Results and the reorder buffer) and one of these holds,
+checked in this order:
 
 - the occasion is being aborted (from the cycle the abort takes effect): an ABORTED record is written in
   that cycle, and the stage is finished with h;
@@ -416,10 +416,14 @@ Results and the reorder buffer
 An attempt whose last cycle is ``t_e`` and that ends its hypothesis writes its record into the reorder
 buffer in cycle ``t_e + 1``: FOUND if it passed, FAILED if it failed and leads to no retry. Verdicts of
 both cores may write records in the same cycle. Records retire from the reorder buffer into the
-duplicate check in hypothesis order, one per cycle at most, from the cycle after they were written,
-whenever the duplicate check accepts one. An occasion has finished from the cycle after its last record
-was written into the reorder buffer, and an occasion with no hypotheses has finished from occasion
-cycle 2.
+duplicate check in the order in which the prep stage decided on their hypotheses, which is by occasion
+and then by hypothesis, one per cycle at most, from the cycle after they were written, whenever the
+duplicate check accepts one. The reorder buffer is shared by all occasions. A record counts against its
+8 slots from the cycle in which the prep stage decides on its hypothesis until the cycle in which it
+retires, inclusive, whatever its occasion, so records of an earlier occasion that have not retired delay
+the prep stage of the next one, and its records retire after them. An occasion has finished from the
+cycle after its last record was written into the reorder buffer, and an occasion with no hypotheses has
+finished from occasion cycle 2.
 
 Abort
 ~~~~~
@@ -439,7 +443,8 @@ last cycle in ta - 1 and ends it, whose FOUND or FAILED record is written in ta 
   hypothesis whose prep is in flight (its prep ends in ta) and one whose failed attempt ended in ta - 1
   and would lead to a retry;
 - the bank of o is released if o has not released it yet;
-- every input set is free from ta + 1, and no attempt of o starts in ta or later.
+- every input set is free from ta + 1, and no dispatch decision is made for o in ta or later, so no
+  attempt of o starts and no hypothesis of o is skipped or cut at dispatch from ta on.
 
 From ta the prep stage writes an ABORTED record for each hypothesis that it has not finished with, by
 the prep stage rules above, so one record a cycle at most while the reorder buffer has room. The
@@ -452,16 +457,20 @@ Duplicate check
 
 Between the reorder buffer and the sink, every record passes the duplicate check. It keeps a table of
 up to 16 found DCIs, each with the hypothesis index, size index, RNTI index, payload, L and start CCE of
-a FOUND record. The table is emptied at reset and when a record's occasion number differs from that of
-the record before it. A FOUND record is handled in this order:
+a FOUND record. The table is emptied at reset and when a record with hypothesis index 0 arrives, which
+is the first record of every occasion that has hypotheses. The occasion number is not compared, because
+it repeats after 256 occasions and an occasion without hypotheses writes no record. A FOUND record is
+handled in this order:
 
-- when the table holds 16 entries, the record passes as FOUND with the unchecked flag set and is not
-  entered;
 - when an entry has the same size index, the same RNTI index, the same payload (bits 0 to 139), a
   different L and a CCE range that overlaps the record's (the range of a hypothesis is s to s + L - 1),
   the record becomes DUPLICATE, with kept hypothesis set to the hypothesis index of the first such entry
   in table order, and is not entered;
+- otherwise, when the table holds 16 entries, the record passes as FOUND with the unchecked flag set
+  and is not entered, so a later duplicate of it is not detected;
 - otherwise the record is entered at the end of the table and passes unchanged.
+
+A full table is therefore still searched, and a DUPLICATE record never has the unchecked flag set.
 
 Every other record passes unchanged. A DUPLICATE record keeps every other field of the FOUND record.
 Since records arrive in hypothesis order, the kept hypothesis always comes before the duplicate.
@@ -473,9 +482,12 @@ the sink accepts it.
 FIFO sink
 ~~~~~~~~~
 
-In ``ff_scf_ue`` the FIFO writer accepts a record from the duplicate check when it is not already
-holding one, writes it to the FIFO memory in eight word cycles once the FIFO has room, and is ready for
-the next record in the cycle after the last word. Software reads it through the record window.
+In ``ff_scf_ue`` the FIFO writer takes a record from the duplicate check in a cycle in which it holds
+none, and holds it from the next cycle. It writes one word of the held record, word 0 first, in every
+cycle in which STATUS.FIFO_LEVEL is below 32 and the writer does not wait for a window read (see Record
+window), so the first word is written in the cycle after the take at the earliest. The writer holds
+none again, and can take the next record, from the cycle after the eighth word. Software reads the
+record through the record window.
 
 Records
 -------
@@ -494,7 +506,7 @@ Word  Bits     Field             Content
 0     26:24    RNTI index        matched RNTI entry (FOUND, DUPLICATE), else 0
 0     31:27    L                 aggregation level as programmed
 1     6:0      start CCE         as programmed
-1     7        unchecked         FOUND record not checked for duplicates, table full
+1     7        unchecked         FOUND record not entered in the duplicate table, table full
 1     15:8     A                 A of the SIZE entry as programmed
 1     24:16    stop bit          bit index of the stop bit of the last attempt, else 0
 2     8:0      flipped bit       bit inverted by the last attempt, 0 for a first attempt
@@ -551,8 +563,11 @@ ABORT of o in the cycle o's last record is written  accepted, no effect, since o
 verdict in ta - 1 that ends its hypothesis          the record is kept
 verdict in ta - 1 that leads to a retry             ABORTED
 attempt whose last cycle is ta or later             ended without a verdict, ABORTED
+set that a free core would skip or cut in ta        no dispatch decision, ABORTED
 abort of o after its bank was released              no release, the other bank's occasion is untouched
 RING_RD write in the cycle a burst is issued        the issue sees RING_RD before the write
+RING_BASE write in the cycle the writer takes a     decided on the staging before the take, and an
+record                                              accepted write sends the record to the new ring
 SLVERR or DECERR and a W1C of RING_ERROR together   RING_ERROR stays set, the writer stays halted
 ==================================================  ===================================================
 
@@ -570,11 +585,7 @@ sched.occasion           number of the running occasion
 sched.cycle              occasion counter
 sched.prep_start         high in the first cycle of a prep, with sched.prep_hyp
 sched.record_write       high when a record is written into the reorder buffer, with
-                         sched.record_hyp; of several records written in one cycle it
-                         shows an attempt's record first (core 0 before core 1), then a
-                         skip or cut at dispatch (core 0 before core 1), then the prep
-                         stage's record; the ABORTED records of hypotheses that hold a set
-                         are not shown (see sched.occ_abort)
+                         sched.record_hyp (see below for several records in one cycle)
 sched.retire             high when a record retires into the duplicate check
 sched.occ_abort          high in the cycle ta in which an abort takes effect
 core[c].attempt_start    high in the first cycle of an attempt, with hyp and retry (0 for a
@@ -586,6 +597,12 @@ core[c].attempt_stop     high in the last cycle of an attempt, with pass and sto
 core[c].attempt_abort    high in cycle ta when the core's attempt is ended by an abort; the
                          attempt then shows no attempt_stop
 =======================  ==================================================================
+
+When several records are written into the reorder buffer in one cycle, sched.record_write shows only
+one of them, the first in this order: an attempt's record (core 0 before core 1), a skip or cut at
+dispatch (core 0 before core 1), the prep stage's record. The others are not shown in that cycle or any
+later one, and neither are the ABORTED records of hypotheses that hold a set when an abort takes effect
+(see sched.occ_abort).
 
 Decisions reported after the stop bit's cycle belong to no attempt, nor do those reported in cycle ta
 of an attempt ended by an abort. Core 1 reads zero in ``ff_scf_ue``.
@@ -607,9 +624,11 @@ is at address ``RING_BASE + 32 (p mod 2^RING_SIZE)``. The ring holds ``(RING_WR 
 records that software has not read. Software reads records from RING_RD up to RING_WR and then writes
 RING_RD.
 
-The writer stages up to two records, taken in order from the duplicate check whenever a staging entry
-is free. It keeps an issue pointer I, equal to RING_WR at reset. It issues the burst of the oldest
-staged record that has not been issued, with pointer I, when all of these hold:
+The writer stages up to two records, taken in order from the duplicate check whenever a staging entry is
+free. A record taken in cycle c is staged from c + 1, so its burst is issued in c + 1 at the earliest,
+and an entry freed by a response in cycle r takes the next record from r + 1. It keeps an issue pointer
+I, equal to RING_WR at reset. It issues the burst of the oldest staged record that has not been issued,
+with pointer I, when all of these hold:
 
 - ERR.RING_ERROR is clear;
 - fewer than two bursts are outstanding (a burst is outstanding from its issue until its write
@@ -655,10 +674,14 @@ RING_WR reads its new value in the same cycle in which IRQ_STATUS.RECORD or ERR.
 as set.
 
 A write of RING_RD with value v is accepted when ``(v - RING_RD) mod 65536 <= (RING_WR - RING_RD) mod
-65536``, and refused with PSLVERR otherwise. Writes of RING_BASE and RING_SIZE are refused with PSLVERR
-unless nothing is staged, no burst is outstanding and RING_WR equals RING_RD, and a RING_SIZE write
-outside 2 to 12 is refused too. The duplicate check and the reorder buffer may hold records during
-such a write, and those records go to the new ring.
+65536``, and refused with PSLVERR otherwise. A write of RING_BASE or RING_SIZE is accepted when no burst
+is outstanding, RING_WR equals RING_RD, and either nothing is staged or ERR.RING_ERROR is set. Otherwise
+it is refused with PSLVERR, and a RING_SIZE write outside 2 to 12 is refused too. The duplicate check
+and the reorder buffer may hold records during such a write, and those records go to the new ring, as
+does a record that the writer takes in the access cycle of the write. Records that stay staged after an
+error go there too: once ERR.RING_ERROR is cleared they are issued with pointer I = RING_WR, the failed
+one first, at addresses of the new ring. This is how software leaves an address range that keeps
+failing, because a reset of the block alone is not allowed while records are staged.
 
 Reset in the dual-core build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -212,8 +212,10 @@ dci_out_ring_s1, _s2                  ring sink: records in memory in order behi
 dci_out_ring_random_start             the same from a random initial state of ``ff_dci_out``
 dup_s1, _s2                           every case of the duplicate rule (overlap at another L, same L,
                                       adjacent ranges, other RNTI, other size, one payload bit apart,
-                                      first match in table order), a full table passing FOUND records
-                                      unchecked, a new occasion emptying the table, 1,200 random records
+                                      first match in table order), a full table that still finds a
+                                      duplicate and passes an unmatched FOUND record unchecked,
+                                      hypothesis 0 emptying the table also when the occasion number
+                                      repeats, 1,200 random records
                                       under sink stalls, the take and offer timing, reset with a record
                                       held
 dup_random_start                      the same from a random initial state of ``ff_dup``
@@ -237,6 +239,12 @@ hyp_sched_abort                       aborts in the first prep, in an attempt wi
                                       flight, around a retry, next to a passing attempt that ends in
                                       ta - 1 or in ta, after the last prep, twice, in the cycle of the
                                       last record, and with the prep stage waiting for a set
+hyp_sched_abort_dispatch              a retry cut and a dispatch skip that fall in ta give ABORTED
+                                      records and no dispatch decision, each against a run without the
+                                      abort
+hyp_sched_rob_shared                  records of an occasion that has finished hold reorder slots, so
+                                      the next occasion's first decision waits for a retire and its
+                                      records retire after them
 hyp_sched_random_s1, _s2, _s3         twelve occasions of random sets, outcomes, flip lists, sink
                                       stalls, prep latencies and aborts
 hyp_sched_retry_random_s1, _s2        30 occasions of short hypotheses with long flip lists and tight
@@ -266,6 +274,9 @@ ring_wr_wrap                          rings of 4 to 4,096 records, each filled t
                                       ending at the top of the address space
 ring_wr_error_s1, _s2                 20% of responses SLVERR or DECERR, clears at random times, and an
                                       error with a burst behind it
+ring_wr_error_move                    a range that fails every burst, cleared once and failing again,
+                                      then the ring moved with records staged, which must reach the new
+                                      range exactly once
 ring_wr_reset_s1, _s2                 eight resets in mid-traffic, at least one with a burst outstanding,
                                       each followed by a record in the first cycle after reset, with
                                       AWVALID and WVALID low in reset and in that cycle
@@ -467,8 +478,74 @@ tb_dup_disjoint, tb2_dup_disjoint     one payload and RNTI on adjacent CCE range
                                       FOUND
 tb_dup_other_rnti                     one payload at L = 8 and 16 from CCE 0 under two RNTIs, both FOUND
 tb2_dup_other_rnti                    the same in ``ff_scf_ue2``
-tb_dup_full, tb2_dup_full             19 DCIs found, so that after 16 entries the later FOUND records
-                                      pass unchecked, one that would be a DUPLICATE included
+tb_dup_full, tb2_dup_full             19 DCIs found. After 16 entries a FOUND record that matches an
+                                      entry is still a DUPLICATE, and the unmatched one after it passes
+                                      unchecked
+====================================  ==================================================================
+
+Review cases
+~~~~~~~~~~~~
+
+These tests build the failing cases of the review of retries, aborts, the duplicate check and the
+sinks. Each one runs against the model like every other test, and also checks the outcome that the
+case is about directly. The cases with exact cycles are placed with the model's schedule. The
+dual-core cases with two cores in step use occasions whose LLRs are all zero, so that the length of
+every attempt follows from its code. The test searches the codes for lengths that make the preps and
+attempts line up, and checks the alignment with the model before it runs.
+
+====================================  ==================================================================
+Test                                  What it checks
+====================================  ==================================================================
+tb_rv_abort_cut                       T = 1, a failed first attempt with last cycle te, and DEADLINE
+                                      that would cut retry 1 in te + 1, which is ta. The hypothesis gets
+                                      exactly one record, ABORTED in ta, and no retry starts
+tb_rv_abort_skip                      hypothesis 1 ready before te, and DEADLINE that would skip it in
+                                      ta = te + 1. Hypothesis 0 keeps its verdict of te, hypothesis 1 is
+                                      ABORTED in ta and never starts
+tb2_rv_abort_cut                      the same cut on both cores in one ta, from two codes whose first
+                                      attempts end in the same cycle
+tb2_rv_ring_move                      a ring on a range that answers every burst DECERR. After the
+                                      first failure RING_ERROR is cleared once and the failed record
+                                      fails again. RING_BASE and RING_SIZE writes are refused while the
+                                      other burst's response is awaited and accepted once it is in,
+                                      with records staged. After the clear every record is issued once
+                                      into the new ring, from slot RING_WR on, and read in order
+tb2_rv_ring_take                      RING_BASE written in the cycle in which the writer takes a record,
+                                      with RING_WR equal to RING_RD and nothing staged. The write is
+                                      accepted, and the record's burst is issued from the next cycle at
+                                      the new base. Written one cycle later, with the record staged, it
+                                      is refused and the burst uses the old base
+tb2_rv_ring_retire                    sixteen INVALID records through the ring. Every retire follows
+                                      from the duplicate check free in the cycle after the writer's
+                                      take, and from a staging entry freed by a response in cycle r
+                                      taking the next record in r + 1, with the response cycles taken
+                                      from the responder
+tb_rv_fifo_take                       ten INVALID records, a valid hypothesis and another INVALID one,
+                                      with no window read. Every retire follows from the first word
+                                      written in the cycle after the take and the writer free again from
+                                      the cycle after the eighth word, and the valid hypothesis is
+                                      prepped in the first cycle with fewer than 8 records held
+tb_rv_dup_wrap, tb2_rv_dup_wrap       one DCI found at L = 4 in occasion 7, then 255 occasions without
+                                      hypotheses, and the same DCI at L = 8 over the same CCEs in the
+                                      next occasion numbered 7. Both records are FOUND
+tb_rv_rob_share                       the FIFO full and an occasion of eight INVALID records held in the
+                                      reorder buffer when the next occasion starts. No prep starts until
+                                      a read frees the FIFO, the first prep of the next occasion is in
+                                      the cycle after the first retire, and every held record leaves
+                                      first
+tb2_rv_rob_wait                       hypothesis 0 makes nine failing attempts while 1 to 7 are written.
+                                      At every prep start fewer than 8 records are held, counted from the
+                                      monitor, and hypothesis 8 is prepped only after hypothesis 0 has
+                                      retired
+tb_rv_dup_full_match,                 sixteen FOUND records fill the table, then a DCI of the first one
+tb2_rv_dup_full_match                 at another level over the same CCEs (DUPLICATE, not unchecked),
+                                      an unmatched FOUND record and an L = 16 DCI (both unchecked), and
+                                      that DCI again at L = 8 (FOUND unchecked, since the unchecked
+                                      record was not entered)
+tb2_rv_record_lanes                   both cores' verdicts, a skip at dispatch and the prep stage's
+                                      INVALID record written in one cycle x. The monitor shows core 0's
+                                      record in x and none of the others in x or later, and the
+                                      completion cycles place all four writes in x
 ====================================  ==================================================================
 
 Registers
@@ -545,7 +622,9 @@ burst is issued as soon as they allow, and it takes a RING_WR read that lags the
 cycle. Both are checked exactly in the ``ring_wr`` tests and by the proof of ``ff_ring_wr``. The
 top-level model takes the retire cycles from the design, so the timing of the duplicate check and
 the sinks is checked in the ``dup``, ``dci_out`` and ``ring_wr`` tests, not by the top-level
-scoreboard.
+scoreboard. At the top level only ``tb_rv_fifo_take`` and ``tb2_rv_ring_retire`` check retire
+cycles, for one occasion each with no window read and no error response, and ``tb2_rv_ring_take``
+checks one take cycle against its burst.
 
 Every top-level abort test aborts noise occasions, so no passing verdict meets an abort there.
 ``hyp_sched_abort`` covers that case in the unit test of the scheduler. A test that draws its own T
@@ -810,7 +889,8 @@ Unit              Property                    Statement
 ``ff_dup``        ``a_offer_timing``          a record is offered from the second cycle after its take
 ``ff_dup``        ``a_record_kept``,          only a FOUND record changes, in status, kept hypothesis
                   ``a_only_found_changes``,   and unchecked flag only, and it passes as FOUND with the
-                  ``a_found_outcome``         unchecked flag when the table is full
+                  ``a_found_outcome``         unchecked flag when the table is full and it matches no
+                                              entry
 ``ff_dup``        ``a_table_bound``           the table holds at most 16 entries (2 in the small
                                               proof)
 ================  ==========================  ========================================================
@@ -828,8 +908,8 @@ The inputs are constrained as follows, and ``ff_dup`` has no constraint:
   Aborts come in any cycle.
 - ``ff_ring_wr``: RING_RD moves forward and never past RING_WR of the same cycle, which admits the
   register rule of Ring writer and the faster reader of the unit testbench. RING_SIZE stays within 2 to
-  12, and RING_SIZE and RING_BASE change only while nothing is staged, no burst is outstanding and
-  RING_WR equals RING_RD. ERR.RING_ERROR is set in the cycle after an error event and rises at no other
+  12, and RING_SIZE and RING_BASE change only while no burst is outstanding, RING_WR equals RING_RD,
+  and nothing is staged or ERR.RING_ERROR is set. ERR.RING_ERROR is set in the cycle after an error event and rises at no other
   time. A write response comes only for a burst whose last W beat was accepted.
 - ``ff_rob``: an allocation needs room. Results, completions and aborts name only sequence numbers that
   are allocated and have not ended, each at most once in a cycle, and a result never comes in the
@@ -848,7 +928,8 @@ together, a cut of a retry, an abort with both sets held and an attempt running,
 a fill, a full ring holding back a staged record, an error response behind a second burst and a later
 OKAY, a retire with all eight slots used, results of both cores in one cycle, an abort of two held sets
 and an abort in the cycle after an allocation, a full flip list giving up an entry and a tie in it, a
-duplicate, a full table and a table emptied by a new occasion.
+duplicate, a full table, a duplicate found in a full table and a table emptied by a new
+occasion.
 
 A task that ends in FAIL, UNKNOWN, TIMEOUT or ERROR fails the target, and each task stops after 150
 seconds (300 for ``ff_hyp_sched``). The logs are in ``build/formal``, with any counterexample under

@@ -45,8 +45,6 @@ module tb_dup;
 
   // reference: the duplicate check as the interface specification states it
   ff_record_t table_entries[$];
-  bit have_previous;
-  logic [OccWidth-1:0] previous;
 
   function automatic bit overlaps(ff_record_t x, ff_record_t y);
     return int'(x.start_cce) < int'(y.start_cce) + int'(y.level) &&
@@ -56,14 +54,8 @@ module tb_dup;
   function automatic ff_rec_t model_check(ff_rec_t r);
     ff_rec_t out;
     out = r;
-    if (have_previous && r.record.occasion != previous) table_entries.delete();
-    have_previous = 1'b1;
-    previous = r.record.occasion;
+    if (r.record.hyp == '0) table_entries.delete();
     if (r.record.status != StatusFound) return out;
-    if (table_entries.size() == Entries) begin
-      out.record.unchecked = 1'b1;
-      return out;
-    end
     foreach (table_entries[e]) begin
       ff_record_t k;
       k = table_entries[e];
@@ -76,13 +68,16 @@ module tb_dup;
         return out;
       end
     end
+    if (table_entries.size() == Entries) begin
+      out.record.unchecked = 1'b1;
+      return out;
+    end
     table_entries.push_back(r.record);
     return out;
   endfunction
 
   function automatic void model_reset();
     table_entries.delete();
-    have_previous = 1'b0;
   endfunction
 
   // scoreboard and timing: a record is offered from the second cycle after it was taken, and the
@@ -94,6 +89,7 @@ module tb_dup;
   int duplicates;
   int unchecked;
   int found;
+  ff_record_t leaving[$];
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -120,6 +116,7 @@ module tb_dup;
         if (want.record.status == StatusDuplicate) duplicates++;
         if (want.record.unchecked) unchecked++;
         if (want.record.status == StatusFound) found++;
+        leaving.push_back(rec_out.record);
         passed_records++;
         holding = 1'b0;
       end
@@ -214,12 +211,12 @@ module tb_dup;
     send(make(occ, 15, StatusFound, 4, 4, 0, 1, p ^ AMax'(1)));  // first bit differs, entered
     send(make(occ, 16, StatusFound, 1, 4, 0, 1, p ^ (AMax'(1) << (AMax - 1))), 1'b1);  // last bit
 
-    // a full table passes FOUND records unchecked, duplicates included
+    // a full table still finds a duplicate, and passes an unmatched FOUND record unchecked
     occ = 11;
     for (int h = 0; h < Entries; h++) begin
       send(make(occ, h, StatusFound, 1, h, 0, 0, p ^ AMax'(h)));
     end
-    send(make(occ, Entries, StatusFound, 2, 0, 0, 0, p));  // would duplicate entry 0
+    send(make(occ, Entries, StatusFound, 2, 0, 0, 0, p));  // duplicate of entry 0
     send(make(occ, Entries + 1, StatusFailed, 2, 2, 0, 0, '0));
     send(make(occ, Entries + 2, StatusFound, 4, 40, 1, 3, q), 1'b1);
 
@@ -228,6 +225,42 @@ module tb_dup;
     send(make(occ, 0, StatusFound, 4, 0, 0, 0, p));  // entered, not a duplicate of occasion 11
     send(make(occ, 1, StatusFound, 2, 2, 0, 0, p), 1'b1);  // duplicate of 0
     drain();
+  endtask
+
+  // an occasion number seen again after 256 occasions without records: hypothesis 0 empties the
+  // table, so the same DCI at another level is found again
+  task automatic occasion_wrap();
+    logic [AMax-1:0] p;
+    int first;
+    p = {$urandom, $urandom, $urandom, $urandom, $urandom};
+    first = leaving.size();
+    send(make(7, 0, StatusFound, 4, 0, 0, 0, p), 1'b1);
+    send(make(7, 0, StatusFound, 8, 0, 0, 0, p));
+    send(make(7, 1, StatusFound, 4, 0, 0, 0, p), 1'b1);
+    drain();
+    if (leaving.size() != first + 3 || leaving[first+1].status != StatusFound ||
+        leaving[first+2].status != StatusDuplicate || leaving[first+2].kept_hyp != '0) begin
+      $error("occasion number reused: table not emptied by hypothesis 0");
+      errors++;
+    end
+  endtask
+
+  // a full table: the last entry's DCI at another level is DUPLICATE, an unmatched record unchecked
+  task automatic full_table_match();
+    logic [AMax-1:0] p;
+    int first;
+    p = {$urandom, $urandom, $urandom, $urandom, $urandom};
+    first = leaving.size();
+    for (int h = 0; h < Entries; h++) send(make(13, h, StatusFound, 1, h, 0, 0, p ^ AMax'(h)));
+    send(make(13, Entries, StatusFound, 2, Entries - 2, 0, 0, p ^ AMax'(Entries - 1)));
+    send(make(13, Entries + 1, StatusFound, 2, 0, 0, 0, ~p), 1'b1);
+    drain();
+    if (leaving.size() != first + Entries + 2 || leaving[first+Entries].status != StatusDuplicate ||
+        int'(leaving[first+Entries].kept_hyp) != Entries - 1 || leaving[first+Entries].unchecked ||
+        leaving[first+Entries+1].status != StatusFound || !leaving[first+Entries+1].unchecked) begin
+      $error("full table: match not taken, or unmatched record not marked unchecked");
+      errors++;
+    end
   endtask
 
   // random records over small value ranges, so that matches are frequent
@@ -314,6 +347,8 @@ module tb_dup;
     gap_limit = 0;
     stall_percent = 0;
     directed();
+    occasion_wrap();
+    full_table_match();
     gap_limit = 3;
     stall_percent = 60;
     directed();

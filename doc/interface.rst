@@ -286,28 +286,47 @@ except that a leaf in the frozen set is 0. Its reliability is the magnitude of i
 Steps
 ~~~~~
 
-A node is Rate-0 when every leaf it covers is in the schedule mask. A Rate-0 node is skipped with no
-cycles, and its partial sums are zero. The decoder visits the root, and a visit of a node at stage
-``s >= 1`` does, in order: if the left child is not Rate-0, an f step into it and a visit of it; then, if
-the right child is not Rate-0, a g step into it and a visit of it. A step leaving a node at stage ``s``
-takes ``ceil(2^(s-1) / 64)`` cycles.
+A node is Rate-0 when every leaf it covers is in the schedule mask, and Rate-1 when none of them is. A
+Rate-0 node is skipped with no cycles, and its partial sums are zero. The decoder visits the root, and a
+visit of a node at stage ``s >= 1`` does, in order: if the left child is not Rate-0, an f step into it and
+a visit of it; then, if the right child is not Rate-0, a g step into it and a visit of it. The first step
+out of a node is the step into its first child that is not Rate-0, which is the f step into the left
+child, or the g step into the right child when the left child is Rate-0 (its partial sums are then
+zero). A step into a node at stage ``s`` computes its ``2^s`` LLRs, 64 a cycle, and takes
+``ceil(2^s / 64)`` cycles: one cycle into stages 0 to 6, two into stage 7 and four into stage 8.
 
-A node X at stage 1 to 5 with exactly one child that is not Rate-0 is a merge node. The step into a
-merge node is taken in the same cycle as the step from it to its child, unless the step into the merge
-node was itself taken in the cycle of the step into its parent. So along a chain of merge nodes the
-steps pair up from the top down. A leaf's bit is decided at the end of the cycle of the step that
-produced its LLR, and at most one bit is decided per cycle.
+A pair node is a node other than the root that is neither Rate-0 nor Rate-1. The step into a node Y is
+absorbed when all of the following hold:
+
+- the parent P of Y is a pair node;
+- the step into Y is the first step out of P;
+- the step into P is not absorbed.
+
+Steps out of the root are never absorbed, and neither is a g step into a right child whose left sibling
+is not Rate-0, because it is not the first step out of its parent. An absorbed step takes no cycles of
+its own. It is computed in the cycles of the step into P, so the two form a pair, and both write their
+LLRs. Along a path of pair nodes the steps therefore pair up from the top down, and inside a Rate-1 node
+every step takes its own cycles. A leaf's bit is decided at the end of the last cycle of the step that
+produced its LLR, or of the pair that contains that step, and at most one bit is decided per cycle.
+
+For example, let a node X at stage 3 have live leaves 3, 5, 6 and 7 (counted within X), and let the step
+into X not be absorbed. The step into X and the step into its left child form cycle 1. The step into the
+stage-1 node of leaves 2 and 3 and the step into leaf 3 form cycle 2, and leaf 3 is decided. The g step
+into X's right child and the step into the stage-1 node of leaves 4 and 5 form cycle 3. The step into
+leaf 5 is not absorbed, because the step into its parent was, and takes cycle 4. The node of leaves 6
+and 7 is Rate-1, so its g step in, the step into leaf 6 and the step into leaf 7 take cycles 5, 6 and 7.
 
 Attempt timing
 ~~~~~~~~~~~~~~
 
 An attempt that starts in cycle ``t`` takes ``S = 2`` setup cycles, then its steps from cycle ``t + 2``
 in order, one step cycle after another with no gap. Let q be the number of step cycles up to and
-including the one in which the stop bit is decided. The attempt's last cycle is ``t + S + q - 1 + D``
-with ``D = 2``, and its length is ``S + q + D``. Bits decided after the stop bit's cycle are discarded.
-The full length ``L_full(N, K)`` is the length when the stop bit is the last information or CRC bit in
-bit order, which is also the last step of the schedule. With no skipping, an N = 512 attempt would take
-1,032 step cycles.
+including the one in which the stop bit is decided, which is the sum of the cycles of every step that is
+not absorbed, in visit order, up to the step that produced the stop bit's LLR. The attempt's last cycle
+is ``t + S + q - 1 + D`` with ``D = 2``, and its length is ``S + q + D``. Bits decided after the stop
+bit's cycle are discarded. The full length ``L_full(N, K)`` is the length when the stop bit is the last
+information or CRC bit in bit order, which is also the last step of the schedule. With no skipping, an
+N = 512 attempt would take 1,032 step cycles, since a tree without Rate-0 nodes has no pair nodes.
 
 Distributed CRC and stop
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -34,6 +34,11 @@ LAST_BIT_START = 2
 LAST_BIT_STEPS = (-3, -2, -1, 1, 2, 3)
 LAST_BIT_ROUNDS = 1500
 LAST_BIT_PAYLOADS = 6
+PARITY_CODES = ((12, 1), (12, 2), (12, 8), (40, 1), (40, 2), (40, 4), (64, 4), (64, 8), (140, 4), (140, 8))
+PARITY_ROUNDS = 4
+PARITY_STRONG = (4.0, 24.0)
+PARITY_WEAK = (-8.0, 2.0)
+PARITY_SPREAD = 6.0
 MASK_CODES = ((12, 2), (40, 4), (64, 8), (100, 16), (140, 8))
 MASK_FIRST_RETRIES = 2
 SHORT_LIST_A = 12
@@ -564,6 +569,81 @@ def case_last_bit_flip(rng):
     raise SystemExit(f"last_bit_flip: nothing found for {LAST_BIT_PAYLOADS} payloads")
 
 
+def parity_flip_llrs(code, crc_bit, payload, rnti, rng):
+    # the clean codeword, except that the positions where it differs from the codeword with the bit of
+    # CRC bit crc_bit inverted are weak or lean the wrong way, with Gaussian spread on every position
+    bit = crc_bit_index(code, crc_bit)
+    u = np.zeros(code.n, dtype=np.uint8)
+    u[code.info] = nr_polar.crc_attach(payload, rnti)[code.roles]
+    sent = code.rate_match(nr_polar.polar_transform(u))
+    u[bit] ^= 1
+    moved = sent != code.rate_match(nr_polar.polar_transform(u))
+    strong = rng.uniform(*PARITY_STRONG, (SEARCH_BATCH, 1))
+    weak = rng.uniform(*PARITY_WEAK, (SEARCH_BATCH, 1))
+    spread = rng.uniform(0.0, PARITY_SPREAD, (SEARCH_BATCH, 1))
+    mean = np.where(moved[None, :], weak, strong) * (1 - 2 * sent.astype(np.int32))[None, :]
+    llrs = np.rint(mean + spread * rng.normal(size=(SEARCH_BATCH, code.e))).astype(np.int32)
+    return np.clip(llrs, channel.LLR_IN_MIN, channel.LLR_IN_MAX)
+
+
+def parity_flip_hit(code, crc_bit, table, entry, rng):
+    bit = crc_bit_index(code, crc_bit)
+    for _ in range(PARITY_ROUNDS):
+        payload = random_payloads(code, 1, rng)[0]
+        llrs = parity_flip_llrs(code, crc_bit, payload, table[entry][0], rng)
+        results = decode_row(code, llrs, table, nr_polar.MAX_RETRIES)
+        hits = [
+            row for row, result in enumerate(results)
+            if result["found"] and result["attempts"] > 1 and result["flip_bit"] == bit
+            and role_of(code, result["flip_bit"]) == code.a + crc_bit
+            and result["trace"][0]["stop_bit"] == bit and result["rnti_index"] == entry
+            and (result["payload"] == payload).all()
+        ]
+        if hits:
+            # the hit with the most retries before the passing one
+            row = max(hits, key=lambda hit: results[hit]["attempts"])
+            return llrs[row], payload, results[row]
+    return None
+
+
+def case_parity_flip(rng):
+    # hypothesis i: the first attempt stops at the parity of CRC bit i, and a retry flips that bit and
+    # passes; each hypothesis takes the first code of a random order for which the edit works
+    table = random_table(rng, 1.0)
+    sizes = sorted({a for a, _ in PARITY_CODES})
+    found = []
+    for crc_bit in range(nr_polar.CRC_PLAIN):
+        entry = int(rng.integers(NUM_RNTI))
+        for choice in rng.permutation(len(PARITY_CODES)):
+            a, level = PARITY_CODES[choice]
+            code = nr_polar.dci_code(a, level)
+            hit = parity_flip_hit(code, crc_bit, table, entry, rng)
+            if hit is not None:
+                found.append((code, crc_bit, entry) + hit)
+                break
+        else:
+            raise SystemExit(f"parity_flip: no code gives a flip of CRC bit {crc_bit}")
+
+    cces = sum(code.level for code, *_ in found)
+    occasion = Occasion(cces)
+    occasion.retries = nr_polar.MAX_RETRIES
+    occasion.rntis = table
+    occasion.sizes = [(a, True) for a in sizes] + [(0, False)] * (NUM_SIZES - len(sizes))
+    bits = rng.integers(0, 2, cces * nr_polar.CCE_LLRS).astype(np.uint8)
+    occasion.llrs = channel.quantize(channel.transmit(bits, CLEAN_DB, rng))
+    start = 0
+    notes = []
+    for code, crc_bit, entry, llrs, payload, result in found:
+        size_index = sizes.index(code.a)
+        occasion.candidates.append((code.level, start, 1 << size_index))
+        occasion.place(start, llrs)
+        occasion.dcis.append((code.level, start, size_index, entry, payload))
+        notes.append(f"CRC bit {crc_bit}: A={code.a} L={code.level} bit {result['flip_bit']}, "
+                     f"retry {result['attempts'] - 1}")
+        start += code.level
+    return occasion, "; ".join(notes)
+
+
 def case_mask_empty_first(rng):
     a, level = MASK_CODES[int(rng.integers(len(MASK_CODES)))]
     code = nr_polar.dci_code(a, level)
@@ -806,6 +886,7 @@ def case_dup_full(rng):
 CASES = {
     "crc_flip": case_crc_flip,
     "last_bit_flip": case_last_bit_flip,
+    "parity_flip": case_parity_flip,
     "mask_empty_first": case_mask_empty_first,
     "mask_empty_retry": case_mask_empty_retry,
     "short_list": case_short_list,

@@ -361,6 +361,11 @@ tb_flip_last_fits                     the retry that flips the last information 
                                       last retry that fits
 tb_flip_last_cut                      the same occasion with DEADLINE one cycle less ends RETRIES_CUT
 tb_flip_crc_fits, _cut                the same deadline edge with a CRC-bit flip found by the search
+tb_flip_parity, tb2_flip_parity       eight hypotheses of one occasion, each passing by a retry that
+                                      flips one of CRC bits 0 to 7 after its first attempt stopped at
+                                      that bit's parity. The design's records must show all eight bits
+tb_flip_parity_fits, _cut,            the deadline edge on the hypothesis of that occasion with the
+tb2_flip_parity_fits, _cut            most retries, at the generator's T = 8
 tb_mask_empty_first                   the first attempt stops on an empty RNTI mask before the last bit
 tb_mask_empty_retry                   a retry stops on an empty RNTI mask before the last bit
 tb_search_mask_empty                  the same case found by the search
@@ -533,7 +538,9 @@ Some checks are weaker than their names. The vector of ``tb_flip_last_fits`` and
 ``tb_flip_last_cut`` is not found by noise. The generator edits the LLRs of a clean codeword until
 the last decision is among the eight least reliable and counts the DCI as sent under the RNTI whose
 codeword differs from the first attempt's decisions in that bit only. The succeeding CRC-bit flips
-that the generator and the search find are on CRC bits 8 to 23. After a reset the top-level tests
+that noise gives, in the generator's ``crc_flip`` case and in the search, are on CRC bits 8 to 23.
+Those on CRC bits 0 to 7 (``tb_flip_parity`` and its variants) come from edited LLRs too, in which
+only the positions that the flipped bit changes are weak or wrong. After a reset the top-level tests
 check only the occasions that begin later, since the others lose their records. ``tb_regs`` predicts
 no record of a hypothesis that reaches an attempt, and it runs ``ff_scf_ue`` only.
 
@@ -753,8 +760,6 @@ Not yet covered
 ---------------
 
 - Cover points: the test plan has none, so ``make coverage`` gates line and branch points only.
-- A flip on CRC bits 0 to 7 that succeeds is not exercised at the top level. The model and decoder
-  checks cover parity stops at those bits.
 - Layout, gate-level simulation of the synthesized netlist and equivalence checking of a netlist
   against the RTL have not been run, and there is no ``make pnr`` target.
 - ``m025`` has no proof. eqy on the whole core did not finish, and no proof from reset was run.

@@ -876,6 +876,9 @@ function automatic bit case_hit(string kind, ff_model_hyp h, int unsigned retrie
     "last_bit_flip":
     return h.outcome == StatusFound && h.attempts.size() > 1 &&
         last.flip_bit == h.code.info_bits[h.code.info_bits.size()-1];
+    "parity_flip":
+    return h.outcome == StatusFound && h.attempts.size() > 1 && h.code.role[last.flip_bit] >= h.a &&
+        h.code.role[last.flip_bit] < h.a + int'(CrcPlainBits);
     "mask_empty_first": return mask_stop(h, 0);
     "mask_empty_retry": begin
       for (int j = 1; j < h.attempts.size(); j++) if (mask_stop(h, j)) return 1'b1;
@@ -951,11 +954,16 @@ function automatic tb_occasion case_occasion(string kind);
   return search_case(kind);
 endfunction
 
-// first hypothesis whose model outcome shows the case
+// of the hypotheses whose model outcome shows the case, the first with the most attempts
 function automatic ff_model_hyp case_hyp(string kind, ff_model_occasion m);
-  foreach (m.hyps[i]) if (case_hit(kind, m.hyps[i], int'(m.set.retries))) return m.hyps[i];
-  $fatal(1, "no hypothesis shows the case %s", kind);
-  return null;
+  ff_model_hyp best;
+  best = null;
+  foreach (m.hyps[i]) begin
+    if (!case_hit(kind, m.hyps[i], int'(m.set.retries))) continue;
+    if (best == null || m.hyps[i].attempts.size() > best.attempts.size()) best = m.hyps[i];
+  end
+  if (best == null) $fatal(1, "no hypothesis shows the case %s", kind);
+  return best;
 endfunction
 
 // scoreboard counts that show the case happened in the design
@@ -964,6 +972,7 @@ function automatic void expect_case(string kind);
   case (kind)
     "crc_flip": seen = scoreboard.found_flip_crc;
     "last_bit_flip": seen = scoreboard.found_flip_last;
+    "parity_flip": seen = $countones(scoreboard.found_flip_parity);
     "mask_empty_first": seen = scoreboard.stop_mask - scoreboard.stop_mask_retry;
     "mask_empty_retry": seen = scoreboard.stop_mask_retry;
     "short_list": seen = scoreboard.failed_short_list;
@@ -985,9 +994,41 @@ task automatic test_flip();
   occ.random_set(16, 6, 0);
   occ.set.retries = MaxRetries;
   plan.push_back(occ);
+  if (kind == "parity_flip") expect_parity_flips(predict(plan[0]));
   run_plan(plan, plan_records(plan));
   expect_case(kind);
+  if (kind == "parity_flip" && !(&scoreboard.found_flip_parity)) begin
+    fail($sformatf("CRC bits flipped in found records %b", scoreboard.found_flip_parity));
+  end
 endtask
+
+// the model passes hypothesis i by a retry that flips the bit of CRC bit i, after a first attempt
+// that stopped at that bit
+function automatic void expect_parity_flips(ff_model_occasion m);
+  if (m.hyps.size() != int'(CrcPlainBits)) begin
+    $fatal(1, "the parity flip occasion has %0d hypotheses", m.hyps.size());
+  end
+  foreach (m.hyps[i]) begin
+    ff_model_hyp h;
+    ff_model_attempt last;
+    int bit_index;
+    bit hit;
+    h = m.hyps[i];
+    bit_index = -1;
+    foreach (h.code.info_bits[k]) begin
+      if (h.code.role[h.code.info_bits[k]] == h.a + i) bit_index = h.code.info_bits[k];
+    end
+    last = h.attempts[h.attempts.size()-1];
+    hit  = case_hit("parity_flip", h, int'(m.set.retries));
+    if (!hit || last.flip_bit != bit_index || h.attempts[0].stop_bit != bit_index) begin
+      $fatal(1,
+             "hyp %0d: CRC bit %0d is bit %0d, first attempt stops at %0d, attempt %0d flips %0d",
+             i, i, bit_index, h.attempts[0].stop_bit, h.attempts.size(), last.flip_bit);
+    end
+    $display("hyp %0d: A %0d L %0d, CRC bit %0d is bit %0d, retry %0d flips it and passes", i, h.a,
+             h.level, i, bit_index, last.retry);
+  end
+endfunction
 
 // DEADLINE at the passing retry's start plus L_full plus SLACK, so that retry is the last to fit
 task automatic test_flip_deadline();
@@ -1002,20 +1043,33 @@ task automatic test_flip_deadline();
   if (!$value$plusargs("CASE=%s", kind)) kind = "last_bit_flip";
   if (!$value$plusargs("SLACK=%d", slack)) slack = 0;
   occ = case_occasion(kind);
-  m = predict(occ);
-  h = case_hyp(kind, m);
-  occ.set.retries = RetryWidth'(h.attempts.size() - 1);
+  m   = predict(occ);
+  h   = case_hyp(kind, m);
+
+  // a vector case keeps its own T, at which the file's model lines hold
+  if (vectors.size() == 0) occ.set.retries = RetryWidth'(h.attempts.size() - 1);
   m = predict(occ);
   h = m.hyps[h.index];
   pass = h.attempts[h.attempts.size()-1];
   occ.set.deadline = cycle_t'(pass.start_cycle + h.code.l_full + slack);
   $display("retry %0d flips bit %0d and starts in cycle %0d, L_full %0d, DEADLINE %0d", pass.retry,
            pass.flip_bit, pass.start_cycle, h.code.l_full, occ.set.deadline);
+
+  // the model must see the edge too, so that the design is compared on it
+  m = predict(occ);
+  if (m.hyps[h.index].record.status != (slack >= 0 ? StatusFound : StatusRetriesCut)) begin
+    $fatal(1, "hyp %0d ends with status %0d in the model at DEADLINE %0d", h.index,
+           m.hyps[h.index].record.status, occ.set.deadline);
+  end
   plan.push_back(occ);
   cut_before = scoreboard.retries_cut;
   run_plan(plan, plan_records(plan));
   if (slack >= 0) expect_case(kind);
   else if (scoreboard.retries_cut == cut_before) fail("the last retry was not cut");
+  if (slack >= 0 && kind == "parity_flip" &&
+      !scoreboard.found_flip_parity[h.code.role[pass.flip_bit]-h.a]) begin
+    fail($sformatf("the flip of CRC bit %0d was not found", h.code.role[pass.flip_bit] - h.a));
+  end
 endtask
 
 // cycles from the bank release to ta in phase released, enough for the next occasion but one to

@@ -583,6 +583,7 @@ module ff_tb_scoreboard
   int unsigned found_flip;
   int unsigned found_flip_crc;
   int unsigned found_flip_last;
+  bit [CrcPlainBits-1:0] found_flip_parity;
   int unsigned failed_short_list;
   int unsigned retries_cut;
 
@@ -595,6 +596,9 @@ module ff_tb_scoreboard
     if (r.status inside {StatusFound, StatusDuplicate} && r.attempts > 1) begin
       found_flip++;
       if (h.code.role[r.flip_bit] >= h.a) found_flip_crc++;
+      if (h.code.role[r.flip_bit] >= h.a && h.code.role[r.flip_bit] < h.a + int'(CrcPlainBits)) begin
+        found_flip_parity[h.code.role[r.flip_bit]-h.a] = 1'b1;
+      end
       if (int'(r.flip_bit) == h.code.info_bits[h.code.info_bits.size()-1]) found_flip_last++;
     end
     if (r.status == StatusFailed && r.attempts < retries + 1) failed_short_list++;

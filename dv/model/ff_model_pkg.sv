@@ -115,14 +115,15 @@ package ff_model_pkg;
     return 1'b1;
   endfunction
 
-  // a merge node sits at stage 1 to 5 and has exactly one child that is not Rate-0
-  function automatic bit ff_model_merge(ff_model_mask_t sched, int stage, int node);
-    if (stage < 1 || stage > 5) return 1'b0;
-    return ff_model_rate0(
-        sched, stage - 1, 2 * node
-    ) != ff_model_rate0(
-        sched, stage - 1, 2 * node + 1
-    );
+  function automatic bit ff_model_rate1(ff_model_mask_t sched, int stage, int node);
+    for (int i = node << stage; i < (node + 1) << stage; i++) if (sched[i]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // a pair node is neither the root, nor Rate-0, nor Rate-1
+  function automatic bit ff_model_pair(ff_model_mask_t sched, int log_n, int stage, int node);
+    if (stage >= log_n) return 1'b0;
+    return !ff_model_rate0(sched, stage, node) && !ff_model_rate1(sched, stage, node);
   endfunction
 
   // step cycle number of every decided bit, by walking the schedule leaf by leaf
@@ -145,11 +146,16 @@ package ff_model_pkg;
         for (int b = 0; b < log_n; b++) if ((((i ^ previous) >> b) & 1) != 0) top = b + 1;
       end
 
-      // the common ancestor has two live children, so the first step is never absorbed
+      // the first step below the common ancestor is a g step with a live left sibling or a step out
+      // of the root, and is never absorbed whatever the step into the ancestor was
       parent_absorbed = 1'b0;
       for (int s = top - 1; s >= 0; s--) begin
+        int node;
+        bit first_out;
         bit absorbed;
-        absorbed = ff_model_merge(sched, s + 1, i >> (s + 1)) && !parent_absorbed;
+        node = i >> s;
+        first_out = (node & 1) == 0 || ff_model_rate0(sched, s, node ^ 1);
+        absorbed = ff_model_pair(sched, log_n, s + 1, node >> 1) && first_out && !parent_absorbed;
         if (!absorbed) cycles += ((1 << s) + NumPe - 1) / NumPe;
         parent_absorbed = absorbed;
       end

@@ -146,15 +146,16 @@ module tb_model_selftest;
       begin
         int child;
         bit live;
-        bit merge;
+        bit pair_node;
+        bit first_out;
         bit paired;
         child = 2 * j + stack_phase[top];
+        first_out = stack_phase[top] == 0 || ff_model_rate0(sched, s - 1, 2 * j);
         stack_phase[top]++;
         live = !ff_model_rate0(sched, s - 1, child);
         if (!live) continue;
-        merge = s <= 5 &&
-            (ff_model_rate0(sched, s - 1, 2 * j) != ff_model_rate0(sched, s - 1, 2 * j + 1));
-        paired = merge && !stack_paired[top];
+        pair_node = s < log_n && !ff_model_rate0(sched, s, j) && !ff_model_rate1(sched, s, j);
+        paired = pair_node && first_out && !stack_paired[top];
         if (!paired) cycles += ((1 << (s - 1)) + 63) / 64;
         if (s - 1 == 0) step[child] = cycles;
         stack_stage.push_back(s - 1);
@@ -181,6 +182,52 @@ module tb_model_selftest;
     check(int'(FF_REL_SEQ[0]) == 0 && int'(FF_REL_SEQ[1023]) == 1023, "reliability sequence ends");
   endtask
 
+  // stage 3 node of live leaves 3, 5, 6 and 7 as the left child of an N = 16 root: the pairs are
+  // (X, left child), (node of 2 and 3, leaf 3), (right child, node of 4 and 5), then leaf 5 alone and
+  // the Rate-1 node of 6 and 7 step by step
+  task automatic check_step_example();
+    ff_model_mask_t sched;
+    int walk[NMax];
+    int walk_total;
+    int visit[NMax];
+    int visit_total;
+    int expect_step[int];
+    sched = '1;
+    expect_step[3] = 2;
+    expect_step[5] = 4;
+    expect_step[6] = 6;
+    expect_step[7] = 7;
+    foreach (expect_step[i]) sched[i] = 1'b0;
+    ff_model_walk(4, sched, walk, walk_total);
+    visit_steps(4, sched, visit, visit_total);
+    check(walk_total == 7 && visit_total == 7, $sformatf(
+          "step example takes %0d and %0d step cycles, not 7", walk_total, visit_total));
+    foreach (expect_step[i]) begin
+      check(walk[i] == expect_step[i] && visit[i] == expect_step[i], $sformatf(
+            "step example: leaf %0d in step cycle %0d and %0d, not %0d",
+            i,
+            walk[i],
+            visit[i],
+            expect_step[i]
+            ));
+    end
+
+    // one live leaf at N = 512: the four cycles into stage 8 carry the two of stage 7, then stages
+    // 6, 4, 2 and 0 take one cycle each
+    for (int leaf = 0; leaf < NMax; leaf += NMax - 1) begin
+      sched = '1;
+      sched[leaf] = 1'b0;
+      ff_model_walk(LogNMax, sched, walk, walk_total);
+      visit_steps(LogNMax, sched, visit, visit_total);
+      check(walk[leaf] == 8 && visit[leaf] == 8 && walk_total == 8, $sformatf(
+            "N = 512 with only leaf %0d live: step cycle %0d and %0d, not 8",
+            leaf,
+            walk[leaf],
+            visit[leaf]
+            ));
+    end
+  endtask
+
   task automatic test_codes();
     int step  [NMax];
     int total;
@@ -188,6 +235,7 @@ module tb_model_selftest;
     check(total == 1032, $sformatf(
           "N = 512 without frozen bits takes %0d step cycles, not 1032", total));
     check(ModelSetup + total + ModelDrain == 4 + 1032, "full length without frozen bits");
+    check_step_example();
 
     for (int a = AMin; a <= AMax; a++) begin
       for (int level = 1; level <= 16; level = 2 * level) begin
@@ -929,15 +977,15 @@ module tb_model_selftest;
             "one core: FAILED after T retries");
 
     // retry 1 of hyp 0 and the first attempt of hyp 1 both ready in cycle 145
-    occ = new_occasion(2, 25, 2, ModelCycleMax);
+    occ = new_occasion(2, 29, 2, ModelCycleMax);
     for (int c = 0; c < 2; c++) begin
       ff_model_code code;
       bit [AMax-1:0] payload;
       bit u[NMax];
       byte e_llrs[$];
-      code = new(1, 25);
-      random_payload(25, payload);
-      encode(code, payload, 16'h1234, u, e_llrs, 20, 25 + 4);
+      code = new(1, 29);
+      random_payload(29, payload);
+      encode(code, payload, 16'h1234, u, e_llrs, 20, 29 + 4);
       transmit(occ, c, e_llrs);
       occ.set.cand[c] = '{level: 5'd1, start_cce: 7'(c), size_mask: 4'b0001};
     end

@@ -12,7 +12,6 @@ SHORTENED_FLOAT = 1.0e4
 SETUP_CYCLES = 2
 DRAIN_CYCLES = 2
 NUM_PE = 64
-MERGE_STAGES = range(1, 6)
 
 
 def channel_llrs(code, e_llr, fixed):
@@ -233,26 +232,29 @@ def peer_decode(code, e_llr, rntis, enabled):
     return False, 0, payload
 
 
-def schedule_cycles(schedule, merges=True):
+def schedule_cycles(schedule, pairs=True):
     n = len(schedule)
     log_n = n.bit_length() - 1
     rate0 = [np.asarray(schedule, dtype=bool)]
+    rate1 = [~rate0[0]]
     for _ in range(log_n):
-        below = rate0[-1]
-        rate0.append(below[0::2] & below[1::2])
+        rate0.append(rate0[-1][0::2] & rate0[-1][1::2])
+        rate1.append(rate1[-1][0::2] & rate1[-1][1::2])
 
     steps = []
 
+    # absorbed: the step into this node is taken in the cycles of the step into its parent
     def visit(stage, index, absorbed):
         if stage == 0:
             return
+        pair_node = pairs and stage < log_n and not rate1[stage][index]
         children = [(stage - 1, 2 * index + side) for side in (0, 1)]
         live = [child for child in children if not rate0[child[0]][child[1]]]
-        merge = merges and stage in MERGE_STAGES and stage < log_n and len(live) == 1 and not absorbed
-        for child_stage, child_index in live:
-            cost = -(-(1 << (stage - 1)) // NUM_PE)
-            steps.append((0 if merge else cost, child_index if child_stage == 0 else None))
-            visit(child_stage, child_index, merge)
+        for position, (child_stage, child_index) in enumerate(live):
+            take = pair_node and position == 0 and not absorbed
+            cost = -(-(1 << child_stage) // NUM_PE)
+            steps.append((0 if take else cost, child_index if child_stage == 0 else None))
+            visit(child_stage, child_index, take)
 
     visit(log_n, 0, False)
     cycles = np.full(n, -1)
@@ -265,13 +267,13 @@ def schedule_cycles(schedule, merges=True):
 
 
 @functools.lru_cache(maxsize=None)
-def decision_cycles(a, level, merges=True):
-    return schedule_cycles(nr_polar.dci_code(a, level).schedule, merges)
+def decision_cycles(a, level, pairs=True):
+    return schedule_cycles(nr_polar.dci_code(a, level).schedule, pairs)
 
 
-def attempt_length(code, stop_bit, merges=True):
-    return SETUP_CYCLES + decision_cycles(code.a, code.level, merges)[stop_bit] + DRAIN_CYCLES
+def attempt_length(code, stop_bit, pairs=True):
+    return SETUP_CYCLES + decision_cycles(code.a, code.level, pairs)[stop_bit] + DRAIN_CYCLES
 
 
-def full_length(code, merges=True):
-    return attempt_length(code, code.info[-1], merges)
+def full_length(code, pairs=True):
+    return attempt_length(code, code.info[-1], pairs)

@@ -193,18 +193,32 @@ class DecoderTest(unittest.TestCase):
 
 class TimingTest(unittest.TestCase):
     def test_no_skip_costs_1032_cycles(self):
-        cycles = decoder.schedule_cycles(np.zeros(512, dtype=bool), merges=False)
-        self.assertEqual(cycles.max(), 1032)
-        self.assertEqual(cycles[0], 13)
+        for pairs in (False, True):
+            cycles = decoder.schedule_cycles(np.zeros(512, dtype=bool), pairs=pairs)
+            self.assertEqual(cycles.max(), 1032)
+            self.assertEqual(cycles[0], 13)
 
-    def test_merged_chain(self):
+    def test_paired_chain(self):
         mask = np.ones(128, dtype=bool)
         mask[127] = False
-        self.assertEqual(decoder.schedule_cycles(mask, merges=False)[127], 7)
-        self.assertEqual(decoder.schedule_cycles(mask, merges=True)[127], 4)
+        self.assertEqual(decoder.schedule_cycles(mask, pairs=False)[127], 7)
+        self.assertEqual(decoder.schedule_cycles(mask, pairs=True)[127], 4)
+        # the node of 126 and 127 is Rate-1, so the step into it is the one absorbed
         mask[126] = False
-        cycles = decoder.schedule_cycles(mask, merges=True)
-        self.assertEqual((cycles[126], cycles[127]), (5, 6))
+        cycles = decoder.schedule_cycles(mask, pairs=True)
+        self.assertEqual((cycles[126], cycles[127]), (4, 5))
+        # at N = 512 the four cycles into stage 8 carry the two of stage 7
+        for leaf in (0, 511):
+            mask = np.ones(512, dtype=bool)
+            mask[leaf] = False
+            self.assertEqual(decoder.schedule_cycles(mask, pairs=False)[leaf], 4 + 2 + 7)
+            self.assertEqual(decoder.schedule_cycles(mask, pairs=True)[leaf], 8)
+
+    def test_pairs_of_a_stage_3_node(self):
+        mask = np.ones(16, dtype=bool)
+        mask[[3, 5, 6, 7]] = False
+        cycles = decoder.schedule_cycles(mask, pairs=True)
+        self.assertEqual(cycles[[3, 5, 6, 7]].tolist(), [2, 4, 6, 7])
 
     def test_full_length_is_last_step(self):
         for code in valid_codes():

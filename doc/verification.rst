@@ -31,7 +31,9 @@ retire cycles from the design, and the scoreboard checks each start against its 
 API is described in Reference model API, beside the package.
 
 Its own tests are ``tb_model_selftest`` and ``tb_model_stats``. The first checks the tables, codes,
-step walk, rate recovery and noiseless decoding through an encoder written in the test, then flips,
+step walk (against a literal visit of the tree, the example of section Steps of the interface
+specification and paired steps at N = 512), rate recovery and noiseless decoding through an encoder
+written in the test, then flips,
 retries, short flip lists, alternation on one and two cores, the order of record writes, aborts in
 every phase and with a full reorder buffer, the duplicate check and the intake. The second measures
 targets on the model.
@@ -180,7 +182,7 @@ model_selftest_s1, _s2                the model's tables, codes, step walk, rate
 model_stats                           on the model, the mean attempt length over L_full on noise for
                                       A = 40, 64 at L = 2, 8, the time of a 64-hypothesis N = 512
                                       occasion on one and two cores, and its largest attempt latency at
-                                      T = 0 and 8. Marked xfail, and its noise is uniform LLRs, not AWGN
+                                      T = 0 and 8. Its noise is uniform LLRs, not AWGN
 py_model_trace_s1, _s2                the Python decoder against the model at T = 8, item by item, over
                                       about 670 attempts a seed
 ====================================  ==================================================================
@@ -361,6 +363,11 @@ tb_flip_last_fits                     the retry that flips the last information 
                                       last retry that fits
 tb_flip_last_cut                      the same occasion with DEADLINE one cycle less ends RETRIES_CUT
 tb_flip_crc_fits, _cut                the same deadline edge with a CRC-bit flip found by the search
+tb_flip_parity, tb2_flip_parity       eight hypotheses of one occasion, each passing by a retry that
+                                      flips one of CRC bits 0 to 7 after its first attempt stopped at
+                                      that bit's parity. The design's records must show all eight bits
+tb_flip_parity_fits, _cut,            the deadline edge on the hypothesis of that occasion with the
+tb2_flip_parity_fits, _cut            most retries, at the generator's T = 8
 tb_mask_empty_first                   the first attempt stops on an empty RNTI mask before the last bit
 tb_mask_empty_retry                   a retry stops on an empty RNTI mask before the last bit
 tb_search_mask_empty                  the same case found by the search
@@ -533,7 +540,9 @@ Some checks are weaker than their names. The vector of ``tb_flip_last_fits`` and
 ``tb_flip_last_cut`` is not found by noise. The generator edits the LLRs of a clean codeword until
 the last decision is among the eight least reliable and counts the DCI as sent under the RNTI whose
 codeword differs from the first attempt's decisions in that bit only. The succeeding CRC-bit flips
-that the generator and the search find are on CRC bits 8 to 23. After a reset the top-level tests
+that noise gives, in the generator's ``crc_flip`` case and in the search, are on CRC bits 8 to 23.
+Those on CRC bits 0 to 7 (``tb_flip_parity`` and its variants) come from edited LLRs too, in which
+only the positions that the flipped bit changes are weak or wrong. After a reset the top-level tests
 check only the occasions that begin later, since the others lose their records. ``tb_regs`` predicts
 no record of a hypothesis that reaches an attempt, and it runs ``ff_scf_ue`` only.
 
@@ -548,8 +557,7 @@ Every top-level abort test aborts noise occasions, so no passing verdict meets a
 ``hyp_sched_abort`` covers that case in the unit test of the scheduler. A test that draws its own T
 (``+RANDOM_T``) drops the generator's outcome of its vector occasions and compares them with the
 reference model alone. The measurement tests use L = 8 only, and ``model_stats`` measures the same
-latency on the model for a mix of L = 4, 8 and 16. Because ``model_stats`` is marked xfail for its
-noise ratio, a miss of its other figures would also count only as an expected failure.
+latency on the model for a mix of L = 4, 8 and 16.
 
 Running
 -------
@@ -753,8 +761,6 @@ Not yet covered
 ---------------
 
 - Cover points: the test plan has none, so ``make coverage`` gates line and branch points only.
-- A flip on CRC bits 0 to 7 that succeeds is not exercised at the top level. The model and decoder
-  checks cover parity stops at those bits.
 - Layout, gate-level simulation of the synthesized netlist and equivalence checking of a netlist
   against the RTL have not been run, and there is no ``make pnr`` target.
 - ``m025`` has no proof. eqy on the whole core did not finish, and no proof from reset was run.

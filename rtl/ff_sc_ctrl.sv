@@ -22,7 +22,6 @@ module ff_sc_ctrl
 );
 
   localparam int unsigned ChunkWidth = $clog2(NMax / 2 / NumPe);
-  localparam int unsigned MergeTop = 5;
   localparam int unsigned ChunkStage = $clog2(NumPe);
 
   typedef logic [BitIdxWidth-1:0] pos_t;
@@ -38,16 +37,25 @@ module ff_sc_ctrl
 
   localparam int unsigned FlagBits = 2 * NMax - 2;
   localparam int unsigned FlagIdxWidth = $clog2(FlagBits);
+  localparam int unsigned FullBits = NMax - 2;
+  localparam int unsigned FullIdxWidth = $clog2(FullBits);
 
   // rate-0 flags of stages 0 to 8, node j of stage s at bit flag_offset(s) + j
   function automatic int unsigned flag_offset(input int unsigned stage);
     return 2 * NMax - (2 * NMax >> stage);
   endfunction
 
+  // rate-1 flags of stages 1 to 8, node j of stage s at bit full_offset(s) + j
+  function automatic int unsigned full_offset(input int unsigned stage);
+    return NMax - (2 * NMax >> stage);
+  endfunction
+
   // flags of both sets, leaves past N skipped; the set is picked after the trees to keep the
   // request off them
   logic [NumSets-1:0][FlagBits-1:0] set_flags;
+  logic [NumSets-1:0][FullBits-1:0] set_full;
   logic [FlagBits-1:0] flags_q;
+  logic [FullBits-1:0] full_q;
 
   always_comb begin
     for (int unsigned k = 0; k < NumSets; k++) begin
@@ -60,14 +68,26 @@ module ff_sc_ctrl
               set_flags[k][flag_offset(s-1)+2*j+1];
         end
       end
+
+      for (int unsigned j = 0; j < NMax / 2; j++) begin
+        set_full[k][full_offset(1)+j] = !set_flags[k][2*j] && !set_flags[k][2*j+1];
+      end
+      for (int unsigned s = 2; s < LogNMax; s++) begin
+        for (int unsigned j = 0; j < (NMax >> s); j++) begin
+          set_full[k][full_offset(s)+j] = set_full[k][full_offset(s-1)+2*j] &&
+              set_full[k][full_offset(s-1)+2*j+1];
+        end
+      end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flags_q <= '0;
+      full_q  <= '0;
     end else if (start_i) begin
       flags_q <= set_flags[set_i];
+      full_q  <= set_full[set_i];
     end
   end
 
@@ -79,9 +99,11 @@ module ff_sc_ctrl
   logic [LogNMax:1] below_root_q;
   logic [LogNMax:1] root_q;
 
-  // four grandchildren of the stage s+2 node holding pos, and the two leaves of its pair
+  // four grandchildren of the stage s+2 node holding pos, the two leaves of its pair, and the
+  // rate-1 flags of the two children of the stage s+1 node holding pos
   logic [LogNMax-1:0][3:0] quad;
   logic [1:0] pair;
+  logic [LogNMax-1:1][1:0] full;
 
   always_comb begin
     quad = '0;
@@ -89,6 +111,9 @@ module ff_sc_ctrl
       quad[s] = flags_q[FlagIdxWidth'(flag_offset(s))+FlagIdxWidth'({pos_q>>(s+2), 2'b00})+:4];
     end
     pair = flags_q[FlagIdxWidth'({pos_q[BitIdxWidth-1:1], 1'b0})+:2];
+    for (int unsigned s = 1; s < LogNMax; s++) begin
+      full[s] = full_q[FullIdxWidth'(full_offset(s))+FullIdxWidth'({pos_q>>(s+1), 1'b0})+:2];
+    end
   end
 
   // climb from a leaf to the first ancestor whose right child is live
@@ -115,7 +140,8 @@ module ff_sc_ctrl
 
   assign done = at_leaf && (climb == '0);
 
-  // the step out of each stage, worked out for every stage at once
+  // the step out of each stage, worked out for every stage at once; it pairs with the first step
+  // out of the node it lands in unless that node is rate-1
   logic [LogNMax:1] go_right;
   logic [LogNMax:1] merge;
   logic [LogNMax:1] merge_right;
@@ -126,17 +152,20 @@ module ff_sc_ctrl
   always_comb begin
     for (int unsigned s = 1; s <= LogNMax; s++) begin
       pos_t base;
-      logic [1:0] kids;
+      logic left_dead;
+      logic land_full;
       base = pos_q & ~pos_t'((1 << s) - 1);
       if (s == 1) begin
         go_right[s] = at_leaf || pair[0];
-        kids = '0;
+        left_dead   = 1'b0;
+        land_full   = 1'b1;
       end else begin
         go_right[s] = at_leaf || (quad[s-2][0] && quad[s-2][1]);
-        kids = go_right[s] ? quad[s-2][3:2] : quad[s-2][1:0];
+        left_dead   = go_right[s] ? quad[s-2][2] : quad[s-2][0];
+        land_full   = go_right[s] ? full[s-1][1] : full[s-1][0];
       end
-      merge[s] = (s >= 2) && (s <= MergeTop + 1) && (kids[0] ^ kids[1]);
-      merge_right[s] = kids[0];
+      merge[s] = !land_full;
+      merge_right[s] = left_dead;
       land_pos[s] = base | (go_right[s] ? pos_t'(1 << (s - 1)) : '0);
       land_stage[s] = '0;
       land_stage[s][s-1] = !merge[s];
@@ -235,8 +264,8 @@ module ff_sc_ctrl
   a_live_target :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       issue && !at_leaf && stage_q[1] |-> !(pair[0] && pair[1]));
-  a_merge_short :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) issue && next_merge_o |-> last_chunk == '0);
+  a_merge_above_leaf :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue && next_merge_o |-> !next_src_o[1]);
   a_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !run_q);
 `endif

@@ -29,6 +29,7 @@ module ff_sc_dp
   localparam int unsigned MergeTop = 5;
   localparam int unsigned MergeWidth = 1 << (MergeTop - 1);
   localparam int unsigned MergeFirst = 1 << MergeTop;
+  localparam int unsigned PairWidth = NumPe / 2;
   localparam int unsigned AlphaEntries = NMax - 2;
   localparam int unsigned SubBlocks = 32;
 
@@ -39,6 +40,20 @@ module ff_sc_dp
 
   function automatic int unsigned beta_offset(input int unsigned stage);
     return (1 << (stage - 1)) - 1;
+  endfunction
+
+  // index written by element p in chunk c of a step writing count llrs; past one chunk the low
+  // and high halves of the elements take matching quarters, so a chunk holds whole pairs for the
+  // second operation
+  function automatic int unsigned element_index(input int unsigned p, input int unsigned c,
+                                                input int unsigned count);
+    if (count <= NumPe) begin
+      return p;
+    end
+    if (p < PairWidth) begin
+      return c * PairWidth + p;
+    end
+    return count / 2 + c * PairWidth + p - PairWidth;
   endfunction
 
   // rate-matching index n of codeword bit m, the inverse of the sub-block interleaver
@@ -70,6 +85,8 @@ module ff_sc_dp
   logic [MergeTop:1] read_second_q;
   logic [LogNMax-1:1][NumChunks-1:0] write_first_q;
   logic [MergeTop-1:1] write_second_q;
+  logic [MergeTop:2] write_merge_q;
+  logic [LogNMax-2:MergeTop][NumChunks-1:0] write_pair_q;
   logic [NumChunks-1:0] next_chunk;
 
   always_comb begin
@@ -92,6 +109,8 @@ module ff_sc_dp
       read_second_q <= '0;
       write_first_q <= '0;
       write_second_q <= '0;
+      write_merge_q <= '0;
+      write_pair_q <= '0;
     end else begin
       step_valid_q <= next_valid_i;
       step_leaf_q <= next_valid_i && next_leaf_i;
@@ -117,11 +136,20 @@ module ff_sc_dp
       end
       for (int unsigned x = 1; x < LogNMax; x++) begin
         for (int unsigned c = 0; c < NumChunks; c++) begin
-          write_first_q[x][c] <= next_valid_i && next_src_i[x+1] && !next_merge_i && next_chunk[c];
+          write_first_q[x][c] <= next_valid_i && next_src_i[x+1] && next_chunk[c] &&
+              (!next_merge_i || x > MergeTop);
         end
       end
       for (int unsigned x = 1; x < MergeTop; x++) begin
         write_second_q[x] <= next_valid_i && next_src_i[x+2] && next_merge_i;
+      end
+      for (int unsigned x = 2; x <= MergeTop; x++) begin
+        write_merge_q[x] <= next_valid_i && next_src_i[x+1] && next_merge_i;
+      end
+      for (int unsigned x = MergeTop; x <= LogNMax - 2; x++) begin
+        for (int unsigned c = 0; c < NumChunks; c++) begin
+          write_pair_q[x][c] <= next_valid_i && next_src_i[x+2] && next_merge_i && next_chunk[c];
+        end
       end
     end
   end
@@ -143,10 +171,10 @@ module ff_sc_dp
       for (int unsigned n = LogNMin; n <= LogNMax; n++) begin
         for (int unsigned c = 0; c < (1 << (n - 1)) / NumPe; c++) begin
           a |= {LlrWidth{next_root_i && log_n_onehot_i[n] && next_chunk[c]}} & chan[chan_index(
-              c*NumPe+p, n
+              element_index(p, c, 1<<(n-1)), n
           )];
           b |= {LlrWidth{next_root_i && log_n_onehot_i[n] && next_chunk[c]}} & chan[chan_index(
-              (1<<(n-1))+c*NumPe+p, n
+              (1<<(n-1))+element_index(p, c, 1<<(n-1)), n
           )];
         end
       end
@@ -170,10 +198,10 @@ module ff_sc_dp
       for (int unsigned s = 1; s < LogNMax; s++) begin
         if (s > ChunkStage) begin
           for (int unsigned c = 0; c < (1 << (s - 1)) / NumPe; c++) begin
-            first_a[p] |= {LlrWidth{read_stage_q[s][c]}} & alpha_q[alpha_offset(s)+c*NumPe+p];
-            first_b[p] |= {LlrWidth{read_stage_q[s][c]}} & alpha_q[alpha_offset(
-                s
-            )+(1<<(s-1))+c*NumPe+p];
+            int unsigned index;
+            index = alpha_offset(s) + element_index(p, c, 1 << (s - 1));
+            first_a[p] |= {LlrWidth{read_stage_q[s][c]}} & alpha_q[index];
+            first_b[p] |= {LlrWidth{read_stage_q[s][c]}} & alpha_q[index+(1<<(s-1))];
           end
         end else if (p < (1 << (s - 1))) begin
           first_a[p] |= {LlrWidth{read_stage_q[s][0]}} & alpha_q[alpha_offset(s)+p];
@@ -184,7 +212,8 @@ module ff_sc_dp
       for (int unsigned s = 1; s <= LogNMax; s++) begin
         if (s > ChunkStage) begin
           for (int unsigned c = 0; c < (1 << (s - 1)) / NumPe; c++) begin
-            first_beta[p] |= read_beta_q[s][c] && beta_i[beta_offset(s)+c*NumPe+p];
+            first_beta[p] |= read_beta_q[s][c] &&
+                beta_i[beta_offset(s)+element_index(p, c, 1<<(s-1))];
           end
         end else if (p < (1 << (s - 1))) begin
           first_beta[p] |= read_beta_q[s][0] && beta_i[beta_offset(s)+p];
@@ -260,6 +289,19 @@ module ff_sc_dp
     );
   end
 
+  // second operation of a pair out of stages 7 to 9, on the main elements' outputs
+  llr_t [PairWidth-1:0] pair_out;
+
+  for (genvar q = 0; q < PairWidth; q++) begin : g_pair_pe
+    ff_sc_pe u_pe (
+        .g_i   (step_merge_g_q),
+        .beta_i(1'b0),
+        .a_i   (pe_out[q]),
+        .b_i   (pe_out[q+PairWidth]),
+        .llr_o (pair_out[q])
+    );
+  end
+
   // stage memory writes
   always_ff @(posedge clk_i) begin
     for (int unsigned x = 1; x < LogNMax; x++) begin
@@ -267,7 +309,7 @@ module ff_sc_dp
         for (int unsigned c = 0; c < (1 << x) / NumPe; c++) begin
           if (write_first_q[x][c]) begin
             for (int unsigned p = 0; p < NumPe; p++) begin
-              alpha_q[alpha_offset(x)+c*NumPe+p] <= pe_out[p];
+              alpha_q[alpha_offset(x)+element_index(p, c, 1<<x)] <= pe_out[p];
             end
           end
         end
@@ -277,10 +319,26 @@ module ff_sc_dp
         end
       end
     end
+    for (int unsigned x = 2; x <= MergeTop; x++) begin
+      if (write_merge_q[x]) begin
+        for (int unsigned i = 0; i < (1 << x); i++) begin
+          alpha_q[alpha_offset(x)+i] <= merge_out[i];
+        end
+      end
+    end
     for (int unsigned x = 1; x < MergeTop; x++) begin
       if (write_second_q[x]) begin
         for (int unsigned i = 0; i < (1 << x); i++) begin
           alpha_q[alpha_offset(x)+i] <= second_out[i];
+        end
+      end
+    end
+    for (int unsigned x = MergeTop; x <= LogNMax - 2; x++) begin
+      for (int unsigned c = 0; c < (1 << x) / PairWidth; c++) begin
+        if (write_pair_q[x][c]) begin
+          for (int unsigned q = 0; q < PairWidth; q++) begin
+            alpha_q[alpha_offset(x)+c*PairWidth+q] <= pair_out[q];
+          end
         end
       end
     end
@@ -298,14 +356,15 @@ module ff_sc_dp
   assert property (@(posedge clk_i) disable iff (!rst_ni) next_valid_i && next_root_i |-> $onehot(
       log_n_onehot_i
   ));
-  a_merge_low :
+  a_merge_above_leaf :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      next_valid_i && next_merge_i |-> !next_src_i[1] && next_src_i[LogNMax:MergeTop+2] == '0);
+      next_valid_i && next_merge_i |-> !next_src_i[1]);
   a_leaf_llr :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       leaf_valid_o |-> leaf_llr_o != llr_t'(8'h80));
-  a_merge_not_root :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) next_valid_i && next_merge_i |-> !next_root_i);
+  a_pair_leaf :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      step_leaf_q && step_merge_q |-> read_second_q[1]);
   a_leaf_in_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni) step_leaf_q |-> step_valid_q);
 `endif

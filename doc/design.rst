@@ -421,7 +421,9 @@ Pairing every node shortens the dense end, and so the full attempt, more than th
 the ratio rises. The built schedule therefore takes steps inside Rate-1 subtrees one at a time. It keeps
 every operation of the previous schedule and never puts more than two operations in series in a cycle,
 which is what the merged cycles already did. The single-leaf sum tree and the three-step cycles need
-three or more saturating additions in series and were not built.
+three or more saturating additions in series and were not built. On the built schedule the reference
+model measures 0.520, 0.553, 0.557 and 0.591 at the four points over 4,000 draws each (``make test``,
+``model_stats``).
 
 Flip lists and retries
 ~~~~~~~~~~~~~~~~~~~~~~

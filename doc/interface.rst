@@ -295,19 +295,21 @@ child, or the g step into the right child when the left child is Rate-0 (its par
 zero). A step into a node at stage ``s`` computes its ``2^s`` LLRs, 64 a cycle, and takes
 ``ceil(2^s / 64)`` cycles: one cycle into stages 0 to 6, two into stage 7 and four into stage 8.
 
-A pair node is a node other than the root that is neither Rate-0 nor Rate-1. The step into a node Y is
+A pair node is a node at stage 1 to 5 that is neither Rate-0 nor Rate-1. The step into a node Y is
 absorbed when all of the following hold:
 
 - the parent P of Y is a pair node;
 - the step into Y is the first step out of P;
 - the step into P is not absorbed.
 
-Steps out of the root are never absorbed, and neither is a g step into a right child whose left sibling
-is not Rate-0, because it is not the first step out of its parent. An absorbed step takes no cycles of
-its own. It is computed in the cycles of the step into P, so the two form a pair, and both write their
-LLRs. Along a path of pair nodes the steps therefore pair up from the top down, and inside a Rate-1 node
-every step takes its own cycles. A leaf's bit is decided at the end of the last cycle of the step that
-produced its LLR, or of the pair that contains that step, and at most one bit is decided per cycle.
+Steps out of the root or out of a node at stage 6 or above are never absorbed, and neither is a g step
+into a right child whose left sibling is not Rate-0, because it is not the first step out of its parent.
+An absorbed step takes no cycles of its own. It is computed in the cycle of the step into P, so the two
+form a pair, and both write their LLRs. A pair computes at most 32 + 16 LLRs, two operations in series
+on 48 of the 64 elements. Along a path of pair nodes the steps therefore pair up from the top down, and
+inside a Rate-1 node every step takes its own cycles. A leaf's bit is decided at the end of the last
+cycle of the step that produced its LLR, or of the pair that contains that step, and at most one bit is
+decided per cycle.
 
 For example, let a node X at stage 3 have live leaves 3, 5, 6 and 7 (counted within X), and let the step
 into X not be absorbed. The step into X and the step into its left child form cycle 1. The step into the

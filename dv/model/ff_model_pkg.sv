@@ -126,9 +126,11 @@ package ff_model_pkg;
     return !ff_model_rate0(sched, stage, node) && !ff_model_rate1(sched, stage, node);
   endfunction
 
-  // step cycle number of every decided bit, by walking the schedule leaf by leaf
+  // step cycle number of every decided bit, and whether its step is absorbed, by walking the schedule
+  // leaf by leaf
   function automatic void ff_model_walk(input int log_n, input ff_model_mask_t sched,
-                                        output int step[NMax], output int num_steps);
+                                        output int step[NMax], output bit paired[NMax],
+                                        output int num_steps);
     int n;
     int previous;
     int cycles;
@@ -136,6 +138,7 @@ package ff_model_pkg;
     previous = -1;
     cycles = 0;
     foreach (step[i]) step[i] = 0;
+    foreach (paired[i]) paired[i] = 1'b0;
     for (int i = 0; i < n; i++) begin
       int top;
       bit parent_absorbed;
@@ -159,8 +162,9 @@ package ff_model_pkg;
         if (!absorbed) cycles += ((1 << s) + NumPe - 1) / NumPe;
         parent_absorbed = absorbed;
       end
-      step[i]  = cycles;
-      previous = i;
+      step[i]   = cycles;
+      paired[i] = parent_absorbed;
+      previous  = i;
     end
     num_steps = cycles;
   endfunction
@@ -182,6 +186,7 @@ package ff_model_pkg;
     int info_bits[$];
     bit [CrcLen-1:0] crc_ones;
     int step[NMax];
+    bit paired[NMax];
     int num_steps;
     int l_full;
 
@@ -196,6 +201,7 @@ package ff_model_pkg;
       foreach (role[i]) role[i] = -1;
       foreach (jn[i]) jn[i] = 0;
       foreach (step[i]) step[i] = 0;
+      foreach (paired[i]) paired[i] = 1'b0;
       prefrozen = '0;
       frozen = '0;
       sched = '0;
@@ -239,7 +245,7 @@ package ff_model_pkg;
       end
       crc_ones = FF_CRC_ONES[a];
 
-      ff_model_walk(log_n, sched, step, num_steps);
+      ff_model_walk(log_n, sched, step, paired, num_steps);
       l_full = ModelSetup + step[info_bits[info_bits.size()-1]] + ModelDrain;
     endfunction
   endclass

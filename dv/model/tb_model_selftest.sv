@@ -117,7 +117,8 @@ module tb_model_selftest;
 
   // literal visit of "Steps" with an explicit stack, for comparison with ff_model_walk
   function automatic void visit_steps(input int log_n, input ff_model_mask_t sched,
-                                      output int step[NMax], output int total);
+                                      output int step[NMax], output bit paired_leaf[NMax],
+                                      output int total);
     int stack_stage [$];
     int stack_node  [$];
     int stack_phase [$];
@@ -125,6 +126,7 @@ module tb_model_selftest;
     int cycles;
     cycles = 0;
     foreach (step[i]) step[i] = 0;
+    foreach (paired_leaf[i]) paired_leaf[i] = 1'b0;
     stack_stage.push_back(log_n);
     stack_node.push_back(0);
     stack_phase.push_back(0);
@@ -157,7 +159,10 @@ module tb_model_selftest;
         pair_node = s < log_n && !ff_model_rate0(sched, s, j) && !ff_model_rate1(sched, s, j);
         paired = pair_node && first_out && !stack_paired[top];
         if (!paired) cycles += ((1 << (s - 1)) + 63) / 64;
-        if (s - 1 == 0) step[child] = cycles;
+        if (s - 1 == 0) begin
+          step[child] = cycles;
+          paired_leaf[child] = paired;
+        end
         stack_stage.push_back(s - 1);
         stack_node.push_back(child);
         stack_phase.push_back(0);
@@ -188,8 +193,10 @@ module tb_model_selftest;
   task automatic check_step_example();
     ff_model_mask_t sched;
     int walk[NMax];
+    bit walk_paired[NMax];
     int walk_total;
     int visit[NMax];
+    bit visit_paired[NMax];
     int visit_total;
     int expect_step[int];
     sched = '1;
@@ -198,8 +205,8 @@ module tb_model_selftest;
     expect_step[6] = 6;
     expect_step[7] = 7;
     foreach (expect_step[i]) sched[i] = 1'b0;
-    ff_model_walk(4, sched, walk, walk_total);
-    visit_steps(4, sched, visit, visit_total);
+    ff_model_walk(4, sched, walk, walk_paired, walk_total);
+    visit_steps(4, sched, visit, visit_paired, visit_total);
     check(walk_total == 7 && visit_total == 7, $sformatf(
           "step example takes %0d and %0d step cycles, not 7", walk_total, visit_total));
     foreach (expect_step[i]) begin
@@ -210,6 +217,8 @@ module tb_model_selftest;
             visit[i],
             expect_step[i]
             ));
+      check(walk_paired[i] == (i == 3) && visit_paired[i] == (i == 3), $sformatf(
+            "step example: leaf %0d paired %0d and %0d", i, walk_paired[i], visit_paired[i]));
     end
 
     // one live leaf at N = 512: the four cycles into stage 8 carry the two of stage 7, then stages
@@ -217,21 +226,25 @@ module tb_model_selftest;
     for (int leaf = 0; leaf < NMax; leaf += NMax - 1) begin
       sched = '1;
       sched[leaf] = 1'b0;
-      ff_model_walk(LogNMax, sched, walk, walk_total);
-      visit_steps(LogNMax, sched, visit, visit_total);
-      check(walk[leaf] == 8 && visit[leaf] == 8 && walk_total == 8, $sformatf(
-            "N = 512 with only leaf %0d live: step cycle %0d and %0d, not 8",
-            leaf,
-            walk[leaf],
-            visit[leaf]
-            ));
+      ff_model_walk(LogNMax, sched, walk, walk_paired, walk_total);
+      visit_steps(LogNMax, sched, visit, visit_paired, visit_total);
+      check(
+          walk[leaf] == 8 && visit[leaf] == 8 && walk_total == 8 && !walk_paired[leaf] &&
+            !visit_paired[leaf],
+          $sformatf(
+          "N = 512 with only leaf %0d live: step cycle %0d and %0d, not 8",
+          leaf,
+          walk[leaf],
+          visit[leaf]
+          ));
     end
   endtask
 
   task automatic test_codes();
     int step  [NMax];
+    bit paired[NMax];
     int total;
-    ff_model_walk(9, '0, step, total);
+    ff_model_walk(9, '0, step, paired, total);
     check(total == 1032, $sformatf(
           "N = 512 without frozen bits takes %0d step cycles, not 1032", total));
     check(ModelSetup + total + ModelDrain == 4 + 1032, "full length without frozen bits");
@@ -242,6 +255,7 @@ module tb_model_selftest;
         ff_model_code code;
         int expect_n;
         int visit[NMax];
+        bit visit_paired[NMax];
         int visit_total;
         int prefrozen_count;
         int frozen_count;
@@ -266,11 +280,13 @@ module tb_model_selftest;
           check(prefrozen_count == 0, {tag, " pre-frozen under repetition"});
         else check(prefrozen_count >= code.n - code.e, {tag, " pre-frozen count"});
         if (code.n < NMax) check(code.sched == code.frozen, {tag, " schedule mask"});
-        visit_steps(code.log_n, code.sched, visit, visit_total);
+        visit_steps(code.log_n, code.sched, visit, visit_paired, visit_total);
         check(visit_total == code.num_steps, {tag, " total step cycles"});
-        for (int i = 0; i < code.n; i++)
-        if (!code.sched[i])
+        for (int i = 0; i < code.n; i++) begin
+          if (code.sched[i]) continue;
           check(visit[i] == code.step[i], $sformatf("%s step of bit %0d", tag, i));
+          check(visit_paired[i] == code.paired[i], $sformatf("%s pairing of bit %0d", tag, i));
+        end
         check(code.l_full == ModelSetup + code.num_steps + ModelDrain, {
               tag, " last information bit ends the schedule"});
         for (int i = 1; i < code.info_bits.size(); i++)

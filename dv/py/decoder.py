@@ -232,7 +232,9 @@ def peer_decode(code, e_llr, rntis, enabled):
     return False, 0, payload
 
 
-def schedule_cycles(schedule, pairs=True):
+def schedule_steps(schedule, pairs=True):
+    # every step in visit order, with the stage and index of the node it enters, its own cycles, and
+    # whether it is absorbed into the step into its parent
     n = len(schedule)
     log_n = n.bit_length() - 1
     rate0 = [np.asarray(schedule, dtype=bool)]
@@ -243,7 +245,6 @@ def schedule_cycles(schedule, pairs=True):
 
     steps = []
 
-    # absorbed: the step into this node is taken in the cycles of the step into its parent
     def visit(stage, index, absorbed):
         if stage == 0:
             return
@@ -252,18 +253,37 @@ def schedule_cycles(schedule, pairs=True):
         live = [child for child in children if not rate0[child[0]][child[1]]]
         for position, (child_stage, child_index) in enumerate(live):
             take = pair_node and position == 0 and not absorbed
-            cost = -(-(1 << child_stage) // NUM_PE)
-            steps.append((0 if take else cost, child_index if child_stage == 0 else None))
+            steps.append({
+                "stage": child_stage,
+                "index": child_index,
+                "cycles": 0 if take else -(-(1 << child_stage) // NUM_PE),
+                "absorbed": take,
+                "live_children": len(live),
+                "rate1": bool(rate1[child_stage][child_index]),
+            })
             visit(child_stage, child_index, take)
 
     visit(log_n, 0, False)
-    cycles = np.full(n, -1)
+    return steps
+
+
+def schedule_cycles(schedule, pairs=True):
+    cycles = np.full(len(schedule), -1)
     elapsed = 0
-    for cost, leaf in steps:
-        elapsed += cost
-        if leaf is not None:
-            cycles[leaf] = elapsed
+    for step in schedule_steps(schedule, pairs):
+        elapsed += step["cycles"]
+        if step["stage"] == 0:
+            cycles[step["index"]] = elapsed
     return cycles
+
+
+def paired_leaves(schedule):
+    # leaves decided in the cycles of the step into their parent
+    paired = np.zeros(len(schedule), dtype=bool)
+    for step in schedule_steps(schedule):
+        if step["stage"] == 0 and step["absorbed"]:
+            paired[step["index"]] = True
+    return paired
 
 
 @functools.lru_cache(maxsize=None)

@@ -39,6 +39,10 @@ PARITY_ROUNDS = 4
 PARITY_STRONG = (4.0, 24.0)
 PARITY_WEAK = (-8.0, 2.0)
 PARITY_SPREAD = 6.0
+PAIRED_SIZES = (24, 40, 64, 140)
+PAIRED_LEVELS = (1, 2, 4, 8)
+PAIRED_HIGH_STAGE = 6
+PAIRED_KINDS = ("leaf", "stage 6", "stage 7", "live sibling", "g", "Rate-1")
 MASK_CODES = ((12, 2), (40, 4), (64, 8), (100, 16), (140, 8))
 MASK_FIRST_RETRIES = 2
 SHORT_LIST_A = 12
@@ -569,10 +573,9 @@ def case_last_bit_flip(rng):
     raise SystemExit(f"last_bit_flip: nothing found for {LAST_BIT_PAYLOADS} payloads")
 
 
-def parity_flip_llrs(code, crc_bit, payload, rnti, rng):
-    # the clean codeword, except that the positions where it differs from the codeword with the bit of
-    # CRC bit crc_bit inverted are weak or lean the wrong way, with Gaussian spread on every position
-    bit = crc_bit_index(code, crc_bit)
+def flip_llrs(code, bit, payload, rnti, rng):
+    # the clean codeword, except that the positions where it differs from the codeword with bit
+    # inverted are weak or lean the wrong way, with Gaussian spread on every position
     u = np.zeros(code.n, dtype=np.uint8)
     u[code.info] = nr_polar.crc_attach(payload, rnti)[code.roles]
     sent = code.rate_match(nr_polar.polar_transform(u))
@@ -586,18 +589,18 @@ def parity_flip_llrs(code, crc_bit, payload, rnti, rng):
     return np.clip(llrs, channel.LLR_IN_MIN, channel.LLR_IN_MAX)
 
 
-def parity_flip_hit(code, crc_bit, table, entry, rng):
-    bit = crc_bit_index(code, crc_bit)
+def flip_hit(code, bit, table, entry, rng, stop_there):
+    # a retry that flips bit passes with the payload sent, after a first attempt that stopped at bit
+    # when stop_there is set
     for _ in range(PARITY_ROUNDS):
         payload = random_payloads(code, 1, rng)[0]
-        llrs = parity_flip_llrs(code, crc_bit, payload, table[entry][0], rng)
+        llrs = flip_llrs(code, bit, payload, table[entry][0], rng)
         results = decode_row(code, llrs, table, nr_polar.MAX_RETRIES)
         hits = [
             row for row, result in enumerate(results)
             if result["found"] and result["attempts"] > 1 and result["flip_bit"] == bit
-            and role_of(code, result["flip_bit"]) == code.a + crc_bit
-            and result["trace"][0]["stop_bit"] == bit and result["rnti_index"] == entry
-            and (result["payload"] == payload).all()
+            and (result["trace"][0]["stop_bit"] == bit or not stop_there)
+            and result["rnti_index"] == entry and (result["payload"] == payload).all()
         ]
         if hits:
             # the hit with the most retries before the passing one
@@ -617,7 +620,7 @@ def case_parity_flip(rng):
         for choice in rng.permutation(len(PARITY_CODES)):
             a, level = PARITY_CODES[choice]
             code = nr_polar.dci_code(a, level)
-            hit = parity_flip_hit(code, crc_bit, table, entry, rng)
+            hit = flip_hit(code, crc_bit_index(code, crc_bit), table, entry, rng, True)
             if hit is not None:
                 found.append((code, crc_bit, entry) + hit)
                 break
@@ -642,6 +645,102 @@ def case_parity_flip(rng):
                      f"retry {result['attempts'] - 1}")
         start += code.level
     return occasion, "; ".join(notes)
+
+
+def step_kinds(code):
+    # the kinds of absorbed step in the schedule of the code
+    kinds = set()
+    for step in decoder.schedule_steps(code.schedule):
+        if not step["absorbed"]:
+            continue
+        if step["stage"] == 0:
+            kinds.add("leaf")
+        if step["stage"] >= PAIRED_HIGH_STAGE:
+            kinds.add(f"stage {step['stage']}")
+        if step["live_children"] == 2:
+            kinds.add("live sibling")
+        if step["index"] % 2:
+            kinds.add("g")
+        if step["rate1"] and step["stage"] > 0:
+            kinds.add("Rate-1")
+    return kinds
+
+
+def paired_bits(code, low, high):
+    # information or CRC bits decided in a pair whose role lies in [low, high)
+    paired = decoder.paired_leaves(code.schedule)
+    return [int(bit) for bit, role in zip(code.info, code.roles) if paired[bit] and low <= role < high]
+
+
+def case_paired_steps(rng):
+    # three hypotheses around leaves decided in a pair: a first attempt that stops on an empty mask at
+    # one, a retry flipping a paired CRC bit after a parity stop there, and a retry flipping a
+    # paired payload bit in a code whose schedule holds every kind of pair
+    codes = [nr_polar.dci_code(a, level) for a in PAIRED_SIZES for level in PAIRED_LEVELS]
+    codes = [code for code in codes if code.valid]
+    mask_codes = [(code, bit) for code in codes
+                  for bit in paired_bits(code, code.a + nr_polar.CRC_PLAIN + 1, code.k - 1)]
+    crc_codes = [(code, bit) for code in codes
+                 for bit in paired_bits(code, code.a, code.a + nr_polar.CRC_PLAIN)]
+    payload_codes = [(code, bit) for code in codes if step_kinds(code) >= set(PAIRED_KINDS)
+                     for bit in paired_bits(code, 0, code.a)]
+    if not (mask_codes and crc_codes and payload_codes):
+        raise SystemExit("paired_steps: no code has every paired case")
+
+    # the table drops every enabled entry by the paired CRC bit of the absent RNTI
+    code, mask_bit = mask_codes[int(rng.integers(len(mask_codes)))]
+    crc_bit = role_of(code, mask_bit) - code.a
+    rnti = int(rng.integers(1 << 16))
+    table = near_table(rng, rnti, crc_bit)
+    enabled = [index for index, (_, on) in enumerate(table) if on]
+
+    def draw(count):
+        payloads = random_payloads(code, count, rng)
+        return codeword_llrs(code, payloads, rnti, CLEAN_DB, rng), payloads
+
+    def accept(result, _):
+        first = result["trace"][0]
+        return not first["passed"] and first["stop_bit"] == mask_bit and first["mask"] == 0
+
+    llrs, payload, _, _ = search("paired_steps", code, table, nr_polar.MAX_RETRIES, draw, accept)
+    hyps = [(code, llrs, None, payload, f"mask empties at CRC bit {crc_bit} (bit {mask_bit})")]
+
+    for name, choices in (("CRC", crc_codes), ("payload", payload_codes)):
+        for choice in rng.permutation(len(choices)):
+            code, bit = choices[choice]
+            entry = int(rng.choice(enabled))
+            hit = flip_hit(code, bit, table, entry, rng, name == "CRC")
+            if hit is not None:
+                llrs, payload, result = hit
+                role = role_of(code, bit)
+                where = f"CRC bit {role - code.a}" if role >= code.a else f"payload bit {role}"
+                hyps.append((code, llrs, entry, payload,
+                             f"retry {result['attempts'] - 1} flips bit {bit} ({where}) and passes"))
+                break
+        else:
+            raise SystemExit(f"paired_steps: no retry flips a paired {name} bit and passes")
+
+    sizes = sorted({code.a for code, *_ in hyps})
+    cces = sum(code.level for code, *_ in hyps)
+    occasion = Occasion(cces)
+    occasion.retries = nr_polar.MAX_RETRIES
+    occasion.rntis = table
+    occasion.sizes = [(a, True) for a in sizes] + [(0, False)] * (NUM_SIZES - len(sizes))
+    occasion.llrs = np.zeros(cces * nr_polar.CCE_LLRS, dtype=np.int32)
+    start = 0
+    notes = []
+    for code, llrs, entry, payload, note in hyps:
+        size_index = sizes.index(code.a)
+        occasion.candidates.append((code.level, start, 1 << size_index))
+        occasion.place(start, llrs)
+        if entry is None:
+            occasion.absent.append((code.level, start, size_index, rnti, payload))
+        else:
+            occasion.dcis.append((code.level, start, size_index, entry, payload))
+        notes.append(f"A={code.a} L={code.level}: {note}")
+        start += code.level
+    kinds = ", ".join(sorted(step_kinds(hyps[-1][0])))
+    return occasion, "; ".join(notes) + f"; pairs of the last code: {kinds}"
 
 
 def case_mask_empty_first(rng):
@@ -887,6 +986,7 @@ CASES = {
     "crc_flip": case_crc_flip,
     "last_bit_flip": case_last_bit_flip,
     "parity_flip": case_parity_flip,
+    "paired_steps": case_paired_steps,
     "mask_empty_first": case_mask_empty_first,
     "mask_empty_retry": case_mask_empty_retry,
     "short_list": case_short_list,

@@ -368,6 +368,10 @@ tb_flip_parity, tb2_flip_parity       eight hypotheses of one occasion, each pas
                                       that bit's parity. The design's records must show all eight bits
 tb_flip_parity_fits, _cut,            the deadline edge on the hypothesis of that occasion with the
 tb2_flip_parity_fits, _cut            most retries, at the generator's T = 8
+tb_paired_steps, tb2_paired_steps     leaves decided in a pair of steps: a first attempt that stops
+                                      on an empty RNTI mask at one, a retry that flips a paired CRC bit
+                                      after a parity stop there, and one that flips a paired payload bit
+                                      in a code whose schedule holds every kind of absorbed step
 tb_mask_empty_first                   the first attempt stops on an empty RNTI mask before the last bit
 tb_mask_empty_retry                   a retry stops on an empty RNTI mask before the last bit
 tb_search_mask_empty                  the same case found by the search

@@ -973,6 +973,7 @@ function automatic void expect_case(string kind);
     "crc_flip": seen = scoreboard.found_flip_crc;
     "last_bit_flip": seen = scoreboard.found_flip_last;
     "parity_flip": seen = $countones(scoreboard.found_flip_parity);
+    "paired_steps": seen = scoreboard.found_flip_paired;
     "mask_empty_first": seen = scoreboard.stop_mask - scoreboard.stop_mask_retry;
     "mask_empty_retry": seen = scoreboard.stop_mask_retry;
     "short_list": seen = scoreboard.failed_short_list;
@@ -995,12 +996,56 @@ task automatic test_flip();
   occ.set.retries = MaxRetries;
   plan.push_back(occ);
   if (kind == "parity_flip") expect_parity_flips(predict(plan[0]));
+  if (kind == "paired_steps") expect_paired_steps(predict(plan[0]));
   run_plan(plan, plan_records(plan));
   expect_case(kind);
   if (kind == "parity_flip" && !(&scoreboard.found_flip_parity)) begin
     fail($sformatf("CRC bits flipped in found records %b", scoreboard.found_flip_parity));
   end
+  if (kind == "paired_steps" && (scoreboard.found_flip_paired < 2 || scoreboard.stop_paired < 2)) begin
+    fail($sformatf(
+         "%0d found records flipped a paired bit and %0d attempts stopped at one",
+         scoreboard.found_flip_paired,
+         scoreboard.stop_paired
+         ));
+  end
 endtask
+
+// the model shows a first attempt that stops on an empty mask at a leaf decided in a pair, a retry
+// that flips a paired CRC bit after a parity stop there, and one that flips a paired payload bit
+function automatic void expect_paired_steps(ff_model_occasion m);
+  bit mask_stop;
+  bit crc_flip;
+  bit payload_flip;
+  mask_stop = 1'b0;
+  crc_flip = 1'b0;
+  payload_flip = 1'b0;
+  foreach (m.hyps[i]) begin
+    ff_model_hyp h;
+    ff_model_attempt first;
+    ff_model_attempt last;
+    int role;
+    h = m.hyps[i];
+    if (!h.valid) continue;
+    first = h.attempts[0];
+    last  = h.attempts[h.attempts.size()-1];
+    role  = h.code.role[first.stop_bit];
+    if (!first.pass && first.rnti_mask == '0 && h.code.paired[first.stop_bit] &&
+        role >= h.a + int'(CrcPlainBits))
+      mask_stop = 1'b1;
+    if (h.outcome != StatusFound || h.attempts.size() < 2 || !h.code.paired[last.flip_bit])
+      continue;
+    role = h.code.role[last.flip_bit];
+    if (role < h.a) payload_flip = 1'b1;
+    else if (role < h.a + int'(CrcPlainBits) && first.stop_bit == last.flip_bit) crc_flip = 1'b1;
+    $display("hyp %0d: A %0d L %0d, retry %0d flips paired bit %0d (role %0d) and passes", i, h.a,
+             h.level, last.retry, last.flip_bit, role);
+  end
+  if (!(mask_stop && crc_flip && payload_flip)) begin
+    $fatal(1, "paired steps: mask stop %0d, CRC flip %0d, payload flip %0d in the model",
+           mask_stop, crc_flip, payload_flip);
+  end
+endfunction
 
 // the model passes hypothesis i by a retry that flips the bit of CRC bit i, after a first attempt
 // that stopped at that bit

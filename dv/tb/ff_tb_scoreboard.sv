@@ -485,6 +485,7 @@ module ff_tb_scoreboard
   int unsigned stop_first_crc;
   int unsigned stop_mask;
   int unsigned stop_mask_retry;
+  int unsigned stop_paired;
 
   function automatic ff_model_hyp model_hyp(int unsigned occ_index, int unsigned hyp);
     if (occ_index >= started.size()) return null;
@@ -511,6 +512,7 @@ module ff_tb_scoreboard
     foreach (h.code.info_bits[k]) begin
       if (first_crc < 0 && h.code.role[h.code.info_bits[k]] >= h.a) first_crc = h.code.info_bits[k];
     end
+    if (h.code.paired[core.stop_bit]) stop_paired++;
     if (role >= h.a + int'(CrcPlainBits)) begin
       stop_mask++;
       if (core.retry != 0) stop_mask_retry++;
@@ -584,6 +586,7 @@ module ff_tb_scoreboard
   int unsigned found_flip_crc;
   int unsigned found_flip_last;
   bit [CrcPlainBits-1:0] found_flip_parity;
+  int unsigned found_flip_paired;
   int unsigned failed_short_list;
   int unsigned retries_cut;
 
@@ -600,6 +603,7 @@ module ff_tb_scoreboard
         found_flip_parity[h.code.role[r.flip_bit]-h.a] = 1'b1;
       end
       if (int'(r.flip_bit) == h.code.info_bits[h.code.info_bits.size()-1]) found_flip_last++;
+      if (h.code.paired[r.flip_bit]) found_flip_paired++;
     end
     if (r.status == StatusFailed && r.attempts < retries + 1) failed_short_list++;
     if (r.status == StatusRetriesCut) retries_cut++;

@@ -372,6 +372,8 @@ tb_paired_steps, tb2_paired_steps     leaves decided in a pair of steps: a first
                                       on an empty RNTI mask at one, a retry that flips a paired CRC bit
                                       after a parity stop there, and one that flips a paired payload bit
                                       in a code whose schedule holds every kind of absorbed step
+tb_paired_steps_fits, _cut,           the deadline edge on the retry of that occasion that flips a paired
+tb2_paired_steps_fits, _cut           bit, at the generator's T = 8
 tb_mask_empty_first                   the first attempt stops on an empty RNTI mask before the last bit
 tb_mask_empty_retry                   a retry stops on an empty RNTI mask before the last bit
 tb_search_mask_empty                  the same case found by the search

@@ -879,6 +879,8 @@ function automatic bit case_hit(string kind, ff_model_hyp h, int unsigned retrie
     "parity_flip":
     return h.outcome == StatusFound && h.attempts.size() > 1 && h.code.role[last.flip_bit] >= h.a &&
         h.code.role[last.flip_bit] < h.a + int'(CrcPlainBits);
+    "paired_steps":
+    return h.outcome == StatusFound && h.attempts.size() > 1 && h.code.paired[last.flip_bit];
     "mask_empty_first": return mask_stop(h, 0);
     "mask_empty_retry": begin
       for (int j = 1; j < h.attempts.size(); j++) if (mask_stop(h, j)) return 1'b1;
@@ -1111,6 +1113,8 @@ task automatic test_flip_deadline();
   run_plan(plan, plan_records(plan));
   if (slack >= 0) expect_case(kind);
   else if (scoreboard.retries_cut == cut_before) fail("the last retry was not cut");
+  if (slack >= 0 && kind == "paired_steps" && scoreboard.found_flip_paired == 0)
+    fail("the retry that flips a paired bit was not found");
   if (slack >= 0 && kind == "parity_flip" &&
       !scoreboard.found_flip_parity[h.code.role[pass.flip_bit]-h.a]) begin
     fail($sformatf("the flip of CRC bit %0d was not found", h.code.role[pass.flip_bit] - h.a));

@@ -27,6 +27,7 @@ package ff_model_pkg;
   localparam int ModelCycleMax = (1 << CycleWidth) - 1;
   localparam int ModelBankLlrs = NumCce * CceLlrs;
   localparam int ModelNever = 32'h7fff_ffff;
+  localparam int ModelPairStageMax = 5;
 
   int ff_model_retire_gap = 9;
 
@@ -120,9 +121,9 @@ package ff_model_pkg;
     return 1'b1;
   endfunction
 
-  // a pair node is neither the root, nor Rate-0, nor Rate-1
+  // a pair node is not the root, sits at stage 1 to 5 and is neither Rate-0 nor Rate-1
   function automatic bit ff_model_pair(ff_model_mask_t sched, int log_n, int stage, int node);
-    if (stage >= log_n) return 1'b0;
+    if (stage < 1 || stage > ModelPairStageMax || stage >= log_n) return 1'b0;
     return !ff_model_rate0(sched, stage, node) && !ff_model_rate1(sched, stage, node);
   endfunction
 

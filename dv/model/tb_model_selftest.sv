@@ -156,7 +156,8 @@ module tb_model_selftest;
         stack_phase[top]++;
         live = !ff_model_rate0(sched, s - 1, child);
         if (!live) continue;
-        pair_node = s < log_n && !ff_model_rate0(sched, s, j) && !ff_model_rate1(sched, s, j);
+        pair_node = s <= 5 && s < log_n && !ff_model_rate0(sched, s, j) &&
+            !ff_model_rate1(sched, s, j);
         paired = pair_node && first_out && !stack_paired[top];
         if (!paired) cycles += ((1 << (s - 1)) + 63) / 64;
         if (s - 1 == 0) begin
@@ -221,18 +222,18 @@ module tb_model_selftest;
             "step example: leaf %0d paired %0d and %0d", i, walk_paired[i], visit_paired[i]));
     end
 
-    // one live leaf at N = 512: the four cycles into stage 8 carry the two of stage 7, then stages
-    // 6, 4, 2 and 0 take one cycle each
+    // one live leaf at N = 512: stages 8, 7, 6 and 5 step alone in 4 + 2 + 1 + 1 cycles, then the
+    // steps into stages 4, 2 and 0 are absorbed, so the leaf is decided in a pair
     for (int leaf = 0; leaf < NMax; leaf += NMax - 1) begin
       sched = '1;
       sched[leaf] = 1'b0;
       ff_model_walk(LogNMax, sched, walk, walk_paired, walk_total);
       visit_steps(LogNMax, sched, visit, visit_paired, visit_total);
       check(
-          walk[leaf] == 8 && visit[leaf] == 8 && walk_total == 8 && !walk_paired[leaf] &&
-            !visit_paired[leaf],
+          walk[leaf] == 10 && visit[leaf] == 10 && walk_total == 10 && walk_paired[leaf] &&
+            visit_paired[leaf],
           $sformatf(
-          "N = 512 with only leaf %0d live: step cycle %0d and %0d, not 8",
+          "N = 512 with only leaf %0d live: step cycle %0d and %0d, not 10",
           leaf,
           walk[leaf],
           visit[leaf]

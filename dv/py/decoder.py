@@ -12,6 +12,7 @@ SHORTENED_FLOAT = 1.0e4
 SETUP_CYCLES = 2
 DRAIN_CYCLES = 2
 NUM_PE = 64
+PAIR_STAGE_MAX = 5
 
 
 def channel_llrs(code, e_llr, fixed):
@@ -248,7 +249,7 @@ def schedule_steps(schedule, pairs=True):
     def visit(stage, index, absorbed):
         if stage == 0:
             return
-        pair_node = pairs and stage < log_n and not rate1[stage][index]
+        pair_node = pairs and stage <= PAIR_STAGE_MAX and stage < log_n and not rate1[stage][index]
         children = [(stage - 1, 2 * index + side) for side in (0, 1)]
         live = [child for child in children if not rate0[child[0]][child[1]]]
         for position, (child_stage, child_index) in enumerate(live):

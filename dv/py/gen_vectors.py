@@ -41,8 +41,7 @@ PARITY_WEAK = (-8.0, 2.0)
 PARITY_SPREAD = 6.0
 PAIRED_SIZES = (24, 40, 64, 140)
 PAIRED_LEVELS = (1, 2, 4, 8)
-PAIRED_HIGH_STAGE = 6
-PAIRED_KINDS = ("leaf", "stage 6", "stage 7", "live sibling", "g", "Rate-1")
+PAIRED_KINDS = ("leaf", "live sibling", "g", "Rate-1")
 MASK_CODES = ((12, 2), (40, 4), (64, 8), (100, 16), (140, 8))
 MASK_FIRST_RETRIES = 2
 SHORT_LIST_A = 12
@@ -655,8 +654,6 @@ def step_kinds(code):
             continue
         if step["stage"] == 0:
             kinds.add("leaf")
-        if step["stage"] >= PAIRED_HIGH_STAGE:
-            kinds.add(f"stage {step['stage']}")
         if step["live_children"] == 2:
             kinds.add("live sibling")
         if step["index"] % 2:

@@ -203,22 +203,24 @@ class TimingTest(unittest.TestCase):
         mask[127] = False
         self.assertEqual(decoder.schedule_cycles(mask, pairs=False)[127], 7)
         self.assertEqual(decoder.schedule_cycles(mask, pairs=True)[127], 4)
-        # the node of 126 and 127 is Rate-1, so the step into it is the one absorbed
+        # the node of 126 and 127 is Rate-1, so both leaves take cycles of their own
         mask[126] = False
         cycles = decoder.schedule_cycles(mask, pairs=True)
-        self.assertEqual((cycles[126], cycles[127]), (4, 5))
-        # at N = 512 the four cycles into stage 8 carry the two of stage 7
+        self.assertEqual((cycles[126], cycles[127]), (5, 6))
+        # at N = 512 nothing above stage 5 pairs, and the leaf ends a pair
         for leaf in (0, 511):
             mask = np.ones(512, dtype=bool)
             mask[leaf] = False
             self.assertEqual(decoder.schedule_cycles(mask, pairs=False)[leaf], 4 + 2 + 7)
-            self.assertEqual(decoder.schedule_cycles(mask, pairs=True)[leaf], 8)
+            self.assertEqual(decoder.schedule_cycles(mask, pairs=True)[leaf], 4 + 2 + 1 + 1 + 2)
+            self.assertTrue(decoder.paired_leaves(mask)[leaf])
 
     def test_pairs_of_a_stage_3_node(self):
         mask = np.ones(16, dtype=bool)
         mask[[3, 5, 6, 7]] = False
         cycles = decoder.schedule_cycles(mask, pairs=True)
         self.assertEqual(cycles[[3, 5, 6, 7]].tolist(), [2, 4, 6, 7])
+        self.assertEqual(np.flatnonzero(decoder.paired_leaves(mask)).tolist(), [3])
 
     def test_full_length_is_last_step(self):
         for code in valid_codes():

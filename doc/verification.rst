@@ -32,7 +32,7 @@ API is described in Reference model API, beside the package.
 
 Its own tests are ``tb_model_selftest`` and ``tb_model_stats``. The first checks the tables, codes,
 step walk (against a literal visit of the tree, the example of section Steps of the interface
-specification and paired steps at N = 512), rate recovery and noiseless decoding through an encoder
+specification and a single live leaf at N = 512), rate recovery and noiseless decoding through an encoder
 written in the test, then flips,
 retries, short flip lists, alternation on one and two cores, the order of record writes, aborts in
 every phase and with a full reorder buffer, the duplicate check and the intake. The second measures
@@ -182,7 +182,7 @@ model_selftest_s1, _s2                the model's tables, codes, step walk, rate
 model_stats                           on the model, the mean attempt length over L_full on noise for
                                       A = 40, 64 at L = 2, 8, the time of a 64-hypothesis N = 512
                                       occasion on one and two cores, and its largest attempt latency at
-                                      T = 0 and 8. Its noise is uniform LLRs, not AWGN
+                                      T = 0 and 8. Marked xfail, and its noise is uniform LLRs, not AWGN
 py_model_trace_s1, _s2                the Python decoder against the model at T = 8, item by item, over
                                       about 670 attempts a seed
 ====================================  ==================================================================
@@ -563,7 +563,8 @@ Every top-level abort test aborts noise occasions, so no passing verdict meets a
 ``hyp_sched_abort`` covers that case in the unit test of the scheduler. A test that draws its own T
 (``+RANDOM_T``) drops the generator's outcome of its vector occasions and compares them with the
 reference model alone. The measurement tests use L = 8 only, and ``model_stats`` measures the same
-latency on the model for a mix of L = 4, 8 and 16.
+latency on the model for a mix of L = 4, 8 and 16. Because ``model_stats`` is marked xfail for its
+noise ratio, a miss of its other figures would also count only as an expected failure.
 
 Running
 -------

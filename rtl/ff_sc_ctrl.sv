@@ -22,6 +22,7 @@ module ff_sc_ctrl
 );
 
   localparam int unsigned ChunkWidth = $clog2(NMax / 2 / NumPe);
+  localparam int unsigned MergeTop = 5;
   localparam int unsigned ChunkStage = $clog2(NumPe);
 
   typedef logic [BitIdxWidth-1:0] pos_t;
@@ -141,7 +142,7 @@ module ff_sc_ctrl
   assign done = at_leaf && (climb == '0);
 
   // the step out of each stage, worked out for every stage at once; it pairs with the first step
-  // out of the node it lands in unless that node is rate-1
+  // out of the node it lands in when that node is at stage 5 or below and not rate-1
   logic [LogNMax:1] go_right;
   logic [LogNMax:1] merge;
   logic [LogNMax:1] merge_right;
@@ -164,7 +165,7 @@ module ff_sc_ctrl
         left_dead   = go_right[s] ? quad[s-2][2] : quad[s-2][0];
         land_full   = go_right[s] ? full[s-1][1] : full[s-1][0];
       end
-      merge[s] = !land_full;
+      merge[s] = (s <= MergeTop + 1) && !land_full;
       merge_right[s] = left_dead;
       land_pos[s] = base | (go_right[s] ? pos_t'(1 << (s - 1)) : '0);
       land_stage[s] = '0;
@@ -264,8 +265,8 @@ module ff_sc_ctrl
   a_live_target :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       issue && !at_leaf && stage_q[1] |-> !(pair[0] && pair[1]));
-  a_merge_above_leaf :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) issue && next_merge_o |-> !next_src_o[1]);
+  a_merge_short :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue && next_merge_o |-> last_chunk == '0);
   a_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !run_q);
 `endif

@@ -29,7 +29,8 @@ module ff_sc_dp
   localparam int unsigned MergeTop = 5;
   localparam int unsigned MergeWidth = 1 << (MergeTop - 1);
   localparam int unsigned MergeFirst = 1 << MergeTop;
-  localparam int unsigned PairWidth = NumPe / 2;
+  localparam int unsigned SecondFirst = MergeFirst;
+  localparam int unsigned SecondLast = MergeFirst + MergeWidth - 1;
   localparam int unsigned AlphaEntries = NMax - 2;
   localparam int unsigned SubBlocks = 32;
 
@@ -40,20 +41,6 @@ module ff_sc_dp
 
   function automatic int unsigned beta_offset(input int unsigned stage);
     return (1 << (stage - 1)) - 1;
-  endfunction
-
-  // index written by element p in chunk c of a step writing count llrs; past one chunk the low
-  // and high halves of the elements take matching quarters, so a chunk holds whole pairs for the
-  // second operation
-  function automatic int unsigned element_index(input int unsigned p, input int unsigned c,
-                                                input int unsigned count);
-    if (count <= NumPe) begin
-      return p;
-    end
-    if (p < PairWidth) begin
-      return c * PairWidth + p;
-    end
-    return count / 2 + c * PairWidth + p - PairWidth;
   endfunction
 
   // rate-matching index n of codeword bit m, the inverse of the sub-block interleaver
@@ -81,12 +68,9 @@ module ff_sc_dp
   logic [BitIdxWidth-1:0] step_leaf_index_q;
   logic [LogNMax-1:1][NumChunks-1:0] read_stage_q;
   logic [LogNMax:1][NumChunks-1:0] read_beta_q;
-  logic [MergeTop+1:2] read_merge_q;
   logic [MergeTop:1] read_second_q;
   logic [LogNMax-1:1][NumChunks-1:0] write_first_q;
   logic [MergeTop-1:1] write_second_q;
-  logic [MergeTop:2] write_merge_q;
-  logic [LogNMax-2:MergeTop][NumChunks-1:0] write_pair_q;
   logic [NumChunks-1:0] next_chunk;
 
   always_comb begin
@@ -105,12 +89,9 @@ module ff_sc_dp
       step_leaf_index_q <= '0;
       read_stage_q <= '0;
       read_beta_q <= '0;
-      read_merge_q <= '0;
       read_second_q <= '0;
       write_first_q <= '0;
       write_second_q <= '0;
-      write_merge_q <= '0;
-      write_pair_q <= '0;
     end else begin
       step_valid_q <= next_valid_i;
       step_leaf_q <= next_valid_i && next_leaf_i;
@@ -128,28 +109,16 @@ module ff_sc_dp
           read_beta_q[s][c] <= !next_beta_zero_i && next_src_i[s] && next_chunk[c];
         end
       end
-      for (int unsigned s = 2; s <= MergeTop + 1; s++) begin
-        read_merge_q[s] <= next_merge_i && next_src_i[s];
-      end
       for (int unsigned x = 1; x <= MergeTop; x++) begin
         read_second_q[x] <= next_src_i[x+1];
       end
       for (int unsigned x = 1; x < LogNMax; x++) begin
         for (int unsigned c = 0; c < NumChunks; c++) begin
-          write_first_q[x][c] <= next_valid_i && next_src_i[x+1] && next_chunk[c] &&
-              (!next_merge_i || x > MergeTop);
+          write_first_q[x][c] <= next_valid_i && next_src_i[x+1] && next_chunk[c];
         end
       end
       for (int unsigned x = 1; x < MergeTop; x++) begin
         write_second_q[x] <= next_valid_i && next_src_i[x+2] && next_merge_i;
-      end
-      for (int unsigned x = 2; x <= MergeTop; x++) begin
-        write_merge_q[x] <= next_valid_i && next_src_i[x+1] && next_merge_i;
-      end
-      for (int unsigned x = MergeTop; x <= LogNMax - 2; x++) begin
-        for (int unsigned c = 0; c < NumChunks; c++) begin
-          write_pair_q[x][c] <= next_valid_i && next_src_i[x+2] && next_merge_i && next_chunk[c];
-        end
       end
     end
   end
@@ -171,10 +140,10 @@ module ff_sc_dp
       for (int unsigned n = LogNMin; n <= LogNMax; n++) begin
         for (int unsigned c = 0; c < (1 << (n - 1)) / NumPe; c++) begin
           a |= {LlrWidth{next_root_i && log_n_onehot_i[n] && next_chunk[c]}} & chan[chan_index(
-              element_index(p, c, 1<<(n-1)), n
+              c*NumPe+p, n
           )];
           b |= {LlrWidth{next_root_i && log_n_onehot_i[n] && next_chunk[c]}} & chan[chan_index(
-              (1<<(n-1))+element_index(p, c, 1<<(n-1)), n
+              (1<<(n-1))+c*NumPe+p, n
           )];
         end
       end
@@ -198,10 +167,10 @@ module ff_sc_dp
       for (int unsigned s = 1; s < LogNMax; s++) begin
         if (s > ChunkStage) begin
           for (int unsigned c = 0; c < (1 << (s - 1)) / NumPe; c++) begin
-            int unsigned index;
-            index = alpha_offset(s) + element_index(p, c, 1 << (s - 1));
-            first_a[p] |= {LlrWidth{read_stage_q[s][c]}} & alpha_q[index];
-            first_b[p] |= {LlrWidth{read_stage_q[s][c]}} & alpha_q[index+(1<<(s-1))];
+            first_a[p] |= {LlrWidth{read_stage_q[s][c]}} & alpha_q[alpha_offset(s)+c*NumPe+p];
+            first_b[p] |= {LlrWidth{read_stage_q[s][c]}} & alpha_q[alpha_offset(
+                s
+            )+(1<<(s-1))+c*NumPe+p];
           end
         end else if (p < (1 << (s - 1))) begin
           first_a[p] |= {LlrWidth{read_stage_q[s][0]}} & alpha_q[alpha_offset(s)+p];
@@ -212,8 +181,7 @@ module ff_sc_dp
       for (int unsigned s = 1; s <= LogNMax; s++) begin
         if (s > ChunkStage) begin
           for (int unsigned c = 0; c < (1 << (s - 1)) / NumPe; c++) begin
-            first_beta[p] |= read_beta_q[s][c] &&
-                beta_i[beta_offset(s)+element_index(p, c, 1<<(s-1))];
+            first_beta[p] |= read_beta_q[s][c] && beta_i[beta_offset(s)+c*NumPe+p];
           end
         end else if (p < (1 << (s - 1))) begin
           first_beta[p] |= read_beta_q[s][0] && beta_i[beta_offset(s)+p];
@@ -222,84 +190,61 @@ module ff_sc_dp
     end
   end
 
-  // elements of the first operation
+  // outputs of elements 0 to 31, which feed the second operation of a pair on elements 32 to 47
+  llr_t [MergeFirst-1:0] low_out;
   llr_t [NumPe-1:0] pe_out;
-
-  for (genvar p = 0; p < NumPe; p++) begin : g_pe
-    ff_sc_pe u_pe (
-        .g_i   (step_g_q),
-        .beta_i(first_beta[p]),
-        .a_i   (first_a[p]),
-        .b_i   (first_b[p]),
-        .llr_o (pe_out[p])
-    );
-  end
-
-  // merged steps read stages 2 to 6 only and get elements of their own, so that the reads of
-  // the large stages never sit in front of a second operation
-  llr_t [MergeFirst-1:0] merge_a;
-  llr_t [MergeFirst-1:0] merge_b;
-  llr_t [MergeFirst-1:0] merge_out;
-
-  always_comb begin
-    for (int unsigned p = 0; p < MergeFirst; p++) begin
-      merge_a[p] = '0;
-      merge_b[p] = '0;
-      for (int unsigned s = 2; s <= MergeTop + 1; s++) begin
-        if (p < (1 << (s - 1))) begin
-          merge_a[p] |= {LlrWidth{read_merge_q[s]}} & alpha_q[alpha_offset(s)+p];
-          merge_b[p] |= {LlrWidth{read_merge_q[s]}} & alpha_q[alpha_offset(s)+(1<<(s-1))+p];
-        end
-      end
-    end
-  end
-
-  for (genvar p = 0; p < MergeFirst; p++) begin : g_merge_pe
-    ff_sc_pe u_pe (
-        .g_i   (step_g_q),
-        .beta_i(first_beta[p]),
-        .a_i   (merge_a[p]),
-        .b_i   (merge_b[p]),
-        .llr_o (merge_out[p])
-    );
-  end
-
-  // second operation of a merged step, on 16 elements
   llr_t [MergeWidth-1:0] second_b;
-  llr_t [MergeWidth-1:0] second_out;
 
   always_comb begin
     for (int unsigned i = 0; i < MergeWidth; i++) begin
       second_b[i] = '0;
       for (int unsigned x = 1; x <= MergeTop; x++) begin
         if (i < (1 << (x - 1))) begin
-          second_b[i] |= {LlrWidth{read_second_q[x]}} & merge_out[i+(1<<(x-1))];
+          second_b[i] |= {LlrWidth{read_second_q[x]}} & low_out[i+(1<<(x-1))];
         end
       end
     end
   end
 
-  for (genvar i = 0; i < MergeWidth; i++) begin : g_second_pe
-    ff_sc_pe u_pe (
-        .g_i   (step_merge_g_q),
-        .beta_i(1'b0),
-        .a_i   (merge_out[i]),
-        .b_i   (second_b[i]),
-        .llr_o (second_out[i])
-    );
-  end
+  // elements
+  for (genvar p = 0; p < NumPe; p++) begin : g_pe
+    if (p < SecondFirst) begin : g_low
+      ff_sc_pe u_pe (
+          .g_i   (step_g_q),
+          .beta_i(first_beta[p]),
+          .a_i   (first_a[p]),
+          .b_i   (first_b[p]),
+          .llr_o (low_out[p])
+      );
 
-  // second operation of a pair out of stages 7 to 9, on the main elements' outputs
-  llr_t [PairWidth-1:0] pair_out;
+      assign pe_out[p] = low_out[p];
+    end else if (p <= SecondLast) begin : g_second
+      logic g;
+      logic beta;
+      llr_t a;
+      llr_t b;
 
-  for (genvar q = 0; q < PairWidth; q++) begin : g_pair_pe
-    ff_sc_pe u_pe (
-        .g_i   (step_merge_g_q),
-        .beta_i(1'b0),
-        .a_i   (pe_out[q]),
-        .b_i   (pe_out[q+PairWidth]),
-        .llr_o (pair_out[q])
-    );
+      assign g    = step_merge_q ? step_merge_g_q : step_g_q;
+      assign beta = !step_merge_q && first_beta[p];
+      assign a    = step_merge_q ? low_out[p-SecondFirst] : first_a[p];
+      assign b    = step_merge_q ? second_b[p-SecondFirst] : first_b[p];
+
+      ff_sc_pe u_pe (
+          .g_i   (g),
+          .beta_i(beta),
+          .a_i   (a),
+          .b_i   (b),
+          .llr_o (pe_out[p])
+      );
+    end else begin : g_high
+      ff_sc_pe u_pe (
+          .g_i   (step_g_q),
+          .beta_i(first_beta[p]),
+          .a_i   (first_a[p]),
+          .b_i   (first_b[p]),
+          .llr_o (pe_out[p])
+      );
+    end
   end
 
   // stage memory writes
@@ -309,7 +254,7 @@ module ff_sc_dp
         for (int unsigned c = 0; c < (1 << x) / NumPe; c++) begin
           if (write_first_q[x][c]) begin
             for (int unsigned p = 0; p < NumPe; p++) begin
-              alpha_q[alpha_offset(x)+element_index(p, c, 1<<x)] <= pe_out[p];
+              alpha_q[alpha_offset(x)+c*NumPe+p] <= pe_out[p];
             end
           end
         end
@@ -319,26 +264,10 @@ module ff_sc_dp
         end
       end
     end
-    for (int unsigned x = 2; x <= MergeTop; x++) begin
-      if (write_merge_q[x]) begin
-        for (int unsigned i = 0; i < (1 << x); i++) begin
-          alpha_q[alpha_offset(x)+i] <= merge_out[i];
-        end
-      end
-    end
     for (int unsigned x = 1; x < MergeTop; x++) begin
       if (write_second_q[x]) begin
         for (int unsigned i = 0; i < (1 << x); i++) begin
-          alpha_q[alpha_offset(x)+i] <= second_out[i];
-        end
-      end
-    end
-    for (int unsigned x = MergeTop; x <= LogNMax - 2; x++) begin
-      for (int unsigned c = 0; c < (1 << x) / PairWidth; c++) begin
-        if (write_pair_q[x][c]) begin
-          for (int unsigned q = 0; q < PairWidth; q++) begin
-            alpha_q[alpha_offset(x)+c*PairWidth+q] <= pair_out[q];
-          end
+          alpha_q[alpha_offset(x)+i] <= pe_out[SecondFirst+i];
         end
       end
     end
@@ -347,7 +276,7 @@ module ff_sc_dp
   // leaf
   assign leaf_valid_o = step_leaf_q;
   assign leaf_index_o = step_leaf_index_q;
-  assign leaf_llr_o   = step_merge_q ? second_out[0] : pe_out[0];
+  assign leaf_llr_o   = step_merge_q ? pe_out[SecondFirst] : pe_out[0];
 
 `ifndef SYNTHESIS
   a_one_source :
@@ -356,15 +285,14 @@ module ff_sc_dp
   assert property (@(posedge clk_i) disable iff (!rst_ni) next_valid_i && next_root_i |-> $onehot(
       log_n_onehot_i
   ));
-  a_merge_above_leaf :
+  a_merge_low :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      next_valid_i && next_merge_i |-> !next_src_i[1]);
+      next_valid_i && next_merge_i |-> !next_src_i[1] && next_src_i[LogNMax:MergeTop+2] == '0);
   a_leaf_llr :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       leaf_valid_o |-> leaf_llr_o != llr_t'(8'h80));
-  a_pair_leaf :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      step_leaf_q && step_merge_q |-> read_second_q[1]);
+  a_merge_not_root :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) next_valid_i && next_merge_i |-> !next_root_i);
   a_leaf_in_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni) step_leaf_q |-> step_valid_q);
 `endif

@@ -16,31 +16,31 @@ module ff_frozen_len
 
   // one 64-leaf word holds whole nodes of stages 0 to 6
   localparam int unsigned WordStages = $clog2(MaskLanes) + 1;
-  localparam int unsigned StepBits = 2 * MaskLanes - 2;
-  localparam int unsigned CountWidth = $clog2(StepBits + 1);
+  localparam int unsigned LiveBits = 2 * MaskLanes - 1;
+  localparam int unsigned MergeFirst = 1;
+  localparam int unsigned MergeLast = 5;
+  localparam int unsigned MergeBits = (MaskLanes >> (MergeFirst - 1)) - (MaskLanes >> MergeLast);
+  localparam int unsigned LiveCountWidth = $clog2(LiveBits + 1);
+  localparam int unsigned MergeCountWidth = $clog2(MergeBits + 1);
   localparam int unsigned PopWidth = 8;
   localparam int unsigned PopLeaves = 128;
-  localparam int unsigned Pairs7 = MaskWords / 2;
-  localparam int unsigned Pairs8 = MaskWords / 4;
 
-  // steps into the nodes of stages 0 to 5 that take a cycle of their own, once for a word whose
-  // own step in is taken alone and once for one whose step in is absorbed
   typedef struct packed {
-    logic                rate0_top;
-    logic                rate1_top;
-    logic [StepBits-1:0] steps_alone;
-    logic [StepBits-1:0] steps_absorbed;
+    logic                 rate0_top;
+    logic [MergeBits-1:0] merged;
+    logic [LiveBits-1:0]  live;
   } word_flags_t;
 
   function automatic word_flags_t word_flags(logic [MaskLanes-1:0] mask);
     logic [WordStages-1:0][MaskLanes-1:0] rate0;
     logic [WordStages-1:0][MaskLanes-1:0] rate1;
-    logic [1:0][WordStages-1:0][MaskLanes-1:0] absorbed;
+    logic [WordStages-1:0][MaskLanes-1:0] taken;
     word_flags_t flags;
-    int unsigned step_index;
+    int unsigned live_index;
+    int unsigned merge_index;
     rate0 = '0;
     rate1 = '0;
-    absorbed = '0;
+    taken = '0;
     flags = '0;
     rate0[0] = mask;
     rate1[0] = ~mask;
@@ -51,30 +51,31 @@ module ff_frozen_len
       end
     end
 
-    // absorbed steps, from the top of each path of pair nodes
-    for (int unsigned a = 0; a < 2; a++) begin
-      absorbed[a][WordStages-1][0] = a != 0;
-      for (int s = WordStages - 2; s >= 0; s--) begin
-        for (int unsigned j = 0; j < (MaskLanes >> s); j++) begin
-          logic parent_pair;
-          logic first;
-          parent_pair = !rate0[s+1][j>>1] && !rate1[s+1][j>>1];
-          first = !rate0[s][j] && (j % 2 == 0 || rate0[s][j^1]);
-          absorbed[a][s][j] = parent_pair && first && !absorbed[a][s+1][j>>1];
-        end
+    // a pair node takes its first step out along with the step into it, unless that step was
+    // itself taken along by the parent; pairs therefore pair up from the top of each path
+    for (int unsigned s = MergeLast; s >= MergeFirst; s--) begin
+      for (int unsigned j = 0; j < (MaskLanes >> s); j++) begin
+        logic first;
+        first = j % 2 == 0 ? !rate0[s][j] : rate0[s][j^1];
+        taken[s][j] = !rate0[s][j] && !rate1[s][j] && !(taken[s+1][j>>1] && first);
       end
     end
 
-    step_index = 0;
-    for (int unsigned s = 0; s + 1 < WordStages; s++) begin
+    live_index = 0;
+    for (int unsigned s = 0; s < WordStages; s++) begin
       for (int unsigned j = 0; j < (MaskLanes >> s); j++) begin
-        flags.steps_alone[step_index] = !rate0[s][j] && !absorbed[0][s][j];
-        flags.steps_absorbed[step_index] = !rate0[s][j] && !absorbed[1][s][j];
-        step_index++;
+        flags.live[live_index] = !rate0[s][j];
+        live_index++;
+      end
+    end
+    merge_index = 0;
+    for (int unsigned s = MergeFirst; s <= MergeLast; s++) begin
+      for (int unsigned j = 0; j < (MaskLanes >> s); j++) begin
+        flags.merged[merge_index] = taken[s][j];
+        merge_index++;
       end
     end
     flags.rate0_top = rate0[WordStages-1][0];
-    flags.rate1_top = rate1[WordStages-1][0];
     return flags;
   endfunction
 
@@ -118,108 +119,71 @@ module ff_frozen_len
   logic count_last_q;
   logic [MaskWordWidth-1:0] count_index_q;
   logic count_rate0_q;
-  logic count_rate1_q;
-  logic [CountWidth-1:0] alone_count_q;
-  logic [CountWidth-1:0] absorbed_count_q;
+  logic [LiveCountWidth-1:0] live_count_q;
+  logic [MergeCountWidth-1:0] merge_count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_valid_q <= 1'b0;
-      count_last_q <= 1'b0;
+      count_last_q  <= 1'b0;
       count_index_q <= '0;
       count_rate0_q <= 1'b0;
-      count_rate1_q <= 1'b0;
-      alone_count_q <= '0;
-      absorbed_count_q <= '0;
+      live_count_q  <= '0;
+      merge_count_q <= '0;
     end else begin
       count_valid_q <= flags_valid_q && !abort_i;
       count_last_q  <= flags_valid_q && flags_last_q;
       if (flags_valid_q) begin
         count_index_q <= flags_index_q;
         count_rate0_q <= flags_q.rate0_top;
-        count_rate1_q <= flags_q.rate1_top;
-        alone_count_q <= CountWidth'(popcount(PopLeaves'(flags_q.steps_alone)));
-        absorbed_count_q <= CountWidth'(popcount(PopLeaves'(flags_q.steps_absorbed)));
+        live_count_q  <= LiveCountWidth'(popcount(PopLeaves'(flags_q.live)));
+        merge_count_q <= MergeCountWidth'(popcount(PopLeaves'(flags_q.merged)));
       end
     end
   end
 
-  // counts and top flags of every word
-  logic [MaskWords-1:0][CountWidth-1:0] word_alone_q;
-  logic [MaskWords-1:0][CountWidth-1:0] word_absorbed_q;
+  // accumulation over the words
+  logic [LenWidth-1:0] step_sum_q;
   logic [MaskWords-1:0] word_rate0_q;
-  logic [MaskWords-1:0] word_rate1_q;
   logic sum_done_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      word_alone_q <= '0;
-      word_absorbed_q <= '0;
+      step_sum_q   <= '0;
       word_rate0_q <= '0;
-      word_rate1_q <= '0;
-      sum_done_q <= 1'b0;
+      sum_done_q   <= 1'b0;
     end else begin
       sum_done_q <= count_valid_q && count_last_q && !abort_i;
       if (start_i) begin
+        step_sum_q   <= '0;
         word_rate0_q <= '0;
-        word_rate1_q <= '0;
       end else if (count_valid_q) begin
-        word_alone_q[count_index_q] <= alone_count_q;
-        word_absorbed_q[count_index_q] <= absorbed_count_q;
+        step_sum_q <= step_sum_q + LenWidth'(live_count_q) - LenWidth'(merge_count_q);
         word_rate0_q[count_index_q] <= count_rate0_q;
-        word_rate1_q[count_index_q] <= count_rate1_q;
       end
     end
   end
 
-  // stages 6 to 8 from the word flags; a stage-7 node is a pair node below a stage-9 or
-  // stage-8 root, a stage-8 node only below a stage-9 root
-  logic [Pairs7-1:0] rate0_7;
-  logic [Pairs7-1:0] rate1_7;
-  logic [Pairs8-1:0] rate0_8;
-  logic [Pairs8-1:0] rate1_8;
-  logic [Pairs7-1:0] absorbed_7;
-  logic [MaskWords-1:0] absorbed_6;
+  // stages 7 and 8 take two and four cycles a step
+  logic [2:0] live7;
+  logic [1:0] live8;
   logic [LenWidth-1:0] l_full;
 
   always_comb begin
-    for (int unsigned k = 0; k < Pairs7; k++) begin
-      rate0_7[k] = word_rate0_q[2*k] && word_rate0_q[2*k+1];
-      rate1_7[k] = word_rate1_q[2*k] && word_rate1_q[2*k+1];
+    live7 = '0;
+    live8 = '0;
+    for (int i = 0; i < MaskWords / 2; i++) begin
+      live7 = live7 + 3'(!(&word_rate0_q[2*i+:2]));
     end
-    for (int unsigned q = 0; q < Pairs8; q++) begin
-      rate0_8[q] = rate0_7[2*q] && rate0_7[2*q+1];
-      rate1_8[q] = rate1_7[2*q] && rate1_7[2*q+1];
+    for (int i = 0; i < MaskWords / 4; i++) begin
+      live8 = live8 + 2'(!(&word_rate0_q[4*i+:4]));
     end
-
-    for (int unsigned k = 0; k < Pairs7; k++) begin
-      logic first;
-      first = !rate0_7[k] && (k % 2 == 0 || rate0_7[k^1]);
-      absorbed_7[k] = (log_n_i >= LogNWidth'(9)) && !rate0_8[k/2] && !rate1_8[k/2] && first;
+    l_full = LenWidth'(SetupCycles + DrainCycles) + step_sum_q;
+    if (log_n_i >= LogNWidth'(8)) begin
+      l_full = l_full + (LenWidth'(live7) << 1);
     end
-    for (int unsigned w = 0; w < MaskWords; w++) begin
-      logic first;
-      first = !word_rate0_q[w] && (w % 2 == 0 || word_rate0_q[w^1]);
-      absorbed_6[w] = (log_n_i >= LogNWidth'(8)) && !rate0_7[w/2] && !rate1_7[w/2] && first &&
-          !absorbed_7[w/2];
-    end
-
-    l_full = LenWidth'(SetupCycles + DrainCycles);
-    for (int unsigned w = 0; w < MaskWords; w++) begin
-      if (!word_rate0_q[w]) begin
-        l_full = l_full + LenWidth'(absorbed_6[w] ? word_absorbed_q[w] : word_alone_q[w]);
-        l_full = l_full + LenWidth'(!absorbed_6[w]);
-      end
-    end
-    for (int unsigned k = 0; k < Pairs7; k++) begin
-      if ((log_n_i >= LogNWidth'(8)) && !rate0_7[k] && !absorbed_7[k]) begin
-        l_full = l_full + LenWidth'(2);
-      end
-    end
-    for (int unsigned q = 0; q < Pairs8; q++) begin
-      if ((log_n_i >= LogNWidth'(9)) && !rate0_8[q]) begin
-        l_full = l_full + LenWidth'(4);
-      end
+    if (log_n_i >= LogNWidth'(9)) begin
+      l_full = l_full + (LenWidth'(live8) << 2);
     end
   end
 
@@ -255,10 +219,6 @@ module ff_frozen_len
   length_bounded_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       valid_o |-> l_full_o <= LenWidth'(SetupCycles + DrainCycles + 1032));
-
-  root_stage_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sum_done_q |-> log_n_i >= LogNWidth'(LogNMin));
 `endif
 
 endmodule

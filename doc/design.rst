@@ -296,16 +296,14 @@ repetition), which gives the schedule mask of the interface specification, secti
 ``ff_frozen_roles`` filters the DCI interleaver for K, eight entries a cycle over 21 chunks, and packs
 the roles eight to a 64-bit word. ``ff_frozen_mask`` then emits eight schedule words and eight frozen
 words, one a cycle, from a per-lane table of rank and inverse sub-block index (``MaskRom`` in
-``ff_frozen_pkg``). ``ff_frozen_len`` counts, per schedule word, the steps into nodes of stages 0 to 5
-that are not absorbed, once for a word whose own step in is absorbed and once for a word whose step
-in is not. After the last word it works out from the Rate-0 and Rate-1 flags of the words and of their
-stage-7 and stage-8 parents which steps into stages 6 to 8 are absorbed, adds one, two or four cycles
-for each of the others, picks each word's count, and gives L_full. The parameter word goes last. An assertion bounds done to 71 cycles after the request, inside
+``ff_frozen_pkg``). ``ff_frozen_len`` counts, per schedule word, the live nodes of stages 0 to 6 and
+the pair nodes whose first step out is absorbed, adds two cycles per live stage-7 node and four per
+live stage-8 node, and gives L_full. The parameter word goes last. An assertion bounds done to 71 cycles after the request, inside
 the shortest prep of 72 cycles.
 
-Storage is pipeline registers only (1,560 flops over the five modules). The widest logic is the
-16-lane prefix count of the scan and the two 126-bit population counts of the length unit, each in its
-own stage.
+Storage is pipeline registers only (1,385 flops over the five modules). The widest logic is the
+16-lane prefix count of the scan and the 127-bit population count of the length unit, each in its own
+stage.
 
 Prep units at an abort
 ----------------------
@@ -358,20 +356,18 @@ Each cycle it works out the step out of every stage at once from the four grandc
 two Rate-1 flags around the position, picks the source stage (the current one, or after a leaf the
 first ancestor with a live right child), and applies the pair rule of the interface specification,
 section Steps. A step issued by the controller is never absorbed itself, so it pairs exactly when the
-node it lands in is not Rate-1, and the pair then lands in that node's first live child. The result is
+node it lands in is at stage 5 or below and not Rate-1, and the pair then lands in that node's first
+live child. The result is
 registered by the datapath, so the controller's lookahead never sits in the step loop.
 
 ``ff_sc_dp`` holds the stage memory ``alpha`` for stages 1 to 8 (510 LLRs, 4,080 flops) and the root
 operands, which are read from the channel set a cycle ahead into two 64-LLR registers. Its step
 controls (one-hot stage and chunk selects for reads and writes) are decoded a cycle ahead. In a step
-cycle the 64 main ``ff_sc_pe`` elements compute f or g on up to 64 pairs. A pair out of stages 2 to 6
-runs its first operation on 32 elements of its own, which read only stages 2 to 6, and its second on 16
-more. A pair out of stages 7 to 9 runs its first operation on the main elements and its second on a
-further 32, so the core has 144 elements. Both operations of a pair write the stage memory, since a
-later g step out of the middle node reads its LLRs. A step wider than 64 LLRs gives element p of chunk
-c the index ``32 c + p`` for p < 32 and ``W/2 + 32 c + p - 32`` otherwise (W LLRs written), so that
-every chunk holds whole operand pairs for the second operation. ``ff_sc_pe`` forms f by sign compares
-on the sum and the difference and g as both saturated sums with the partial sum selecting last.
+cycle the 64 ``ff_sc_pe`` elements compute f or g on up to 64 pairs. In a paired cycle elements 0 to 31
+take the first operation and elements 32 to 47 a second one on their outputs, selected at their
+inputs. Both results are written to the stage memory, since a later g step out of the middle node
+reads its LLRs. ``ff_sc_pe`` forms f by sign compares on the sum and the difference and g as both
+saturated sums with the partial sum selecting last.
 
 ``ff_psum`` keeps the left-child partial sums of every stage (511 bits). The decided bit, with the
 flip injected when its index equals the selected flip index, waits one cycle in a pending register and
@@ -387,43 +383,44 @@ parallel compares and a shift.
 
 Two paths set the core's timing. The step loop runs from the stage memory through the read select,
 one PE (two 9-bit adders, saturation and the late select) and, in a paired cycle, a second PE back to
-the stage memory, with the partial sum arriving through the read-side fold. In a pair out of stages 7
-to 9 the second PE follows the main elements, whose operands come from the root registers or the
-stage-7 and stage-8 memories. The channel write runs from the core's registered write through three
-7-bit quad decodes over 128 quads and a saturating add into the set's flops. ``make synth`` gives the
-core alone a worst slack of 127.7 ps at 2,083 ps on the channel write, and 128.5 ps on the step loop.
+the stage memory, with the partial sum arriving through the read-side fold. The channel write runs
+from the core's registered write through three 7-bit quad decodes over 128 quads and a saturating add
+into the set's flops. With paired cycles on elements 0 to 47, ``make synth`` gives the core alone a
+worst slack of 70.5 ps at 2,083 ps, on the step loop from the pending decision into the stage memory.
 
 Step schedule
 ~~~~~~~~~~~~~
 
 Early termination on noise stops near the first CRC parity bits, which lie in the sparse part of the
-tree, about a third of the way through the information bits in decoding order. There the walk
-runs long paths through nodes with few live leaves, while the dense end of the tree is made of Rate-1
-subtrees. The schedule was chosen by the noise-only mean attempt length as a share of L_full, first
-estimated for each candidate from its cycle rules and the stop bits of the fixed-point decoder on
-20,000 noise-only draws per point. These estimates were made outside the build and are not produced by
-a make target. The requirement is at most 0.60 at every point.
+tree, about a third of the way through the information bits in decoding order. There the walk runs
+long paths through nodes with few live leaves, while the dense end of the tree is made of Rate-1
+subtrees. Candidate schedules were compared by the noise-only mean attempt length as a share of
+L_full, estimated from their cycle rules and the stop bits of the fixed-point decoder on 20,000
+noise-only draws per point. These estimates were made outside the build and are not produced by a make
+target. The requirement is at most 0.60 at every point, and the core is held to 64 f/g elements and
+two operations in series in a cycle.
 
-=============================================================  ========  ========  ========  ===============
+=============================================================  ========  ========  ========  ========  ===============
 Schedule                                                       A 40 L 2  A 40 L 8  A 64 L 2  A 64 L 8  L_full A 64 L 8
-=============================================================  ========  ========  ========  ===============
+=============================================================  ========  ========  ========  ========  ===============
 Pairs through single-child nodes of stages 1 to 5 (previous)   0.533     0.579     0.578     0.607     207
-Same, stages 1 to 6, with 32 more elements                     0.533     0.579     0.578     0.607     207
-Same, stages 1 to 8                                            0.530     0.570     0.576     0.603     205
+Pairs through every node of stages 1 to 5                      0.567     0.621     0.600     0.646     158
+Pairs through nodes of stages 1 to 5 not Rate-1 (built)        0.528     0.569     0.567     0.600     196
+Same, and through nodes at most 7/8 live only                  0.528     0.569     0.565     0.598     197
+Pairs through single-child nodes of stages 1 to 8              0.530     0.570     0.576     0.603     205
+Pairs through every node not Rate-1, stages 1 to 8             0.521     0.554     0.562     0.590     191
+Pairs through every node, stages 1 to 8                        0.559     0.605     0.595     0.635     153
 Three steps a cycle along single-child chains, stages 1 to 3   0.529     0.568     0.565     0.600     201
 Single-leaf nodes of stages 2 to 6 as a sum tree in 2 cycles   0.520     0.568     0.578     0.597     202
 Root steps on 256 elements                                     0.533     0.562     0.578     0.595     201
-Pairs through every node                                       0.559     0.605     0.595     0.635     153
-Pairs through every node that is not Rate-1 (built)            0.521     0.554     0.562     0.590     191
-=============================================================  ========  ========  ========  ===============
+=============================================================  ========  ========  ========  ========  ===============
 
-Pairing every node shortens the dense end, and so the full attempt, more than the noise-only mean, and
-the ratio rises. The built schedule therefore takes steps inside Rate-1 subtrees one at a time. It keeps
-every operation of the previous schedule and never puts more than two operations in series in a cycle,
-which is what the merged cycles already did. The single-leaf sum tree and the three-step cycles need
-three or more saturating additions in series and were not built. On the built schedule the reference
-model measures 0.520, 0.553, 0.557 and 0.591 at the four points over 4,000 draws each (``make test``,
-``model_stats``).
+Only the first four rows fit the element and depth limits. A pair whose middle node is at stage 6 or
+above computes 96 LLRs a cycle, the three-step cycles and the sum tree put three or more operations in
+series, and the wide root needs 256 elements. Pairing inside Rate-1 subtrees shortens the dense end,
+and so the full attempt, more than the noise-only mean, and the ratio rises, so the built schedule
+takes steps inside Rate-1 subtrees one at a time. The density limit of the fourth row gains less than
+the spread of the estimate and was not built.
 
 Flip lists and retries
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -609,11 +606,11 @@ ff_dispatch, per core                  106
 ff_hyp_iter                            20
 ff_rob                                 2,340
 ff_rate_rec                            179
-ff_frozen and its four sub-modules     1,560
+ff_frozen and its four sub-modules     1,385
 ff_sc_core control                     184
 ff_chan_set, two sets                  13,056
 ff_sc_ctrl                             1,572
-ff_sc_dp                               5,243
+ff_sc_dp                               5,222
 ff_psum                                540
 ff_crc                                 275
 ff_flip, two lists                     272

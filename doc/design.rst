@@ -420,7 +420,9 @@ above computes 96 LLRs a cycle, the three-step cycles and the sum tree put three
 series, and the wide root needs 256 elements. Pairing inside Rate-1 subtrees shortens the dense end,
 and so the full attempt, more than the noise-only mean, and the ratio rises, so the built schedule
 takes steps inside Rate-1 subtrees one at a time. The density limit of the fourth row gains less than
-the spread of the estimate and was not built.
+the spread of the estimate and was not built. On the built schedule the reference model measures
+0.527, 0.568, 0.562 and 0.602 at the four points over 4,000 draws each (``make test``,
+``model_stats``), so the requirement is missed at A = 64, L = 8.
 
 Flip lists and retries
 ~~~~~~~~~~~~~~~~~~~~~~

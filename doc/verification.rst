@@ -31,7 +31,9 @@ retire cycles from the design, and the scoreboard checks each start against its 
 API is described in Reference model API, beside the package.
 
 Its own tests are ``tb_model_selftest`` and ``tb_model_stats``. The first checks the tables, codes,
-step walk, rate recovery and noiseless decoding through an encoder written in the test, then flips,
+step walk (against a literal visit of the tree, the example of section Steps of the interface
+specification and a single live leaf at N = 512), rate recovery and noiseless decoding through an encoder
+written in the test, then flips,
 retries, short flip lists, alternation on one and two cores, the order of record writes, aborts in
 every phase and with a full reorder buffer, the duplicate check and the intake. The second measures
 targets on the model.
@@ -375,6 +377,17 @@ tb_flip_last_fits                     the retry that flips the last information 
                                       last retry that fits
 tb_flip_last_cut                      the same occasion with DEADLINE one cycle less ends RETRIES_CUT
 tb_flip_crc_fits, _cut                the same deadline edge with a CRC-bit flip found by the search
+tb_flip_parity, tb2_flip_parity       eight hypotheses of one occasion, each passing by a retry that
+                                      flips one of CRC bits 0 to 7 after its first attempt stopped at
+                                      that bit's parity. The design's records must show all eight bits
+tb_flip_parity_fits, _cut,            the deadline edge on the hypothesis of that occasion with the
+tb2_flip_parity_fits, _cut            most retries, at the generator's T = 8
+tb_paired_steps, tb2_paired_steps     leaves decided in a pair of steps: a first attempt that stops
+                                      on an empty RNTI mask at one, a retry that flips a paired CRC bit
+                                      after a parity stop there, and one that flips a paired payload bit
+                                      in a code whose schedule holds every kind of absorbed step
+tb_paired_steps_fits, _cut,           the deadline edge on the retry of that occasion that flips a paired
+tb2_paired_steps_fits, _cut           bit, at the generator's T = 8
 tb_mask_empty_first                   the first attempt stops on an empty RNTI mask before the last bit
 tb_mask_empty_retry                   a retry stops on an empty RNTI mask before the last bit
 tb_search_mask_empty                  the same case found by the search
@@ -613,7 +626,9 @@ Some checks are weaker than their names. The vector of ``tb_flip_last_fits`` and
 ``tb_flip_last_cut`` is not found by noise. The generator edits the LLRs of a clean codeword until
 the last decision is among the eight least reliable and counts the DCI as sent under the RNTI whose
 codeword differs from the first attempt's decisions in that bit only. The succeeding CRC-bit flips
-that the generator and the search find are on CRC bits 8 to 23. After a reset the top-level tests
+that noise gives, in the generator's ``crc_flip`` case and in the search, are on CRC bits 8 to 23.
+Those on CRC bits 0 to 7 (``tb_flip_parity`` and its variants) come from edited LLRs too, in which
+only the positions that the flipped bit changes are weak or wrong. After a reset the top-level tests
 check only the occasions that begin later, since the others lose their records. ``tb_regs`` predicts
 no record of a hypothesis that reaches an attempt, and it runs ``ff_scf_ue`` only.
 
@@ -1018,8 +1033,6 @@ Not yet covered
   by rules that the unit tests check. The iterator itself and the deadline rule of dispatch are not
   proved, and the cores' verdict rule is assumed.
 - Cover points: the test plan has none, so ``make coverage`` gates line and branch points only.
-- A flip on CRC bits 0 to 7 that succeeds is not exercised at the top level. The model and decoder
-  checks cover parity stops at those bits.
 - Layout and equivalence checking of a netlist against the RTL have not been run, and there is no
   ``make pnr`` target. The gate-level runs use the synthesized netlist, not a routed one.
 - ``m025`` has no proof. eqy on the whole core did not finish, and no proof from reset was run.

@@ -33,24 +33,31 @@ module ff_frozen_len
 
   function automatic word_flags_t word_flags(logic [MaskLanes-1:0] mask);
     logic [WordStages-1:0][MaskLanes-1:0] rate0;
+    logic [WordStages-1:0][MaskLanes-1:0] rate1;
     logic [WordStages-1:0][MaskLanes-1:0] taken;
     word_flags_t flags;
     int unsigned live_index;
     int unsigned merge_index;
     rate0 = '0;
+    rate1 = '0;
     taken = '0;
     flags = '0;
     rate0[0] = mask;
+    rate1[0] = ~mask;
     for (int unsigned s = 1; s < WordStages; s++) begin
       for (int unsigned j = 0; j < (MaskLanes >> s); j++) begin
         rate0[s][j] = rate0[s-1][2*j] & rate0[s-1][2*j+1];
+        rate1[s][j] = rate1[s-1][2*j] & rate1[s-1][2*j+1];
       end
     end
 
-    // merges pair up from the top of each chain
+    // a pair node takes its first step out along with the step into it, unless that step was
+    // itself taken along by the parent; pairs therefore pair up from the top of each path
     for (int unsigned s = MergeLast; s >= MergeFirst; s--) begin
       for (int unsigned j = 0; j < (MaskLanes >> s); j++) begin
-        taken[s][j] = (rate0[s-1][2*j] ^ rate0[s-1][2*j+1]) && !taken[s+1][j>>1];
+        logic first;
+        first = j % 2 == 0 ? !rate0[s][j] : rate0[s][j^1];
+        taken[s][j] = !rate0[s][j] && !rate1[s][j] && !(taken[s+1][j>>1] && first);
       end
     end
 

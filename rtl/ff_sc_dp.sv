@@ -29,6 +29,8 @@ module ff_sc_dp
   localparam int unsigned MergeTop = 5;
   localparam int unsigned MergeWidth = 1 << (MergeTop - 1);
   localparam int unsigned MergeFirst = 1 << MergeTop;
+  localparam int unsigned SecondFirst = MergeFirst;
+  localparam int unsigned SecondLast = MergeFirst + MergeWidth - 1;
   localparam int unsigned AlphaEntries = NMax - 2;
   localparam int unsigned SubBlocks = 32;
 
@@ -66,7 +68,6 @@ module ff_sc_dp
   logic [BitIdxWidth-1:0] step_leaf_index_q;
   logic [LogNMax-1:1][NumChunks-1:0] read_stage_q;
   logic [LogNMax:1][NumChunks-1:0] read_beta_q;
-  logic [MergeTop+1:2] read_merge_q;
   logic [MergeTop:1] read_second_q;
   logic [LogNMax-1:1][NumChunks-1:0] write_first_q;
   logic [MergeTop-1:1] write_second_q;
@@ -88,7 +89,6 @@ module ff_sc_dp
       step_leaf_index_q <= '0;
       read_stage_q <= '0;
       read_beta_q <= '0;
-      read_merge_q <= '0;
       read_second_q <= '0;
       write_first_q <= '0;
       write_second_q <= '0;
@@ -109,15 +109,12 @@ module ff_sc_dp
           read_beta_q[s][c] <= !next_beta_zero_i && next_src_i[s] && next_chunk[c];
         end
       end
-      for (int unsigned s = 2; s <= MergeTop + 1; s++) begin
-        read_merge_q[s] <= next_merge_i && next_src_i[s];
-      end
       for (int unsigned x = 1; x <= MergeTop; x++) begin
         read_second_q[x] <= next_src_i[x+1];
       end
       for (int unsigned x = 1; x < LogNMax; x++) begin
         for (int unsigned c = 0; c < NumChunks; c++) begin
-          write_first_q[x][c] <= next_valid_i && next_src_i[x+1] && !next_merge_i && next_chunk[c];
+          write_first_q[x][c] <= next_valid_i && next_src_i[x+1] && next_chunk[c];
         end
       end
       for (int unsigned x = 1; x < MergeTop; x++) begin
@@ -193,71 +190,61 @@ module ff_sc_dp
     end
   end
 
-  // elements of the first operation
+  // outputs of elements 0 to 31, which feed the second operation of a pair on elements 32 to 47
+  llr_t [MergeFirst-1:0] low_out;
   llr_t [NumPe-1:0] pe_out;
-
-  for (genvar p = 0; p < NumPe; p++) begin : g_pe
-    ff_sc_pe u_pe (
-        .g_i   (step_g_q),
-        .beta_i(first_beta[p]),
-        .a_i   (first_a[p]),
-        .b_i   (first_b[p]),
-        .llr_o (pe_out[p])
-    );
-  end
-
-  // merged steps read stages 2 to 6 only and get elements of their own, so that the reads of
-  // the large stages never sit in front of a second operation
-  llr_t [MergeFirst-1:0] merge_a;
-  llr_t [MergeFirst-1:0] merge_b;
-  llr_t [MergeFirst-1:0] merge_out;
-
-  always_comb begin
-    for (int unsigned p = 0; p < MergeFirst; p++) begin
-      merge_a[p] = '0;
-      merge_b[p] = '0;
-      for (int unsigned s = 2; s <= MergeTop + 1; s++) begin
-        if (p < (1 << (s - 1))) begin
-          merge_a[p] |= {LlrWidth{read_merge_q[s]}} & alpha_q[alpha_offset(s)+p];
-          merge_b[p] |= {LlrWidth{read_merge_q[s]}} & alpha_q[alpha_offset(s)+(1<<(s-1))+p];
-        end
-      end
-    end
-  end
-
-  for (genvar p = 0; p < MergeFirst; p++) begin : g_merge_pe
-    ff_sc_pe u_pe (
-        .g_i   (step_g_q),
-        .beta_i(first_beta[p]),
-        .a_i   (merge_a[p]),
-        .b_i   (merge_b[p]),
-        .llr_o (merge_out[p])
-    );
-  end
-
-  // second operation of a merged step, on 16 elements
   llr_t [MergeWidth-1:0] second_b;
-  llr_t [MergeWidth-1:0] second_out;
 
   always_comb begin
     for (int unsigned i = 0; i < MergeWidth; i++) begin
       second_b[i] = '0;
       for (int unsigned x = 1; x <= MergeTop; x++) begin
         if (i < (1 << (x - 1))) begin
-          second_b[i] |= {LlrWidth{read_second_q[x]}} & merge_out[i+(1<<(x-1))];
+          second_b[i] |= {LlrWidth{read_second_q[x]}} & low_out[i+(1<<(x-1))];
         end
       end
     end
   end
 
-  for (genvar i = 0; i < MergeWidth; i++) begin : g_second_pe
-    ff_sc_pe u_pe (
-        .g_i   (step_merge_g_q),
-        .beta_i(1'b0),
-        .a_i   (merge_out[i]),
-        .b_i   (second_b[i]),
-        .llr_o (second_out[i])
-    );
+  // elements
+  for (genvar p = 0; p < NumPe; p++) begin : g_pe
+    if (p < SecondFirst) begin : g_low
+      ff_sc_pe u_pe (
+          .g_i   (step_g_q),
+          .beta_i(first_beta[p]),
+          .a_i   (first_a[p]),
+          .b_i   (first_b[p]),
+          .llr_o (low_out[p])
+      );
+
+      assign pe_out[p] = low_out[p];
+    end else if (p <= SecondLast) begin : g_second
+      logic g;
+      logic beta;
+      llr_t a;
+      llr_t b;
+
+      assign g    = step_merge_q ? step_merge_g_q : step_g_q;
+      assign beta = !step_merge_q && first_beta[p];
+      assign a    = step_merge_q ? low_out[p-SecondFirst] : first_a[p];
+      assign b    = step_merge_q ? second_b[p-SecondFirst] : first_b[p];
+
+      ff_sc_pe u_pe (
+          .g_i   (g),
+          .beta_i(beta),
+          .a_i   (a),
+          .b_i   (b),
+          .llr_o (pe_out[p])
+      );
+    end else begin : g_high
+      ff_sc_pe u_pe (
+          .g_i   (step_g_q),
+          .beta_i(first_beta[p]),
+          .a_i   (first_a[p]),
+          .b_i   (first_b[p]),
+          .llr_o (pe_out[p])
+      );
+    end
   end
 
   // stage memory writes
@@ -280,7 +267,7 @@ module ff_sc_dp
     for (int unsigned x = 1; x < MergeTop; x++) begin
       if (write_second_q[x]) begin
         for (int unsigned i = 0; i < (1 << x); i++) begin
-          alpha_q[alpha_offset(x)+i] <= second_out[i];
+          alpha_q[alpha_offset(x)+i] <= pe_out[SecondFirst+i];
         end
       end
     end
@@ -289,7 +276,7 @@ module ff_sc_dp
   // leaf
   assign leaf_valid_o = step_leaf_q;
   assign leaf_index_o = step_leaf_index_q;
-  assign leaf_llr_o   = step_merge_q ? second_out[0] : pe_out[0];
+  assign leaf_llr_o   = step_merge_q ? pe_out[SecondFirst] : pe_out[0];
 
 `ifndef SYNTHESIS
   a_one_source :

@@ -27,6 +27,7 @@ package ff_model_pkg;
   localparam int ModelCycleMax = (1 << CycleWidth) - 1;
   localparam int ModelBankLlrs = NumCce * CceLlrs;
   localparam int ModelNever = 32'h7fff_ffff;
+  localparam int ModelPairStageMax = 5;
 
   int ff_model_retire_gap = 9;
 
@@ -115,19 +116,22 @@ package ff_model_pkg;
     return 1'b1;
   endfunction
 
-  // a merge node sits at stage 1 to 5 and has exactly one child that is not Rate-0
-  function automatic bit ff_model_merge(ff_model_mask_t sched, int stage, int node);
-    if (stage < 1 || stage > 5) return 1'b0;
-    return ff_model_rate0(
-        sched, stage - 1, 2 * node
-    ) != ff_model_rate0(
-        sched, stage - 1, 2 * node + 1
-    );
+  function automatic bit ff_model_rate1(ff_model_mask_t sched, int stage, int node);
+    for (int i = node << stage; i < (node + 1) << stage; i++) if (sched[i]) return 1'b0;
+    return 1'b1;
   endfunction
 
-  // step cycle number of every decided bit, by walking the schedule leaf by leaf
+  // a pair node is not the root, sits at stage 1 to 5 and is neither Rate-0 nor Rate-1
+  function automatic bit ff_model_pair(ff_model_mask_t sched, int log_n, int stage, int node);
+    if (stage < 1 || stage > ModelPairStageMax || stage >= log_n) return 1'b0;
+    return !ff_model_rate0(sched, stage, node) && !ff_model_rate1(sched, stage, node);
+  endfunction
+
+  // step cycle number of every decided bit, and whether its step is absorbed, by walking the schedule
+  // leaf by leaf
   function automatic void ff_model_walk(input int log_n, input ff_model_mask_t sched,
-                                        output int step[NMax], output int num_steps);
+                                        output int step[NMax], output bit paired[NMax],
+                                        output int num_steps);
     int n;
     int previous;
     int cycles;
@@ -135,6 +139,7 @@ package ff_model_pkg;
     previous = -1;
     cycles = 0;
     foreach (step[i]) step[i] = 0;
+    foreach (paired[i]) paired[i] = 1'b0;
     for (int i = 0; i < n; i++) begin
       int top;
       bit parent_absorbed;
@@ -145,16 +150,22 @@ package ff_model_pkg;
         for (int b = 0; b < log_n; b++) if ((((i ^ previous) >> b) & 1) != 0) top = b + 1;
       end
 
-      // the common ancestor has two live children, so the first step is never absorbed
+      // the first step below the common ancestor is a g step with a live left sibling or a step out
+      // of the root, and is never absorbed whatever the step into the ancestor was
       parent_absorbed = 1'b0;
       for (int s = top - 1; s >= 0; s--) begin
+        int node;
+        bit first_out;
         bit absorbed;
-        absorbed = ff_model_merge(sched, s + 1, i >> (s + 1)) && !parent_absorbed;
+        node = i >> s;
+        first_out = (node & 1) == 0 || ff_model_rate0(sched, s, node ^ 1);
+        absorbed = ff_model_pair(sched, log_n, s + 1, node >> 1) && first_out && !parent_absorbed;
         if (!absorbed) cycles += ((1 << s) + NumPe - 1) / NumPe;
         parent_absorbed = absorbed;
       end
-      step[i]  = cycles;
-      previous = i;
+      step[i]   = cycles;
+      paired[i] = parent_absorbed;
+      previous  = i;
     end
     num_steps = cycles;
   endfunction
@@ -176,6 +187,7 @@ package ff_model_pkg;
     int info_bits[$];
     bit [CrcLen-1:0] crc_ones;
     int step[NMax];
+    bit paired[NMax];
     int num_steps;
     int l_full;
 
@@ -190,6 +202,7 @@ package ff_model_pkg;
       foreach (role[i]) role[i] = -1;
       foreach (jn[i]) jn[i] = 0;
       foreach (step[i]) step[i] = 0;
+      foreach (paired[i]) paired[i] = 1'b0;
       prefrozen = '0;
       frozen = '0;
       sched = '0;
@@ -233,7 +246,7 @@ package ff_model_pkg;
       end
       crc_ones = FF_CRC_ONES[a];
 
-      ff_model_walk(log_n, sched, step, num_steps);
+      ff_model_walk(log_n, sched, step, paired, num_steps);
       l_full = ModelSetup + step[info_bits[info_bits.size()-1]] + ModelDrain;
     endfunction
   endclass

@@ -409,6 +409,8 @@ tb_abort_released                     ta after the bank release, during an attem
                                       its occasion decodes, and every record written from ta on is
                                       ABORTED
 tb2_abort_released                    the same in ``ff_scf_ue2``
+tb_abort_pair, tb2_abort_pair         ta in the cycle in which an information or CRC bit is decided
+                                      inside a pair of steps, so the attempt ends without that decision
 tb2_abort_core0, tb2_abort_core1      ta in the middle of an attempt on core 0 or on core 1
 tb2_abort_prep                        ta during a prep on two cores
 tb_abort_last_record                  ABORT in the cycle of the occasion's last record is accepted and

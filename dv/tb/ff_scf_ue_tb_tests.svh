@@ -1168,6 +1168,22 @@ function automatic int abort_cycle(string phase, ff_model_occasion m);
         end
       end
     end
+    "pair": begin
+      // the cycle in which an information or CRC bit is decided inside a pair of steps
+      foreach (m.hyps[i]) begin
+        foreach (m.hyps[i].attempts[j]) begin
+          ff_model_attempt at;
+          at = m.hyps[i].attempts[j];
+          if (at.start_cycle < 0) continue;
+          foreach (at.decisions[d]) begin
+            ff_model_decision_t dec;
+            dec = at.decisions[d];
+            if (dec.step <= at.steps && dec.bit_info && m.hyps[i].code.paired[dec.bit_index])
+              return at.start_cycle + 1 + dec.step;
+          end
+        end
+      end
+    end
     "released": begin
       int release_cycle;
       int best;
@@ -1324,7 +1340,7 @@ function automatic void check_abort_phase(string phase, int unsigned occ_index,
       if (phase inside {"attempt", "filling", "attempt_end"} && monitor.attempts[i].retry == 0)
         hit = 1'b1;
       if (phase == "retry" && monitor.attempts[i].retry != 0) hit = 1'b1;
-      if (phase == "released") hit = 1'b1;
+      if (phase inside {"released", "pair"}) hit = 1'b1;
     end
     if (!monitor.attempts[i].aborted && monitor.attempts[i].stop + 1 == ta &&
         phase inside {"verdict_end", "verdict_retry"})

@@ -222,6 +222,34 @@ module tb_model_selftest;
             "step example: leaf %0d paired %0d and %0d", i, walk_paired[i], visit_paired[i]));
     end
 
+    // N = 32 with live leaves 15, 23, 27, 29, 30 and 31, worked by hand: the pairs are (4,0)+(3,1),
+    // (2,3)+(1,7), (4,1)+(3,2), (2,5)+(1,11), (3,3)+(2,6), (1,13)+leaf 27 and (2,7)+(1,14)
+    expect_step.delete();
+    expect_step[15] = 3;
+    expect_step[23] = 6;
+    expect_step[27] = 8;
+    expect_step[29] = 10;
+    expect_step[30] = 12;
+    expect_step[31] = 13;
+    sched = '1;
+    foreach (expect_step[i]) sched[i] = 1'b0;
+    ff_model_walk(5, sched, walk, walk_paired, walk_total);
+    visit_steps(5, sched, visit, visit_paired, visit_total);
+    check(walk_total == 13 && visit_total == 13, $sformatf(
+          "N = 32 case takes %0d and %0d step cycles, not 13", walk_total, visit_total));
+    foreach (expect_step[i]) begin
+      check(
+          walk[i] == expect_step[i] && visit[i] == expect_step[i] &&
+            walk_paired[i] == (i == 27) && visit_paired[i] == (i == 27),
+          $sformatf(
+          "N = 32 case: leaf %0d in step cycle %0d and %0d, not %0d",
+          i,
+          walk[i],
+          visit[i],
+          expect_step[i]
+          ));
+    end
+
     // one live leaf at N = 512: stages 8, 7, 6 and 5 step alone in 4 + 2 + 1 + 1 cycles, then the
     // steps into stages 4, 2 and 0 are absorbed, so the leaf is decided in a pair
     for (int leaf = 0; leaf < NMax; leaf += NMax - 1) begin

@@ -222,6 +222,16 @@ class TimingTest(unittest.TestCase):
         self.assertEqual(cycles[[3, 5, 6, 7]].tolist(), [2, 4, 6, 7])
         self.assertEqual(np.flatnonzero(decoder.paired_leaves(mask)).tolist(), [3])
 
+    def test_pairs_below_an_n32_root(self):
+        # worked by hand: pairs (4,0)+(3,1), (2,3)+(1,7), (4,1)+(3,2), (2,5)+(1,11), (3,3)+(2,6),
+        # (1,13)+leaf 27 and (2,7)+(1,14)
+        mask = np.ones(32, dtype=bool)
+        live = [15, 23, 27, 29, 30, 31]
+        mask[live] = False
+        cycles = decoder.schedule_cycles(mask, pairs=True)
+        self.assertEqual(cycles[live].tolist(), [3, 6, 8, 10, 12, 13])
+        self.assertEqual(np.flatnonzero(decoder.paired_leaves(mask)).tolist(), [27])
+
     def test_full_length_is_last_step(self):
         for code in valid_codes():
             cycles = decoder.decision_cycles(code.a, code.level)

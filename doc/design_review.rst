@@ -175,3 +175,109 @@ not found by a separate review.
      - A verdict that ends its hypothesis keeps its record, and one that would lead to a retry makes
        the hypothesis ABORTED.
      - ``tb_abort_verdict_end``, ``tb_abort_verdict_retry``, ``tb_abort_attempt_end``
+
+Review of the retry, abort and dual-core specification
+------------------------------------------------------
+
+The specification of flip retries, abort, the duplicate check and the ring writer was then reviewed by
+a reviewer who took no part in it and was given only the requirements and the interface
+specification. The cases worked included an abort against a retry's verdict, a duplicate across an
+abort, a full ring with a reset, and the alternation of input sets at the deadline. The seven faults
+below were reported with their failing cases. The reviewer also worked the abort timing table, a
+verdict in the cycle before the abort, the error rollback of the ring writer, the ring-full rule and
+the alternation at the deadline without finding a fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R4-1
+     - A retry that would be cut, or a set that would be skipped, in the cycle ta in which an abort
+       takes effect, could get both a RETRIES_CUT or DEADLINE_SKIPPED record and an ABORTED one,
+       because the abort rule barred attempt starts only.
+     - high
+     - No dispatch decision (start, skip or cut) is made for the occasion from ta on. The dispatch
+       unit already behaved so, and an assertion now checks it.
+     - ``tb_rv_abort_cut``, ``tb_rv_abort_skip``, ``tb2_rv_abort_cut``, ``hyp_sched_abort_dispatch``
+   * - R4-2
+     - A ring range that answers every burst with DECERR kept its record staged forever. RING_BASE
+       could not be moved while a record was staged, a reset of the block alone is not allowed then,
+       so the occasion never finished and TREADY stayed low.
+     - high
+     - RING_BASE and RING_SIZE writes are also accepted while RING_ERROR is set, no burst is
+       outstanding and RING_WR equals RING_RD. The staged records go to the new ring once RING_ERROR
+       is cleared.
+     - ``tb2_rv_ring_move``, ``ring_wr_error_move``
+   * - R4-3
+     - The cycle from taking a record to issuing its burst was not given, so a RING_BASE write in the
+       take cycle could send the record to either ring, and the retire cycles under FIFO backpressure
+       were open.
+     - high
+     - A record taken in cycle c is staged, or held by the FIFO writer, from c + 1, and its burst or
+       first word comes in c + 1 at the earliest. A RING_BASE write in the take cycle is decided on
+       the staging before the take and sends the record to the new ring.
+     - ``tb_rv_fifo_take``, ``tb2_rv_ring_take``, ``tb2_rv_ring_retire``
+   * - R4-4
+     - The duplicate table was emptied on a change of occasion number. After 255 occasions without
+       hypotheses the number repeats, and a valid DCI of the new occasion was reported as DUPLICATE
+       of one found 256 occasions before.
+     - high
+     - The table is emptied when a record of hypothesis 0 arrives, which is the first record of every
+       occasion that has hypotheses.
+     - ``tb_rv_dup_wrap``, ``tb2_rv_dup_wrap``, ``dup_s1``
+   * - R4-5
+     - Several records written in one cycle share the single record-write field of the observation
+       points, and the text did not say whether the others were shown later or dropped.
+     - medium
+     - The observation point shows the first write in the stated order and never the others.
+     - ``tb2_rv_record_lanes``
+   * - R4-6
+     - Reorder-buffer occupancy and retire order were not defined for records of two occasions, so
+       prep and attempt start cycles of the next occasion were open.
+     - medium
+     - One reorder buffer serves every occasion. A record counts from the prep-stage decision on its
+       hypothesis until it retires, and records retire by occasion, then by hypothesis.
+     - ``tb_rv_rob_share``, ``tb2_rv_rob_wait``, ``hyp_sched_rob_shared``
+   * - R4-7
+     - With the duplicate table full, a record was passed unchecked before it was compared, so the
+       same DCI found at a second aggregation level was reported twice.
+     - low
+     - The record is compared with the table first, and only a record that matches no entry and
+       cannot be entered passes unchecked.
+     - ``tb_rv_dup_full_match``, ``tb2_rv_dup_full_match``, ``tb_dup_full``, ``tb2_dup_full``,
+       ``dup_s1``
+
+Review of the paired step schedule
+----------------------------------
+
+The step schedule was changed to pair the step into a node with the first step out of it, to shorten
+the walk through the sparse part of the tree. The changed sections Steps and Attempt timing were
+reviewed by a reviewer who took no part in them, given only the requirements and the interface
+specification. The cases worked included pairs at stage boundaries, a chain of pair nodes, a pair
+node whose left child is Rate-0, one decision per cycle, a retry's flip and the stop bit on a leaf
+decided in a pair, an abort inside a four-cycle pair, L_full of an N = 32 code worked by hand, and the
+dependence of the attempt length on N, K and the stop bit alone. One fault was reported.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R5-1
+     - A pair whose parent is at stage 6, 7 or 8 computes 96 results a cycle in two operations in
+       series (for example the g step into node (6,1) of N = 128 and the step into its first live
+       child), beyond the 64 f/g elements of the core.
+     - high
+     - Pair nodes are limited to stages 1 to 5, so a pair uses elements 0 to 31 for its first
+       operation and 32 to 47 for its second, and the core keeps 64 elements in all.
+     - ``tb_paired_steps``, ``tb2_paired_steps``, ``tb_abort_pair``, ``sc_core`` unit tests,
+       ``model_stats``, ``make synth``

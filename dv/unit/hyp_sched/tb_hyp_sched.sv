@@ -8,6 +8,7 @@ module tb_hyp_sched #(
 
   localparam ff_cfg_t Cfg = (Cores == 2) ? CfgUe2 : CfgUe;
   localparam int WatchdogCycles = 1_500_000;
+  localparam int ErrorLimit = 100;
   localparam int NoCycle = -1;
   localparam int Never = 32'h7fff_ffff;
   localparam int CycleMax = (1 << CycleWidth) - 1;
@@ -581,6 +582,8 @@ module tb_hyp_sched #(
     if (!ok) begin
       errors++;
       $error("cycle %0d: %s", now, what);
+      // a broken design can fail every cycle, and the log would then outlast any time-out
+      if (errors >= ErrorLimit) $fatal(1, "stopping after %0d errors", errors);
     end
   endfunction
 

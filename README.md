@@ -33,8 +33,9 @@ cores fed by one prep stage, an AXI4 manager writing 32-byte records to a ring i
 - hypothesis expansion, validity checks, rate recovery (repetition with saturating combining,
   puncturing, shortening, sub-block deinterleaving) and frozen-set derivation of TS 38.212, overlapped
   with decoding;
-- SC decoding with 64 processing elements, 8-bit saturating min-sum, Rate-0 skipping and merged
-  single-child steps, the distributed CRC with an eight-RNTI mask and early stop;
+- SC decoding with 64 processing elements, 8-bit saturating min-sum, Rate-0 skipping and paired
+  steps through the nodes of stages 1 to 5 that are neither Rate-0 nor Rate-1, the distributed CRC
+  with an eight-RNTI mask and early stop;
 - order-1 flip retries, up to T = 8, from a flip list kept per input set, with each core alternating
   between its two input sets so that a retrying hypothesis never holds up the next one for more than
   one attempt;
@@ -50,18 +51,18 @@ cores fed by one prep stage, an AXI4 manager writing 32-byte records to a ring i
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| N = 512 attempt, from its input being ready to its end, T = 0 | at most 1,200 cycles | 648 cycles at most in both builds; the attempt itself takes at most 364 (K = 164) | `make test` (`tb_measure`, `tb2_measure`) |
-| N = 512 attempt, same, T = 8 with every attempt failing | at most 1,200 cycles | 648 cycles at most over 72 attempts, in both builds | `make test` (`tb_measure_retry`, `tb2_measure_retry`) |
-| 64-hypothesis N = 512 occasion at T = 0, K = 164, `ff_scf_ue` | at most 78,000 cycles | 23,378 cycles | `make test` (`tb_measure`) |
-| same occasion, `ff_scf_ue2` | at most 40,000 cycles | 11,810 cycles | `make test` (`tb2_measure`) |
-| idle cycles in those occasions | none set | ue: core 82, prep stage 18,258 of 23,378; ue2: each core 162 of 11,810 | `make test` (`tb_measure`, `tb2_measure`) |
-| noise-only mean attempt length over L_full, T = 0 | at most 0.60 | 0.532 (A = 40, L = 2), 0.577 (40, 8), 0.574 (64, 2), 0.608 (64, 8) | `make test` (`model_stats`) |
+| N = 512 attempt, from its input being ready to its end, T = 0 | at most 1,200 cycles | 614 cycles at most in both builds; the attempt itself takes at most 347 (K = 164) | `make test` (`tb_measure`, `tb2_measure`) |
+| N = 512 attempt, same, T = 8 with every attempt failing | at most 1,200 cycles | 614 cycles at most over 72 attempts, in both builds | `make test` (`tb_measure_retry`, `tb2_measure_retry`) |
+| 64-hypothesis N = 512 occasion at T = 0, K = 164, `ff_scf_ue` | at most 78,000 cycles | 22,290 cycles | `make test` (`tb_measure`) |
+| same occasion, `ff_scf_ue2` | at most 40,000 cycles | 11,266 cycles | `make test` (`tb2_measure`) |
+| idle cycles in those occasions | none set | ue: core 82, prep stage 17,170 of 22,290; ue2: each core 162 of 11,266 | `make test` (`tb_measure`, `tb2_measure`) |
+| noise-only mean attempt length over L_full, T = 0 | at most 0.60 | 0.527 (A = 40, L = 2), 0.568 (40, 8), 0.562 (64, 2), 0.602 (64, 8) | `make test` (`model_stats`) |
 | fixed-point against double-precision decoder at 1% BLER, T = 0 | within 0.2 dB | -0.01 to +0.01 dB for A = 40, 64 at L = 2, 8 | `make bler` |
 | fixed-point against double-precision decoder at 1% BLER, T = 8 | within 0.2 dB | -0.02 to +0.02 dB, same cases | `make bler` |
 | gain of T = 8 over T = 0, fixed point | at least 0.2 dB | 0.70 to 0.90 dB, same cases | `make bler` |
-| `ff_scf_ue` at the ASAP7 slow corner, 480 MHz | no negative slack | +421 ps worst slack, 30,175 flops, 178,840 cells | `make synth` |
-| `ff_scf_ue2`, same corner and clock | no negative slack | +362 ps worst slack, 50,981 flops, 308,805 cells | `make synth` |
-| `ff_sc_core` alone, same corner and clock | no negative slack | +28 ps worst slack, 20,499 flops, 117,695 cells | `make synth` |
+| `ff_scf_ue` at the ASAP7 slow corner, 480 MHz, before layout | no negative slack | +324 ps worst slack, 30,652 flops, 178,937 cells | `make synth` |
+| `ff_scf_ue2`, same corner and clock, before layout | no negative slack | +290 ps worst slack, 51,950 flops, 307,316 cells | `make synth` |
+| `ff_sc_core` alone, same corner and clock, before layout | no negative slack | +71 ps worst slack, 20,990 flops, 118,328 cells | `make synth` |
 | line and branch coverage of `rtl/` over every test under Verilator | at least 90% each | 97.2% of line points (526 of 541), 98.5% of branch points (638 of 648) | `make coverage` |
 
 The attempt and occasion figures are cycle counts of the RTL, checked cycle for cycle against the
@@ -76,12 +77,13 @@ clocks before layout; no layout has been run.
 
 | Issue | Reason |
 |---|---|
-| The noise-only mean attempt length at A = 64, L = 8 is 0.608 of a full attempt, above 0.60 (`model_stats`, marked as an expected failure). | The first CRC parity bits sit about halfway through the information bits in decoding order at K = 88. With merges limited to 48 elements the ratio cannot reach 0.60, and even S + D = 0 gives 0.601. |
+| The noise-only mean attempt length at A = 64, L = 8 is 0.602 of a full attempt, above 0.60 (`model_stats`, marked as an expected failure). | Two schedules were built. Pairs through every node below the root that is neither Rate-0 nor Rate-1 gave 0.591, but pairs out of stages 6 to 8 need 96 f/g results a cycle, beyond the 64 elements of the core. Pairs limited to stages 1 to 5, which fit in 48 of the 64 elements, give 0.602. Pairing inside Rate-1 subtrees as well would shorten a full attempt at A = 64, L = 8 from 196 to 158 cycles but raise the ratio to 0.646, so it was not taken. The estimates of each schedule are in the design description. |
 | `make coverage` gates line and branch points only; the test plan has no cover points yet. | Not done yet. |
 | No layout, equivalence check, gate-level test or `make pnr` exists. | Not done yet. The synthesis figures above are the only timing evidence, and the core's +28 ps before layout leaves little margin for wires and the clock tree. |
-| The retry, abort and dual-core changes were reviewed only by the people who specified and built them, not by separate reviewers. | Their findings are in the design review document under their own heading. |
-| A flip on CRC bits 0 to 7 that succeeds is not exercised at the top level; the succeeding CRC-bit flips found are on bits 8 to 23. | A noise search of 2,048 draws per point and a targeted search found none. The flip logic does not depend on the CRC bit's number, and the model and decoder checks cover parity stops at bits 0 to 7. |
-| The vector of a succeeding flip on the last information or CRC bit is built by editing the LLRs of a clean codeword and choosing the RNTI, not found by a noise search. | Noise never placed the last bit among the eight least reliable decisions in 400,000 draws. |
+| The vectors of a succeeding flip on the last information or CRC bit, on each of CRC bits 0 to 7, and on leaves decided in a pair of steps are built by editing the LLRs of a clean codeword, not found by a noise search. | Noise never placed the last bit among the eight least reliable decisions in 400,000 draws, and a noise search of 2,048 draws per point found no succeeding flip on CRC bits 0 to 7. |
+| The reference model takes the cycle in which each record retires into the sink from the design's observation point, so the sink's take and write timing is checked only by `tb_rv_fifo_take`, `tb2_rv_ring_take` and `tb2_rv_ring_retire`. The specification does not give the cycle in which a read of RECORD 7 lowers FIFO_LEVEL, nor which cycle of a window read the FIFO writer waits in. | The retire cycle under window reads is therefore not predicted. |
+| The scheduler proof covers the configuration of `ff_scf_ue2` only. The hypothesis iterator and the deadline rule of dispatch are not proved, and the cores' verdict rule is assumed. | The one-core scheduler, the iterator and the deadline rule are checked by unit tests and simulation assertions only. |
+| PREADY is driven from `rst_ni` and the access decode, which puts the reset net on an output port, as BREADY did before it was given a register. | Left as it is, because a register would add a wait state to an access in the first cycle after reset, which the specification and the register tests fix. |
 | Two mutants are waived, `m025` and `m037` (see `dv/mutants.tsv`). | Both are equal to the design only in states reached from reset, which eqy cannot show because it compares from any matching state. `m037` is shown equal from reset by a SymbiYosys miter in `make mutant-proofs`. For `m025`, eqy on the whole core did not finish, and no proof from reset was run. |
 | py3gpp's decoder serves as the floating-point peer only for L = 8 and 16. | py3gpp 0.6.0 has no pre-frozen bits, so its encoder and decoder do not follow TS 38.212 for puncturing and shortening. The generator builds those cases itself. |
 

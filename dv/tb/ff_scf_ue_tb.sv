@@ -106,6 +106,15 @@ module ff_scf_ue_tb;
       .stamp_i   (stamp)
   );
 
+  ff_tb_cover #(
+      .NumCores(TbCfg.num_cores)
+  ) plan_cover (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .apb_req_i(apb_req),
+      .apb_rsp_i(apb_rsp)
+  );
+
   // clock and cycle count, the clock starting after the reset has fallen so that a design started
   // from a random state sees the edge of its asynchronous reset before any clock edge
   longint unsigned cycle;

@@ -1,0 +1,470 @@
+module ff_tb_cover
+  import ff_pkg::*;
+  import ff_tb_pkg::*;
+  import ff_model_pkg::*;
+#(
+    parameter int unsigned NumCores = 1
+) (
+    input logic        clk_i,
+    input logic        rst_ni,
+    input ff_apb_req_t apb_req_i,
+    input ff_apb_rsp_t apb_rsp_i
+);
+
+`ifdef FF_TB_UE2
+  localparam bit Ue2 = 1'b1;
+`else
+  localparam bit Ue2 = 1'b0;
+`endif
+
+  localparam int unsigned FifoRecords = 32;
+
+  typedef enum int {
+    DupNone,
+    DupHit,
+    DupMiss,
+    DupFull
+  } dup_kind_e;
+
+  typedef enum int {
+    StopParity,
+    StopMask,
+    StopPass,
+    StopFail
+  } stop_cause_e;
+
+  typedef enum int {
+    FlipInfo,
+    FlipParity,
+    FlipRnti
+  } flip_kind_e;
+
+  typedef enum int {
+    SkipPrep,
+    SkipDispatch,
+    RetriesCut
+  } deadline_kind_e;
+
+  typedef enum int {
+    AbortPrep,
+    AbortAttempt,
+    AbortRetry,
+    AbortAttemptEnd,
+    AbortVerdictEnd,
+    AbortVerdictRetry,
+    AbortReleased,
+    AbortFilling,
+    AbortStartCycle,
+    AbortNotRunning,
+    AbortNoEffect
+  } abort_phase_e;
+
+  typedef enum int {
+    RingFull,
+    RingWrap,
+    RingErrorAtClear,
+    RingIssueAtError
+  } ring_event_e;
+
+  // records read from the sink
+  covergroup cg_record with function sample (int status, int attempt_count, int dup_kind);
+    status_ue: coverpoint status iff (!Ue2) {
+      bins found = {StatusFound};
+      bins failed = {StatusFailed};
+      bins skipped = {StatusSkipped};
+      bins retries_cut = {StatusRetriesCut};
+      bins aborted = {StatusAborted};
+      bins invalid = {StatusInvalid};
+      bins duplicate = {StatusDuplicate};
+    }
+    status_ue2: coverpoint status iff (Ue2) {
+      bins found = {StatusFound};
+      bins failed = {StatusFailed};
+      bins skipped = {StatusSkipped};
+      bins retries_cut = {StatusRetriesCut};
+      bins aborted = {StatusAborted};
+      bins invalid = {StatusInvalid};
+      bins duplicate = {StatusDuplicate};
+    }
+    attempts: coverpoint attempt_count {
+      bins a1 = {1};
+      bins a2 = {2};
+      bins a3 = {3};
+      bins a4 = {4};
+      bins a5 = {5};
+      bins a6 = {6};
+      bins a7 = {7};
+      bins a8 = {8};
+      bins a9 = {9};
+    }
+    duplicate: coverpoint dup_kind {
+      bins hit = {DupHit}; bins miss = {DupMiss}; bins table_full = {DupFull};
+    }
+  endgroup
+
+  // preps as the model predicts them
+  covergroup cg_prep with function sample (int hyp_level, int code_n, int code_mode);
+    level: coverpoint hyp_level {
+      bins l1 = {1}; bins l2 = {2}; bins l4 = {4}; bins l8 = {8}; bins l16 = {16};
+    }
+    length: coverpoint code_n {bins n128 = {128}; bins n256 = {256}; bins n512 = {512};}
+    rate_match: coverpoint code_mode {
+      bins repetition = {RmRepetition};
+      bins puncturing = {RmPuncturing};
+      bins shortening = {RmShortening};
+    }
+    length_by_rate_match: cross length, rate_match;
+  endgroup
+
+  // attempt ends and retry flips
+  covergroup cg_stop with function sample (int cause, bit retry);
+    cause: coverpoint cause {
+      bins parity = {StopParity};
+      bins mask_empty = {StopMask};
+      bins final_pass = {StopPass};
+      bins final_fail = {StopFail};
+    }
+    attempt: coverpoint retry {bins first = {1'b0}; bins retry = {1'b1};}
+    cause_by_attempt: cross cause, attempt;
+  endgroup
+
+  covergroup cg_flip with function sample (int kind, bit found);
+    flipped: coverpoint kind iff (!found) {
+      bins info = {FlipInfo}; bins crc_parity = {FlipParity}; bins crc_rnti = {FlipRnti};
+    }
+    found_by: coverpoint kind iff (found) {
+      bins info = {FlipInfo}; bins crc = {FlipParity, FlipRnti};
+    }
+  endgroup
+
+  // scheduler corners
+  covergroup cg_deadline with function sample (int kind);
+    outcome: coverpoint kind {
+      bins skipped_prep = {SkipPrep};
+      bins skipped_dispatch = {SkipDispatch};
+      bins retries_cut = {RetriesCut};
+    }
+  endgroup
+
+  covergroup cg_sets with function sample (bit same_cycle);
+    both_ready: coverpoint same_cycle {bins earlier_ready = {1'b0}; bins same_cycle = {1'b1};}
+  endgroup
+
+  covergroup cg_abort with function sample (int phase);
+    phase: coverpoint phase {
+      bins prep = {AbortPrep};
+      bins attempt = {AbortAttempt};
+      bins retry = {AbortRetry};
+      bins attempt_end = {AbortAttemptEnd};
+      bins verdict_end = {AbortVerdictEnd};
+      bins verdict_retry = {AbortVerdictRetry};
+      bins released = {AbortReleased};
+      bins filling = {AbortFilling};
+      bins start_cycle = {AbortStartCycle};
+      bins not_running = {AbortNotRunning};
+      bins no_effect = {AbortNoEffect};
+    }
+  endgroup
+
+  // intake
+  covergroup cg_stream with function sample (int error);
+    error: coverpoint error {
+      bins partial = {ErrPartial};
+      bins overflow = {ErrOverflow};
+      bins marker = {ErrMarker};
+      bins stray = {ErrStray};
+    }
+  endgroup
+
+  covergroup cg_bank with function sample (bit owned);
+    hold: coverpoint owned {bins other_owned = {1'b1};}
+  endgroup
+
+  cg_record   record_cover;
+  cg_prep     prep_cover;
+  cg_stop     stop_cover;
+  cg_flip     flip_cover;
+  cg_deadline deadline_cover;
+  cg_sets     sets_cover;
+  cg_abort    abort_cover;
+  cg_stream   stream_cover;
+  cg_bank     bank_cover;
+
+`ifdef FF_TB_UE2
+  covergroup cg_ring with function sample (int kind);
+    ring: coverpoint kind {
+      bins full = {RingFull};
+      bins wrap = {RingWrap};
+      bins error_at_clear = {RingErrorAtClear};
+      bins issue_at_error = {RingIssueAtError};
+    }
+  endgroup
+
+  covergroup cg_cores with function sample (bit both);
+    verdicts: coverpoint both {bins same_cycle = {1'b1};}
+  endgroup
+
+  cg_ring  ring_cover;
+  cg_cores cores_cover;
+`endif
+
+  initial begin
+    record_cover   = new();
+    prep_cover     = new();
+    stop_cover     = new();
+    flip_cover     = new();
+    deadline_cover = new();
+    sets_cover     = new();
+    abort_cover    = new();
+    stream_cover   = new();
+    bank_cover     = new();
+`ifdef FF_TB_UE2
+    ring_cover  = new();
+    cores_cover = new();
+`endif
+  end
+
+  // bus events
+  logic apb_done;
+  logic status_read;
+
+  assign apb_done = apb_req_i.psel && apb_req_i.penable && apb_rsp_i.pready;
+  assign status_read = apb_done && !apb_req_i.pwrite && apb_req_i.paddr == RegStatus &&
+      !apb_rsp_i.pslverr;
+
+`ifdef FF_TB_UE2
+  logic b_done;
+
+  assign b_done = ff_scf_ue_tb.axi_rsp.b_valid && ff_scf_ue_tb.axi_req.b_ready;
+
+  c_ring_slverr :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) b_done &&
+                  ff_scf_ue_tb.axi_rsp.b_resp == 2'b10);
+  c_ring_decerr :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) b_done &&
+                  ff_scf_ue_tb.axi_rsp.b_resp == 2'b11);
+`else
+  c_fifo_full_stopped :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) status_read &&
+                  apb_rsp_i.prdata[21:16] == 6'(FifoRecords) && ff_scf_ue_tb.stopped);
+`endif
+
+  // the testbench's own state is read at the falling edge, after the scoreboard has stepped the
+  // model for the cycle that ended at the rising edge
+  ff_model_sched   last_sched;
+  longint          last_now;
+  int unsigned     records_done;
+  int unsigned     abort_writes_done;
+  longint unsigned stream_events     [4];
+  bit              held_before;
+  longint unsigned pending_aborts    [$];
+`ifdef FF_TB_UE2
+  int unsigned ring_full_before;
+  int unsigned ring_wraps_before;
+  int unsigned clears_before;
+  int unsigned issues_before;
+`endif
+
+  initial begin
+    last_sched = null;
+    last_now = -1;
+    records_done = 0;
+    abort_writes_done = 0;
+    stream_events = '{default: 0};
+    held_before = 1'b0;
+`ifdef FF_TB_UE2
+    ring_full_before = 0;
+    ring_wraps_before = 0;
+    clears_before = 0;
+    issues_before = 0;
+`endif
+  end
+
+  function automatic dup_kind_e dup_kind(ff_record_t r);
+    if (r.status == StatusDuplicate) return DupHit;
+    if (r.status != StatusFound) return DupNone;
+    return r.unchecked ? DupFull : DupMiss;
+  endfunction
+
+  function automatic flip_kind_e flip_kind(ff_model_hyp h, int bit_index);
+    int role;
+    role = h.code.role[bit_index];
+    if (role < h.a) return FlipInfo;
+    if (role < h.a + int'(CrcPlainBits)) return FlipParity;
+    return FlipRnti;
+  endfunction
+
+  function automatic stop_cause_e stop_cause(ff_model_hyp h, ff_model_attempt at);
+    if (at.pass) return StopPass;
+    if (at.stop_bit == h.code.info_bits[h.code.info_bits.size()-1]) return StopFail;
+    if (h.code.role[at.stop_bit] < h.a + int'(CrcPlainBits)) return StopParity;
+    return StopMask;
+  endfunction
+
+  function automatic void sample_records();
+    while (records_done < ff_scf_ue_tb.records_seen.size()) begin
+      ff_record_t r;
+      r = ff_scf_ue_tb.records_seen[records_done];
+      records_done++;
+      record_cover.sample(int'(r.status), int'(r.attempts), int'(dup_kind(r)));
+    end
+  endfunction
+
+  function automatic void sample_core(ff_model_sched sched, int c, int x);
+    ff_model_core_events_t ev;
+    ff_model_hyp h;
+    ff_model_attempt at;
+    ev = sched.ev.core[c];
+    h  = sched.current[c];
+    at = sched.running[c];
+    if (h == null || at == null) return;
+
+    if (ev.attempt_start) begin
+      ff_model_hyp other;
+      if (at.retry != 0) flip_cover.sample(int'(flip_kind(h, at.flip_bit)), 1'b0);
+
+      // the other set of the core held an attempt that was ready too
+      other = sched.holder[c][1-h.set];
+      if (other != null && other != h && other.pending_ready >= 0 && other.pending_ready <= x) begin
+        sets_cover.sample(other.pending_ready == at.ready_cycle);
+      end
+    end
+
+    if (ev.attempt_stop && !ev.attempt_abort) begin
+      stop_cover.sample(int'(stop_cause(h, at)), at.retry != 0);
+      if (at.pass && at.retry != 0) flip_cover.sample(int'(flip_kind(h, at.flip_bit)), 1'b1);
+    end
+  endfunction
+
+  // what was under way in ta, from the model's state after that cycle
+  function automatic void sample_abort(ff_model_sched sched, int x);
+    foreach (sched.hyps[i]) begin
+      ff_model_hyp h;
+      h = sched.hyps[i];
+      if (h.prep_start >= 0 && h.prep_start < x && h.ready > x) abort_cover.sample(AbortPrep);
+      foreach (h.attempts[j]) begin
+        ff_model_attempt at;
+        at = h.attempts[j];
+        if (at.start_cycle < 0 || at.aborted || at.last_cycle != x - 1) continue;
+        if (at.pass || j == h.attempts.size() - 1) abort_cover.sample(AbortVerdictEnd);
+        else abort_cover.sample(AbortVerdictRetry);
+      end
+    end
+    for (int c = 0; c < int'(NumCores); c++) begin
+      ff_model_attempt at;
+      at = sched.running[c];
+      if (!sched.ev.core[c].attempt_abort || at == null) continue;
+      abort_cover.sample(at.retry == 0 ? AbortAttempt : AbortRetry);
+      if (at.start_cycle + at.length - 1 == x) abort_cover.sample(AbortAttemptEnd);
+    end
+    if (ff_scf_ue_tb.scoreboard.abort_after_release) abort_cover.sample(AbortReleased);
+    if (ff_scf_ue_tb.scoreboard.abort_filling) abort_cover.sample(AbortFilling);
+  endfunction
+
+  function automatic void sample_model(longint unsigned cycle);
+    ff_model_sched sched;
+    int x;
+    sched = ff_scf_ue_tb.scoreboard.sched;
+    if (sched == null || sched == last_sched && sched.now == last_now) return;
+    last_sched = sched;
+    last_now   = sched.now;
+
+    // an accepted ABORT that did not take effect two cycles after its write
+    while (pending_aborts.size() != 0 && pending_aborts[0] + AbortLatency <= cycle) begin
+      if (pending_aborts[0] + AbortLatency == cycle && !sched.ev.occ_abort) begin
+        abort_cover.sample(AbortNoEffect);
+      end
+      void'(pending_aborts.pop_front());
+    end
+
+    if (!sched.active) return;
+    x = int'(sched.now - 1 - sched.start_time);
+
+    if (sched.ev.prep_start && sched.ev.prep_hyp < sched.hyps.size()) begin
+      ff_model_hyp h;
+      h = sched.hyps[sched.ev.prep_hyp];
+      prep_cover.sample(h.level, h.code.n, int'(h.code.mode));
+    end
+    for (int c = 0; c < int'(NumCores); c++) sample_core(sched, c, x);
+    if (sched.ev.occ_abort) sample_abort(sched, x);
+
+    foreach (sched.prep_writes[i]) begin
+      if (sched.prep_writes[i].status == StatusSkipped) deadline_cover.sample(SkipPrep);
+    end
+    foreach (sched.dispatch_writes[i]) begin
+      if (sched.dispatch_writes[i].status == StatusSkipped) deadline_cover.sample(SkipDispatch);
+      if (sched.dispatch_writes[i].status == StatusRetriesCut) deadline_cover.sample(RetriesCut);
+    end
+`ifdef FF_TB_UE2
+    if (sched.attempt_writes.size() > 1) cores_cover.sample(1'b1);
+`endif
+  endfunction
+
+  // ABORT writes as the scoreboard handed them to the model
+  function automatic void sample_abort_writes();
+    while (abort_writes_done < ff_scf_ue_tb.scoreboard.abort_writes.size()) begin
+      longint unsigned at;
+      int unsigned occasion;
+      bit in_start;
+      at = ff_scf_ue_tb.scoreboard.abort_writes[abort_writes_done].cycle;
+      occasion = ff_scf_ue_tb.scoreboard.abort_writes[abort_writes_done].occasion;
+      if (ff_scf_ue_tb.scoreboard.abort_writes[abort_writes_done].accepted) begin
+        pending_aborts.push_back(at);
+      end else begin
+        in_start = 1'b0;
+        foreach (ff_scf_ue_tb.monitor.starts[i]) begin
+          if (ff_scf_ue_tb.monitor.starts[i].cycle == at &&
+              ff_scf_ue_tb.monitor.starts[i].occasion == occasion)
+            in_start = 1'b1;
+        end
+        abort_cover.sample(in_start ? AbortStartCycle : AbortNotRunning);
+      end
+      abort_writes_done++;
+    end
+  endfunction
+
+  function automatic void sample_intake();
+    bit held;
+    for (int i = 0; i < 4; i++) begin
+      longint unsigned at;
+      at = ff_scf_ue_tb.scoreboard.err_event[i];
+      if (at != stream_events[i] && at != 0) stream_cover.sample(i);
+      stream_events[i] = at;
+    end
+
+    // a held first beat waits for the bank that the running occasion owns
+    held = ff_scf_ue_tb.scoreboard.held;
+    if (held && !held_before && ff_scf_ue_tb.scoreboard.started.size() != 0 &&
+        ff_scf_ue_tb.scoreboard.released_count < ff_scf_ue_tb.scoreboard.started.size()) begin
+      bank_cover.sample(
+          ff_scf_ue_tb.scoreboard.started[$].model.number[0] == ff_scf_ue_tb.scoreboard.held_bank);
+    end
+    held_before = held;
+  endfunction
+
+`ifdef FF_TB_UE2
+  function automatic void sample_ring();
+    if (ff_scf_ue_tb.ring_full_seen != ring_full_before) ring_cover.sample(RingFull);
+    if (ff_scf_ue_tb.ring_wraps != ring_wraps_before) ring_cover.sample(RingWrap);
+    if (ff_scf_ue_tb.mem.coincident_clears != clears_before) ring_cover.sample(RingErrorAtClear);
+    if (ff_scf_ue_tb.mem.issues_at_error != issues_before) ring_cover.sample(RingIssueAtError);
+    ring_full_before = ff_scf_ue_tb.ring_full_seen;
+    ring_wraps_before = ff_scf_ue_tb.ring_wraps;
+    clears_before = ff_scf_ue_tb.mem.coincident_clears;
+    issues_before = ff_scf_ue_tb.mem.issues_at_error;
+  endfunction
+`endif
+
+  always @(negedge clk_i) begin
+    if (rst_ni) begin
+      sample_abort_writes();
+      sample_model(ff_scf_ue_tb.scoreboard.cycle - 1);
+    end
+    sample_records();
+    sample_intake();
+`ifdef FF_TB_UE2
+    sample_ring();
+`endif
+  end
+
+endmodule

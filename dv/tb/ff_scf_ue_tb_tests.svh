@@ -818,9 +818,10 @@ task automatic test_w1c();
 endtask
 
 // one DCI on candidate 0 at CCE 0 over L CCEs, sent under a random entry of a full table, or
-// under a value one bit away from that entry that no entry holds
+// under a value one bit away from that entry that no entry holds (RNTI bit absent_bit if given)
 function automatic tb_occasion dci_occasion(int unsigned level, int unsigned a,
-                                            int unsigned retries, bit absent, real mean);
+                                            int unsigned retries, bit absent, real mean,
+                                            int absent_bit = -1);
   ff_model_code            code;
   tb_occasion              occ;
   logic         [AMax-1:0] payload;
@@ -843,7 +844,8 @@ function automatic tb_occasion dci_occasion(int unsigned level, int unsigned a,
   if (absent) begin
     bit clash;
     do begin
-      value = occ.set.rnti[sent].rnti ^ (16'h1 << $urandom_range(15, 1));
+      value = occ.set.rnti[sent].rnti ^
+          (16'h1 << (absent_bit >= 0 ? absent_bit : $urandom_range(15, 1)));
       clash = 1'b0;
       for (int i = 0; i < NumRnti; i++) if (occ.set.rnti[i].rnti == value) clash = 1'b1;
     end while (clash);
@@ -884,6 +886,13 @@ function automatic bit case_hit(string kind, ff_model_hyp h, int unsigned retrie
     "short_list":
     return h.outcome == StatusFailed && h.attempts.size() > 1 &&
         h.attempts.size() < int'(retries) + 1;
+    "final_fail_retry": begin
+      for (int j = 1; j < h.attempts.size(); j++) begin
+        if (!h.attempts[j].pass && h.attempts[j].stop_bit == h.code.info_bits[h.code.info_bits.size()-1])
+          return 1'b1;
+      end
+      return 1'b0;
+    end
     default: $fatal(1, "unknown case %s", kind);
   endcase
   return 1'b0;
@@ -917,6 +926,12 @@ function automatic tb_occasion search_case(string kind);
       low = 0.0;
       high = 0.5;
     end
+    "final_fail_retry": begin
+      level = 4;
+      a = 40;
+      low = 1.0;
+      high = 4.0;
+    end
     default: begin
       level = 8;
       a = 64;
@@ -924,7 +939,7 @@ function automatic tb_occasion search_case(string kind);
       high = 12.0;
     end
   endcase
-  absent = kind inside {"mask_empty_first", "mask_empty_retry"};
+  absent = kind inside {"mask_empty_first", "mask_empty_retry", "final_fail_retry"};
   void'($value$plusargs("LEVEL=%d", level));
   void'($value$plusargs("SIZE=%d", a));
   if (!$value$plusargs("DRAWS=%d", draws)) draws = 20_000;
@@ -933,7 +948,8 @@ function automatic tb_occasion search_case(string kind);
     ff_model_occasion m;
     real mean;
     mean = low + (high - low) * real'($urandom_range(1000)) / 1000.0;
-    occ = dci_occasion(level, a, MaxRetries, absent, mean);
+    // RNTI bit 0 goes with CRC bit 23, which is always decided last
+    occ = dci_occasion(level, a, MaxRetries, absent, mean, kind == "final_fail_retry" ? 0 : -1);
     m = predict(occ);
     if (case_hit(kind, m.hyps[0], MaxRetries)) begin
       $display("case %s after %0d draws: %s, %0d attempts", kind, d + 1, occ.label,
@@ -958,6 +974,22 @@ function automatic ff_model_hyp case_hyp(string kind, ff_model_occasion m);
   return null;
 endfunction
 
+// retries of the design that failed at the last information or CRC bit
+function automatic int unsigned final_fail_retries();
+  int unsigned count;
+  count = 0;
+  foreach (monitor.attempts[i]) begin
+    ff_model_hyp h;
+    if (monitor.attempts[i].retry == 0 || !monitor.attempts[i].closed ||
+        monitor.attempts[i].aborted || monitor.attempts[i].pass)
+      continue;
+    h = scoreboard.model_hyp(monitor.attempts[i].occ_index, monitor.attempts[i].hyp);
+    if (h != null && monitor.attempts[i].stop_bit == h.code.info_bits[h.code.info_bits.size()-1])
+      count++;
+  end
+  return count;
+endfunction
+
 // scoreboard counts that show the case happened in the design
 function automatic void expect_case(string kind);
   int unsigned seen;
@@ -967,6 +999,7 @@ function automatic void expect_case(string kind);
     "mask_empty_first": seen = scoreboard.stop_mask - scoreboard.stop_mask_retry;
     "mask_empty_retry": seen = scoreboard.stop_mask_retry;
     "short_list": seen = scoreboard.failed_short_list;
+    "final_fail_retry": seen = final_fail_retries();
     default: seen = 0;
   endcase
   $display("case %s seen %0d times", kind, seen);

@@ -42,7 +42,7 @@ help:
 	@echo "make test          every test of $(TEST_LIST)"
 	@echo "make bler          full BLER sweep of the fixed-point against the double-precision model"
 	@echo "make synth         synthesis and timing at the slow corner"
-	@echo "make coverage      line and branch coverage under Verilator"
+	@echo "make coverage      line, branch and cover-point coverage under Verilator"
 	@echo "make formal        SymbiYosys proofs of the ring writer, reorder buffer, flip list and duplicate check"
 	@echo "make mutants       mutants of UNITS against their catching tests"
 	@echo "make mutant-proofs  equivalence proofs of the surviving mutants"
@@ -124,6 +124,7 @@ VERILATOR_COVERAGE_BUILD := verilator --binary --coverage-line --coverage-toggle
 VERILATOR_COVERAGE_RUN := @MODEL@/obj/sim +verilator+rand+reset+2 +verilator+seed+@SEED@ @PLUSARGS@
 
 COVERAGE_EXCLUSIONS := dv/coverage_exclusions.txt
+COVER_POINTS := dv/cover_points.txt
 COVERAGE_GATE := 90
 
 # the figures are printed even when a run failed, and then the target fails
@@ -134,7 +135,7 @@ coverage: venv
 	  JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) PYTHON=$(PYTHON) \
 	  scripts/run_tests.sh $(TEST_LIST) $(COVERAGE_DIR) || runs=1; \
 	COVERAGE_GATE=$(COVERAGE_GATE) \
-	  scripts/coverage_summary.sh $(COVERAGE_DIR) $(COVERAGE_SOURCES) $(COVERAGE_EXCLUSIONS) \
+	  scripts/coverage_summary.sh $(COVERAGE_DIR) $(COVERAGE_SOURCES) $(COVERAGE_EXCLUSIONS) $(COVER_POINTS) \
 	  && [[ $$runs -eq 0 ]]
 
 # synthesis

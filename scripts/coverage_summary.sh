@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
-# Usage: coverage_summary.sh COVERAGE_DIR SOURCE_DIR [EXCLUSIONS]
+# Usage: coverage_summary.sh COVERAGE_DIR SOURCE_DIR [EXCLUSIONS [COVER_POINTS]]
 # COVERAGE_GATE is the percentage of the line and of the branch points that must be hit, 90 unless set.
 # An EXCLUSIONS line holds a file of the repository, optionally a line or FIRST-LAST range, and the reason.
+# COVER_POINTS is the test plan's list of cover points, checked by cover_points.sh.
 set -euo pipefail
 
 self=$(readlink -f "$0")
@@ -9,6 +10,7 @@ repo=$(cd "$(dirname "$self")/.." && pwd -P)
 dir=$1
 sources=$(readlink -f "$2")
 exclusions=${3:-/dev/null}
+points=${4:-}
 gate=${COVERAGE_GATE:-90}
 problems=()
 
@@ -123,6 +125,10 @@ awk -v sources="$sources/" -v gate="$gate" '
     exit bad
   }
 ' "$dir/merged/table.txt" | tee "$dir/summary.txt" || problems+=("figures")
+
+if [[ -n $points ]]; then
+  "$repo/scripts/cover_points.sh" "$dir" "$points" | tee -a "$dir/summary.txt" || problems+=("cover points")
+fi
 
 if [[ ${#problems[@]} -gt 0 ]]; then
   printf 'coverage failed: %s\n' "${problems[@]}" | tee -a "$dir/summary.txt"

@@ -875,6 +875,8 @@ function automatic bit case_hit(string kind, ff_model_hyp h, int unsigned retrie
   case (kind)
     "crc_flip":
     return h.outcome == StatusFound && h.attempts.size() > 1 && h.code.role[last.flip_bit] >= h.a;
+    "info_flip":
+    return h.outcome == StatusFound && h.attempts.size() > 1 && h.code.role[last.flip_bit] < h.a;
     "last_bit_flip":
     return h.outcome == StatusFound && h.attempts.size() > 1 &&
         last.flip_bit == h.code.info_bits[h.code.info_bits.size()-1];
@@ -908,7 +910,7 @@ function automatic tb_occasion search_case(string kind);
   real high;
   bit absent;
   case (kind)
-    "crc_flip": begin
+    "crc_flip", "info_flip": begin
       level = 4;
       a = 40;
       low = 1.0;
@@ -995,6 +997,7 @@ function automatic void expect_case(string kind);
   int unsigned seen;
   case (kind)
     "crc_flip": seen = scoreboard.found_flip_crc;
+    "info_flip": seen = scoreboard.found_flip - scoreboard.found_flip_crc;
     "last_bit_flip": seen = scoreboard.found_flip_last;
     "mask_empty_first": seen = scoreboard.stop_mask - scoreboard.stop_mask_retry;
     "mask_empty_retry": seen = scoreboard.stop_mask_retry;

@@ -367,6 +367,11 @@ tb_search_mask_empty                  the same case found by the search
 tb_short_list                         FAILED with fewer than T retries because the first attempt stopped
                                       early, so the flip list is short
 tb_search_short_list                  the same case found by the search
+tb_search_info_flip                   a retry whose flipped bit is an information bit passes, found by the
+                                      search
+tb_search_final_fail_retry            a retry that decodes the DCI sent fails at the last bit, because the
+                                      DCI was sent under a value one RNTI bit away from a table entry, in
+                                      the bit that goes with the CRC bit decided last
 ====================================  ==================================================================
 
 Aborts
@@ -594,8 +599,9 @@ variable starts from a random value drawn from the test's seed. Expression cover
 because Verilator 5.052 evaluates its probes after an early return of a function and so dereferences
 handles that the return guards. ``scripts/coverage_summary.sh`` then merges the data of all tests and
 prints the line and branch points of every file of ``rtl/`` and their totals. A point is one place in
-the source, and it counts as hit when any instance in any test reaches it. Toggle and user points are
-kept in the merged data but are not gated. The merged data, the sources annotated with their points
+the source, and it counts as hit when any instance in any test reaches it. Toggle points are kept in
+the merged data but are not gated, and the testbench's covergroups and cover properties are the cover
+points of the test plan (see Cover points). The merged data, the sources annotated with their points
 and ``summary.txt`` are written to ``build/coverage``.
 
 The gate is 90% of the line points and, separately, 90% of the branch points of ``rtl/``, both counted
@@ -607,7 +613,8 @@ holds:
 - a test passes but leaves no ``coverage.dat``;
 - a file of ``rtl/`` has no coverage data of any kind and no exclusion;
 - an exclusion has no reason, names a file outside ``rtl/``, or gives a line range that holds no point;
-- either total is under the gate.
+- either total is under the gate;
+- a cover point of the test plan fails its check (see Cover points).
 
 ``dv/coverage_exclusions.txt`` holds one exclusion a line: a file, optionally a line or a line range,
 and the reason. Only points that no shipped build can reach are excluded, and the summary counts the
@@ -622,6 +629,75 @@ File                   Lines         Reason
                                      continuous assignments, which carry no points
 ``ff_tables_pkg.sv``   whole file    generated constant tables
 =====================  ============  =========================================================
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points of the test plan are the covergroups and cover properties of ``ff_tb_cover``, which
+``ff_scf_ue_tb`` places beside its scoreboard in both builds. They sample what the testbench sees: the
+ports, the records read from the sink, the model's events of each cycle and the scoreboard's intake
+and abort bookkeeping. The model's events are read at the falling clock edge, after the scoreboard has
+stepped the model for the cycle and compared it with ``dut.mon``, so an event that the design did not
+show fails the test before it can count.
+
+=================================  ==================================================================
+Group                              Sampled from
+=================================  ==================================================================
+``cg_record``                      every record read from the FIFO or the ring, after the scoreboard
+                                   has compared it with the model: status (kept apart per build),
+                                   attempts, and the outcome of the duplicate check
+``cg_prep``                        every prep start, with L, N and the rate matching of its
+                                   hypothesis from the model
+``cg_stop``                        every attempt that ends with a verdict, by the model's role of its
+                                   stop bit: a parity of CRC bits 0 to 7, an empty RNTI mask before
+                                   the last bit, a pass, or a fail at the last information or CRC bit
+``cg_flip``                        every retry start, by the role of the bit that it inverts, and
+                                   every retry that passes
+``cg_deadline``                    DEADLINE_SKIPPED written by the prep stage or at dispatch, and
+                                   RETRIES_CUT
+``cg_sets``                        every attempt start at which the other input set of the core held
+                                   a ready attempt too, split by whether both became ready in the
+                                   same cycle
+``cg_abort``                       what the model shows under way in ta, and every ABORT write that
+                                   the model ignores or that takes no effect
+``cg_stream``                      the stream error events of the scoreboard's intake model
+``cg_bank``                        a first beat held while the running occasion owns the bank that
+                                   the beat waits for
+``cg_ring``                        ``ff_scf_ue2`` only: the reader finding the ring full or going
+                                   round it, and, at the responder, an error response in the cycle of
+                                   a W1C of RING_ERROR and a burst issued in the cycle of an error
+                                   response
+``cg_cores``                       ``ff_scf_ue2`` only: records of both cores written in one cycle
+``c_fifo_full_stopped``            ``ff_scf_ue`` only: a STATUS read at the APB port that shows 32
+                                   records after the reader has stopped
+``c_ring_slverr``,                 ``ff_scf_ue2`` only: SLVERR and DECERR write responses at the AXI4
+``c_ring_decerr``                  port
+=================================  ==================================================================
+
+``dv/cover_points.txt`` lists every point by the name that the coverage data gives it, with the case
+that it shows and the test that must hit it, or ``excluded:`` and the reason. The table below is that
+file. After the line and branch figures, ``make coverage`` runs ``scripts/cover_points.sh`` on the
+same file. It adds up the hits of each point over the merged data of all tests and prints them with
+the number of tests that hit it. The counts are read from ``coverage.dat``, because Verilator's
+``get_coverage()`` returns 0. The target fails if any of the following holds:
+
+- a point of the list has no entry in the merged data, as when its build did not run;
+- a point that is not excluded has no hit, or no hit in the test named for it;
+- an excluded point is hit;
+- the testbench has a cover point that the list does not name, or a line of the list does not parse.
+
+Three points are excluded because the code parameters of the specification never produce them: with
+E = 108 L, N = 128 and N = 256 are only reached with E below N, and N = 512 with E below N only at
+L = 4, where every K punctures. The named test is one that hit the point in the last full run. Some
+points are hit by one directed test alone, such as the abort phases, ``c_fifo_full_stopped`` and the
+responder's points of ``cg_ring``, so a change to that test's stimulus can fail the gate. In the last
+run of ``make coverage`` every one of the 91 points that are not excluded was hit.
+
+.. csv-table:: Cover points of the test plan
+   :file: ../dv/cover_points.txt
+   :delim: |
+   :header-rows: 1
+   :widths: 40 40 20
 
 Mutants
 -------
@@ -752,7 +828,6 @@ seconds. The logs are in ``build/formal``, with any counterexample under
 Not yet covered
 ---------------
 
-- Cover points: the test plan has none, so ``make coverage`` gates line and branch points only.
 - A flip on CRC bits 0 to 7 that succeeds is not exercised at the top level. The model and decoder
   checks cover parity stops at those bits.
 - Layout, gate-level simulation of the synthesized netlist and equivalence checking of a netlist

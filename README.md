@@ -64,6 +64,7 @@ cores fed by one prep stage, an AXI4 manager writing 32-byte records to a ring i
 | `ff_scf_ue2`, same corner and clock, before layout | no negative slack | +290 ps worst slack, 51,950 flops, 307,316 cells | `make synth` |
 | `ff_sc_core` alone, same corner and clock, before layout | no negative slack | +71 ps worst slack, 20,990 flops, 118,328 cells | `make synth` |
 | line and branch coverage of `rtl/` over every test under Verilator | at least 90% each | 97.2% of line points (526 of 541), 98.5% of branch points (638 of 648) | `make coverage` |
+| cover points of the test plan over every test under Verilator | every point hit that is not excluded | 91 of 91 hit, 3 excluded because the code parameters never produce them | `make coverage` |
 
 The attempt and occasion figures are cycle counts of the RTL, checked cycle for cycle against the
 reference model. The noise-only ratio comes from the reference model on 4,000 noise-only draws per
@@ -78,7 +79,7 @@ clocks before layout; no layout has been run.
 | Issue | Reason |
 |---|---|
 | The noise-only mean attempt length at A = 64, L = 8 is 0.602 of a full attempt, above 0.60 (`model_stats`, marked as an expected failure). | Two schedules were built. Pairs through every node below the root that is neither Rate-0 nor Rate-1 gave 0.591, but pairs out of stages 6 to 8 need 96 f/g results a cycle, beyond the 64 elements of the core. Pairs limited to stages 1 to 5, which fit in 48 of the 64 elements, give 0.602. Pairing inside Rate-1 subtrees as well would shorten a full attempt at A = 64, L = 8 from 196 to 158 cycles but raise the ratio to 0.646, so it was not taken. The estimates of each schedule are in the design description. |
-| `make coverage` gates line and branch points only; the test plan has no cover points yet. | Not done yet. |
+| Several cover points are hit by one test alone (the abort phases, the FIFO full with the reader stopped, the responder's ring points), so a change to that test's stimulus fails the coverage gate. | Each such case needs a directed stimulus. |
 | No layout, equivalence check, gate-level test or `make pnr` exists. | Not done yet. The synthesis figures above are the only timing evidence, and the core's +28 ps before layout leaves little margin for wires and the clock tree. |
 | The vectors of a succeeding flip on the last information or CRC bit, on each of CRC bits 0 to 7, and on leaves decided in a pair of steps are built by editing the LLRs of a clean codeword, not found by a noise search. | Noise never placed the last bit among the eight least reliable decisions in 400,000 draws, and a noise search of 2,048 draws per point found no succeeding flip on CRC bits 0 to 7. |
 | The reference model takes the cycle in which each record retires into the sink from the design's observation point, so the sink's take and write timing is checked only by `tb_rv_fifo_take`, `tb2_rv_ring_take` and `tb2_rv_ring_retire`. The specification does not give the cycle in which a read of RECORD 7 lowers FIFO_LEVEL, nor which cycle of a window read the FIFO writer waits in. | The retire cycle under window reads is therefore not predicted. |
@@ -98,8 +99,9 @@ then `make formal`, `make coverage`, every mutant and the mutant proofs.
 | `make test` | every unit and top-level test of `dv/tests.list` on the simulator, both builds |
 | `make elab` | synthesis front end on both builds: no latch, loop, undriven or multiply driven net |
 | `make synth` | synthesis and timing at the ASAP7 slow corner, 480 MHz, of both tops and one core |
-| `make coverage` | line and branch coverage with the same testbenches under Verilator, with a 90% gate |
-| `make formal` | SymbiYosys proofs of the ring writer, reorder buffer, flip list and duplicate check |
+| `make coverage` | line and branch coverage with the same testbenches under Verilator, with a 90% gate, and the test plan's cover points |
+| `make formal` | SymbiYosys proofs of the LLR banks, scheduler, dispatch, ring writer, reorder buffer, flip list and duplicate check |
+| `make gls` | top-level tests of both builds on the netlists of `make synth`, started from X |
 | `make mutants` | planted one-line faults against their catching tests |
 | `make mutant-proofs` | equivalence proofs of the surviving mutants that are equal to the design |
 | `make bler` | full BLER sweep of the fixed-point against the double-precision decoder |

@@ -76,8 +76,11 @@ read_rtl -top $top {*}$blackboxes {*}[rtl_arguments $file_list]
 read_sdc $sdc
 
 # speed keeps working past the clock, which leaves margin for the layout's wires
-synthesize -goal speed
+synthesize -goal speed -stages $out_dir/stages
 write_netlist $out_dir/netlist.v
+
+# word-level reference of the same RTL for the equivalence check
+write_reference -findings $out_dir/ref_findings.txt $out_dir/ref.v
 
 report_results > $out_dir/results.txt
 report_checks -path_count 5 > $out_dir/paths.txt

@@ -27,6 +27,20 @@ SYNTH = SYNTH_LIBS="$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" \
 LAYPNR := $(shell command -v laypnr)
 EQCHECK := eqcheck
 
+# layout: the stock flow in folder $(2) with the router in place of OpenROAD
+# $(1) top, $(2) work folder, $(3) synthesized netlist
+PNR_CORES ?= 4
+PNR = (cd $(2) && MAKEFLAGS= make -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(2)) \
+  DESIGN_NAME=$(1) SYNTH_NETLIST_FILES=$(abspath $(3)) \
+  OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) finish)
+
+# equivalence of a routed netlist against the reference that synthesis wrote
+# $(1) top, $(2) synthesis folder, $(3) routed netlist, $(4) work folder
+LEC_WALL_S ?= 3000
+LEC = LEC_LIBS="$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" LEC_WALL_S=$(LEC_WALL_S) \
+  tools/lec.sh $(1) $(2) $(3) $(4)
+
 TOOL_VERSIONS := \
   gatesyn --version; \
   poppy --version; \

@@ -34,7 +34,7 @@ RTL_SOURCES := $(wildcard rtl/*.sv rtl/*/*.sv)
 DV_SOURCES := $(shell find dv formal -name '*.sv' -o -name '*.svh' | sort)
 
 .PHONY: help venv lint lint-verilator lint-slang elab test py-check bler mutant-proofs regs-check coverage synth \
-  mutants mutants-draw format-check tables tool-versions clean
+  pnr lec mutants mutants-draw format-check tables tool-versions clean
 
 help:
 	@echo "make lint          Verilator -Wall and slang on each shipped build"
@@ -42,6 +42,8 @@ help:
 	@echo "make test          every test of $(TEST_LIST)"
 	@echo "make bler          full BLER sweep of the fixed-point against the double-precision model"
 	@echo "make synth         synthesis and timing at the slow corner"
+	@echo "make pnr           layout of both tops at both corners, then the equivalence check"
+	@echo "make lec           equivalence of each routed netlist against its RTL"
 	@echo "make coverage      line and branch coverage under Verilator"
 	@echo "make formal        SymbiYosys proofs of the ring writer, reorder buffer, flip list and duplicate check"
 	@echo "make mutants       mutants of UNITS against their catching tests"
@@ -151,6 +153,39 @@ $(BUILD)/synth/%/report.txt: $(RTL_SOURCES) $(SYNTH_SDC) syn/synth.mk tools/synt
 	@echo "synthesis of $*"
 	@$(call SYNTH,$*,$(SYNTH_FILES_$*),$(@D)) > $(@D)/synth.log 2>&1 || { tail -20 $(@D)/synth.log; exit 1; }
 	@$(call SYNTH_ESTIMATE,$(@D)/synth.log) | tee -a $@ || true
+
+# layout, from the netlist of synth, with its figures checked
+PNR_TOPS := ff_scf_ue ff_scf_ue2
+PNR_DIR := $(BUILD)/pnr
+PNR_RESULTS = $(PNR_DIR)/$(1)/results/asap7/$(1)/base
+PNR_REPORTS = $(PNR_DIR)/$(1)/reports/asap7/$(1)/base
+PNR_LOGS = $(PNR_DIR)/$(1)/logs/asap7/$(1)/base
+
+# every top is laid out and reported before the target fails
+pnr:
+	@failed=0; for top in $(PNR_TOPS); do \
+	  $(MAKE) -s $(PNR_DIR)/$$top/flow.done || failed=1; \
+	  python3 scripts/pnr_report.py $(PNR_DIR)/$$top $$top || failed=1; \
+	done; \
+	$(MAKE) -s lec || failed=1; \
+	[[ $$failed -eq 0 ]]
+
+$(PNR_DIR)/%/flow.done: $(BUILD)/synth/%/report.txt syn/config.mk syn/pnr_figures.tcl $(SYNTH_SDC)
+	@[[ -d "$(FLOW_HOME)" ]] || { echo "no layout flow at FLOW_HOME"; exit 1; }
+	@rm -rf $(@D) && mkdir -p $(@D)
+	@echo "layout of $*"
+	@$(call PNR,$*,$(@D),$(BUILD)/synth/$*/netlist.v) > $(@D)/flow.log 2>&1 || { tail -30 $(@D)/flow.log; exit 1; }
+	@touch $@
+
+# equivalence of each routed netlist; only a proof counts
+LEC_DIR := $(BUILD)/lec
+lec:
+	@failed=0; for top in $(PNR_TOPS); do \
+	  netlist=$(PNR_DIR)/$$top/results/asap7/$$top/base/6_final.v; \
+	  if [[ ! -f $$netlist ]]; then echo "$$top: no routed netlist"; failed=1; continue; fi; \
+	  echo "equivalence of $$top"; \
+	  $(call LEC,$$top,$(BUILD)/synth/$$top,$$netlist,$(LEC_DIR)/$$top) || { echo "$$top: not proved equal"; failed=1; }; \
+	done; [[ $$failed -eq 0 ]]
 
 # mutants
 mutants: venv

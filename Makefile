@@ -158,8 +158,6 @@ $(BUILD)/synth/%/report.txt: $(RTL_SOURCES) $(SYNTH_SDC) syn/synth.mk tools/synt
 PNR_TOPS := ff_scf_ue ff_scf_ue2
 PNR_DIR := $(BUILD)/pnr
 PNR_RESULTS = $(PNR_DIR)/$(1)/results/asap7/$(1)/base
-PNR_REPORTS = $(PNR_DIR)/$(1)/reports/asap7/$(1)/base
-PNR_LOGS = $(PNR_DIR)/$(1)/logs/asap7/$(1)/base
 
 # every top is laid out and reported before the target fails
 pnr:
@@ -167,7 +165,7 @@ pnr:
 	  $(MAKE) -s $(PNR_DIR)/$$top/flow.done || failed=1; \
 	  python3 scripts/pnr_report.py $(PNR_DIR)/$$top $$top || failed=1; \
 	done; \
-	$(MAKE) -s lec || failed=1; \
+	$(MAKE) -s -k -j2 lec || failed=1; \
 	[[ $$failed -eq 0 ]]
 
 $(PNR_DIR)/%/flow.done: $(BUILD)/synth/%/report.txt syn/config.mk syn/pnr_figures.tcl $(SYNTH_SDC)
@@ -179,13 +177,15 @@ $(PNR_DIR)/%/flow.done: $(BUILD)/synth/%/report.txt syn/config.mk syn/pnr_figure
 
 # equivalence of each routed netlist; only a proof counts
 LEC_DIR := $(BUILD)/lec
-lec:
-	@failed=0; for top in $(PNR_TOPS); do \
-	  netlist=$(PNR_DIR)/$$top/results/asap7/$$top/base/6_final.v; \
-	  if [[ ! -f $$netlist ]]; then echo "$$top: no routed netlist"; failed=1; continue; fi; \
-	  echo "equivalence of $$top"; \
-	  $(call LEC,$$top,$(BUILD)/synth/$$top,$$netlist,$(LEC_DIR)/$$top) || { echo "$$top: not proved equal"; failed=1; }; \
-	done; [[ $$failed -eq 0 ]]
+lec: $(foreach top,$(PNR_TOPS),lec-$(top))
+
+lec-%:
+	@netlist=$(call PNR_RESULTS,$*)/6_final.v; \
+	[[ -f $$netlist ]] || { echo "$*: no routed netlist"; exit 1; }; \
+	echo "equivalence of $*"; \
+	mkdir -p $(LEC_DIR); \
+	$(call LEC,$*,$(BUILD)/synth/$*,$$netlist,$(LEC_DIR)/$*) > $(LEC_DIR)/$*.log 2>&1 \
+	  && echo "$*: equal" || { cat $(LEC_DIR)/$*.log; echo "$*: not proved equal"; exit 1; }
 
 # mutants
 mutants: venv

@@ -28,8 +28,9 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 
-# hold is repaired on estimated wires, so leave room for the routed ones
-export HOLD_SLACK_MARGIN = 10
+# timing is repaired on estimated wires, so leave room for the routed ones
+export SETUP_SLACK_MARGIN = 60
+export HOLD_SLACK_MARGIN = 30
 
 # per-corner figures, routed nets and the clock after the final report
 export POST_FINAL_REPORT_TCL = $(FF_SYN_DIR)/pnr_figures.tcl

@@ -175,17 +175,19 @@ $(PNR_DIR)/%/flow.done: $(BUILD)/synth/%/report.txt syn/config.mk syn/pnr_figure
 	@$(call PNR,$*,$(@D),$(BUILD)/synth/$*/netlist.v) > $(@D)/flow.log 2>&1 || { tail -30 $(@D)/flow.log; exit 1; }
 	@touch $@
 
-# equivalence of each routed netlist; only a proof counts
+# equivalence of each routed netlist; only a proof counts, and it is kept until either side changes
 LEC_DIR := $(BUILD)/lec
-lec: $(foreach top,$(PNR_TOPS),lec-$(top))
+lec: $(foreach top,$(PNR_TOPS),$(LEC_DIR)/$(top)/proved)
 
-lec-%:
+$(LEC_DIR)/%/proved: $(PNR_DIR)/%/flow.done
 	@netlist=$(call PNR_RESULTS,$*)/6_final.v; \
 	[[ -f $$netlist ]] || { echo "$*: no routed netlist"; exit 1; }; \
 	echo "equivalence of $*"; \
 	mkdir -p $(LEC_DIR); \
-	$(call LEC,$*,$(BUILD)/synth/$*,$$netlist,$(LEC_DIR)/$*) > $(LEC_DIR)/$*.log 2>&1 \
-	  && echo "$*: equal" || { cat $(LEC_DIR)/$*.log; echo "$*: not proved equal"; exit 1; }
+	$(call LEC,$*,$(BUILD)/synth/$*,$$netlist,$(@D)) > $(LEC_DIR)/$*.log 2>&1 \
+	  || { cat $(LEC_DIR)/$*.log; echo "$*: not proved equal"; exit 1; }
+	@echo "$*: equal"
+	@touch $@
 
 # mutants
 mutants: venv

@@ -84,7 +84,7 @@ def main(work, top):
     if missing:
         raise KeyError(f"6_report.json lacks {', '.join(missing)}")
     count, area, utilization = (metrics[key] for key in keys)
-    print(f"cells {count}, area {area:.0f} um2, utilization {100 * utilization:.1f}%")
+    print(f"cells {count} without fill, area {area:.0f} um2 with macros, utilization {100 * utilization:.1f}%")
 
     netlist = read(results / "6_final.v")
     header = netlist[netlist.index(f"module {top}"):]

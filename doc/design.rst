@@ -550,6 +550,75 @@ are taken with ``get_ports -quiet`` and are empty in ``ff_scf_ue`` and ``ff_sc_c
 skip the two AXI4 groups without a warning. ``make synth`` builds ``ff_scf_ue``, ``ff_scf_ue2`` and
 ``ff_sc_core``.
 
+Layout
+------
+
+Both tops are laid out whole, each from its netlist of ``make synth``, by the stock OpenROAD flow on
+the ASAP7 platform with one configuration (``syn/config.mk``) and the SDC of synthesis. The Makefile
+gives the flow the top's name and netlist, and ``make pnr`` lays out ``ff_scf_ue``, then
+``ff_scf_ue2``, checks each layout's reports and runs the equivalence check.
+
+========================================  =========================================  ======================================
+Setting                                   Value                                      Reason
+========================================  =========================================  ======================================
+``CORNER``, ``CORNERS``                   ``WC``; ``WC BC``                          setup at the slow corner, hold at both
+``WC_LIB_FILES``, ``BC_LIB_FILES``        RVT NLDM cells and the macros              the macros are timed at both corners
+``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``  ``fakeram7_2048x39``, ``fakeram7_256x32``  LLR banks and record FIFO
+``MACRO_PLACE_HALO``                      2 x 2 um
+``GDS_ALLOW_EMPTY``                       ``fake.*``                                 the kit's macros have no layout
+``CORE_UTILIZATION``                      45%, aspect ratio 1
+``PLACE_DENSITY``                         0.60                                       the platform's default
+``SETUP_SLACK_MARGIN``                    60 ps                                      timing is repaired on estimated wires
+``HOLD_SLACK_MARGIN``                     30 ps                                      the same
+``RESET_TREE_BUILT``                      set                                        the SDC then times ``rst_ni``
+``POST_FINAL_REPORT_TCL``                 ``syn/pnr_figures.tcl``                    slacks per corner and unrouted nets
+========================================  =========================================  ======================================
+
+Setup and hold are repaired before detailed routing, on estimated wires, and the routed wires move
+the slacks. Layouts of ``ff_scf_ue`` with hold margins of 0 and 10 ps and no setup margin missed hold
+at the fast corner by 0.5 and 5.6 ps, at the write data pins of an LLR macro, where the routed clock
+and data wires took about 15 ps from the estimate. A hold margin of 40 ps alone padded the APB write
+paths, whose inputs need some 250 ps of delay for hold against the propagated clock, until one of
+them missed setup at the slow corner by 38 ps after routing, 45 ps below its estimate. The setup
+margin keeps that room on the long paths while hold is padded.
+
+A layout passes only if every signal net is routed, the router reports no DRC violation, no setup or
+hold slack is negative at either corner, the clock period is 2,083 ps, and every input except
+``clk_i`` and every output has both a minimum and a maximum delay. ``scripts/pnr_report.py`` reads
+these from the flow's reports and fails on a missing report or figure.
+
+Both tops pass. The figures below are from ``make pnr``, with setup at the slow corner (``WC``) and
+hold at both, after extraction of the routed wires.
+
+====================================  ===================  ===================
+Figure                                ``ff_scf_ue``        ``ff_scf_ue2``
+====================================  ===================  ===================
+setup worst slack, TNS at ``WC``      +62.6 ps, 0          +10.1 ps, 0
+hold worst slack, TNS at ``WC``       +78.7 ps, 0          +80.0 ps, 0
+setup worst slack, TNS at ``BC``      +460.6 ps, 0         +436.1 ps, 0
+hold worst slack, TNS at ``BC``       +9.4 ps, 0           +18.1 ps, 0
+standard cells without fill          269,475              455,387
+area of cells and macros              46,148 um^2          68,513 um^2
+utilization                           53.1%                54.3%
+signal nets routed                    260,772 of 260,772   446,133 of 446,133
+router DRC violations                 0                    0
+====================================  ===================  ===================
+
+The latest paths of both tops run from the APB inputs to the working registers of ``ff_csr``. The
+inputs' minimum delay of 20 ps is taken against a clock that reaches the registers 160 to 220 ps later
+at the fast corner, so hold repair pads these paths. On the worst path, hold buffers take 974 ps of
+the slow-corner delay in ``ff_scf_ue`` and 1,243 ps in ``ff_scf_ue2``, against about 800 ps of logic.
+
+Paths that miss the clock are fixed in the RTL, by pipelining or by moving logic, never by a longer
+period. The SDC holds one exception, the false path from ``rst_ni`` before layout, because the reset
+net has no buffer tree until placement, and every exception added later must carry its reason in a
+comment beside it.
+
+Each routed netlist is proved equal to its RTL by ``make lec``, which ``make pnr`` runs after the
+layouts. The reference is the flat word-level copy of the RTL that synthesis writes, the macros are
+compared at their pins, and registers may be merged or moved. Only a proof counts. A run that ends
+without an answer or runs out of its time budget is a failure.
+
 Storage
 -------
 

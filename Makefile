@@ -34,7 +34,7 @@ RTL_SOURCES := $(wildcard rtl/*.sv rtl/*/*.sv)
 DV_SOURCES := $(shell find dv formal -name '*.sv' -o -name '*.svh' | sort)
 
 .PHONY: help venv lint lint-verilator lint-slang elab test py-check bler mutant-proofs regs-check coverage synth \
-  gls mutants mutants-draw format-check tables tool-versions clean
+  gls pnr lec mutants mutants-draw format-check tables tool-versions clean
 
 help:
 	@echo "make lint          Verilator -Wall and slang on each shipped build"
@@ -43,6 +43,8 @@ help:
 	@echo "make bler          full BLER sweep of the fixed-point against the double-precision model"
 	@echo "make synth         synthesis and timing at the slow corner"
 	@echo "make gls           top-level tests of the netlists of make synth"
+	@echo "make pnr           layout of both tops at both corners, then the equivalence check"
+	@echo "make lec           equivalence of each routed netlist against its RTL"
 	@echo "make coverage      line, branch and cover-point coverage under Verilator"
 	@echo "make formal        SymbiYosys proofs of the LLR banks, scheduler, dispatch, ring writer, reorder buffer,"
 	@echo "                   flip list and duplicate check"
@@ -179,6 +181,42 @@ gls: venv
 	      scripts/run_tests.sh $(GLS_LIST) $(BUILD)/gls || failed=1; \
 	  fi;) \
 	[[ $$failed -eq 0 ]]
+
+
+# layout, from the netlist of synth, with its figures checked
+PNR_TOPS := ff_scf_ue ff_scf_ue2
+PNR_DIR := $(BUILD)/pnr
+PNR_RESULTS = $(PNR_DIR)/$(1)/results/asap7/$(1)/base
+
+# every top is laid out and reported before the target fails
+pnr:
+	@failed=0; for top in $(PNR_TOPS); do \
+	  $(MAKE) -s $(PNR_DIR)/$$top/flow.done || failed=1; \
+	  python3 scripts/pnr_report.py $(PNR_DIR)/$$top $$top || failed=1; \
+	done; \
+	$(MAKE) -s -k -j2 lec || failed=1; \
+	[[ $$failed -eq 0 ]]
+
+$(PNR_DIR)/%/flow.done: $(BUILD)/synth/%/report.txt syn/config.mk syn/pnr_figures.tcl $(SYNTH_SDC)
+	@[[ -d "$(FLOW_HOME)" ]] || { echo "no layout flow at FLOW_HOME"; exit 1; }
+	@rm -rf $(@D) && mkdir -p $(@D)
+	@echo "layout of $*"
+	@$(call PNR,$*,$(@D),$(BUILD)/synth/$*/netlist.v) > $(@D)/flow.log 2>&1 || { tail -30 $(@D)/flow.log; exit 1; }
+	@touch $@
+
+# equivalence of each routed netlist; only a proof counts, and it is kept until either side changes
+LEC_DIR := $(BUILD)/lec
+lec: $(foreach top,$(PNR_TOPS),$(LEC_DIR)/$(top)/proved)
+
+$(LEC_DIR)/%/proved: $(PNR_DIR)/%/flow.done
+	@netlist=$(call PNR_RESULTS,$*)/6_final.v; \
+	[[ -f $$netlist ]] || { echo "$*: no routed netlist"; exit 1; }; \
+	echo "equivalence of $*"; \
+	mkdir -p $(LEC_DIR); \
+	$(call LEC,$*,$(BUILD)/synth/$*,$$netlist,$(@D)) > $(LEC_DIR)/$*.log 2>&1 \
+	  || { cat $(LEC_DIR)/$*.log; echo "$*: not proved equal"; exit 1; }
+	@echo "$*: equal"
+	@touch $@
 
 # mutants
 mutants: venv

@@ -639,21 +639,21 @@ hold at both, after extraction of the routed wires.
 ====================================  ===================  ===================
 Figure                                ``ff_scf_ue``        ``ff_scf_ue2``
 ====================================  ===================  ===================
-setup worst slack, TNS at ``WC``      +62.6 ps, 0          +10.1 ps, 0
-hold worst slack, TNS at ``WC``       +78.7 ps, 0          +80.0 ps, 0
-setup worst slack, TNS at ``BC``      +460.6 ps, 0         +436.1 ps, 0
-hold worst slack, TNS at ``BC``       +9.4 ps, 0           +18.1 ps, 0
-standard cells without fill          269,475              455,387
-area of cells and macros              46,148 um^2          68,513 um^2
-utilization                           53.1%                54.3%
-signal nets routed                    260,772 of 260,772   446,133 of 446,133
+setup worst slack, TNS at ``WC``      +58.3 ps, 0          +8.3 ps, 0
+hold worst slack, TNS at ``WC``       +71.0 ps, 0          +81.9 ps, 0
+setup worst slack, TNS at ``BC``      +452.8 ps, 0         +439.2 ps, 0
+hold worst slack, TNS at ``BC``       +16.9 ps, 0          +12.7 ps, 0
+standard cells without fill          271,064              450,809
+area of cells and macros              46,262 um^2          67,532 um^2
+utilization                           53.2%                54.0%
+signal nets routed                    262,708 of 262,708   438,427 of 438,427
 router DRC violations                 0                    0
 ====================================  ===================  ===================
 
 The latest paths of both tops run from the APB inputs to the working registers of ``ff_csr``. The
 inputs' minimum delay of 20 ps is taken against a clock that reaches the registers 160 to 220 ps later
-at the fast corner, so hold repair pads these paths. On the worst path, hold buffers take 974 ps of
-the slow-corner delay in ``ff_scf_ue`` and 1,243 ps in ``ff_scf_ue2``, against about 800 ps of logic.
+at the fast corner, so hold repair pads these paths. On the worst path, hold buffers take 966 ps of the
+1,824 ps of cell delay at the slow corner in ``ff_scf_ue``, and 1,302 ps of 1,783 ps in ``ff_scf_ue2``.
 
 Paths that miss the clock are fixed in the RTL, by pipelining or by moving logic, never by a longer
 period. The SDC holds one exception, the false path from ``rst_ni`` before layout, because the reset

@@ -1104,6 +1104,17 @@ compiles its netlist afresh, and ``gls_smoke`` and ``gls2_smoke``, of 744 and 75
 and 10 seconds with the compilation. The target needs the netlists of ``make synth``, which took
 4 minutes 8 seconds for the two tops, and neither runs in CI.
 
+Layout and equivalence
+----------------------
+
+``make pnr`` laid out ``ff_scf_ue`` and ``ff_scf_ue2`` whole at the slow and fast corners with a
+period of 2,083 ps and minimum and maximum delays on every port except ``clk_i``. Both layouts have
+every net routed, no router DRC violation and no negative setup or hold slack, and the equivalence
+check proved each routed netlist equal to its RTL, with the macros compared at their pins. The figures
+are in the design description, section Layout. ``make pnr`` is not part of CI. On a shared eight-core
+machine the two layouts took about 20 minutes side by side, and the two equivalence checks about 3
+minutes.
+
 Not yet covered
 ---------------
 
@@ -1112,8 +1123,8 @@ Not yet covered
   proved, and the cores' verdict rule is assumed.
 - Several cover points are hit by one test alone (the abort phases, the FIFO full with the reader
   stopped, the responder's ring points), so a change to that test's stimulus fails the gate.
-- Layout and equivalence checking of a netlist against the RTL have not been run, and there is no
-  ``make pnr`` target. The gate-level runs use the synthesized netlist, not a routed one.
+- The gate-level runs use the synthesized netlist, not a routed one, and take no delays from the
+  layout. No DRC or LVS check beyond the router's own was run on the layouts.
 - ``m025`` has no proof. eqy on the whole core did not finish, and no proof from reset was run.
 - The BLER figures come from the Python fixed-point decoder in ``bler.py``, not from the RTL. The RTL
   is tied to that decoder through the reference model, against which ``py_model_trace_s1`` and

@@ -63,6 +63,12 @@ cores fed by one prep stage, an AXI4 manager writing 32-byte records to a ring i
 | `ff_scf_ue` at the ASAP7 slow corner, 480 MHz, before layout | no negative slack | +324 ps worst slack, 30,652 flops, 178,937 cells | `make synth` |
 | `ff_scf_ue2`, same corner and clock, before layout | no negative slack | +290 ps worst slack, 51,950 flops, 307,316 cells | `make synth` |
 | `ff_sc_core` alone, same corner and clock, before layout | no negative slack | +71 ps worst slack, 20,990 flops, 118,328 cells | `make synth` |
+| `ff_scf_ue` laid out whole, 2,083 ps: setup worst slack and TNS at the slow corner (WC), hold at WC and at the fast corner (BC) | no negative slack | setup +58.3 ps (WC), +452.8 ps (BC), TNS 0; hold +71.0 ps (WC), +16.9 ps (BC), TNS 0 | `make pnr` |
+| `ff_scf_ue2`, same | no negative slack | setup +8.3 ps (WC), +439.2 ps (BC), TNS 0; hold +81.9 ps (WC), +12.7 ps (BC), TNS 0 | `make pnr` |
+| cells without fill, area with macros, utilization | none set | ue: 271,064 cells, 46,262 um², 53.2%; ue2: 450,809 cells, 67,532 um², 54.0% | `make pnr` |
+| routed nets and router DRC violations | every net routed, no violation | ue: 262,708 of 262,708, 0; ue2: 438,427 of 438,427, 0 | `make pnr` |
+| routed netlist against RTL | proved equal | both builds proved equal, macros compared at their pins | `make pnr` (`make lec`) |
+| synthesized netlists in top-level tests, started from X | pass, control outputs known after reset | 6 tests of each build pass; TREADY, PREADY, PSLVERR, the interrupt, AWVALID, WVALID and BREADY known from the first edge | `make gls` |
 | line and branch coverage of `rtl/` over every test under Verilator | at least 90% each | 97.2% of line points (526 of 541), 98.5% of branch points (638 of 648) | `make coverage` |
 | cover points of the test plan over every test under Verilator | every point hit that is not excluded | 91 of 91 hit, 3 excluded because the code parameters never produce them | `make coverage` |
 
@@ -72,15 +78,16 @@ case, and the RTL matches the model's attempt lengths in the noise tests. The BL
 the Python fixed-point decoder `dv/py/decoder.py` at 20,000 blocks a point, and `make test` checks that
 decoder bit for bit against the reference model at T = 8 (`py_model_trace_s1`, `py_model_trace_s2`),
 so the figures describe the specified decoder that the RTL matches. Synthesis slacks are with ideal
-clocks before layout; no layout has been run.
+clocks before layout; the layout figures are after routing and extraction.
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
-| The noise-only mean attempt length at A = 64, L = 8 is 0.602 of a full attempt, above 0.60 (`model_stats`, marked as an expected failure). | Two schedules were built. Pairs through every node below the root that is neither Rate-0 nor Rate-1 gave 0.591, but pairs out of stages 6 to 8 need 96 f/g results a cycle, beyond the 64 elements of the core. Pairs limited to stages 1 to 5, which fit in 48 of the 64 elements, give 0.602. Pairing inside Rate-1 subtrees as well would shorten a full attempt at A = 64, L = 8 from 196 to 158 cycles but raise the ratio to 0.646, so it was not taken. The estimates of each schedule are in the design description. |
+| The noise-only mean attempt length at A = 64, L = 8 is 0.602 of a full attempt, above 0.60 (`model_stats`, marked as an expected failure). | Two schedules were built. Pairs through every node below the root that is neither Rate-0 nor Rate-1 gave 0.591, but pairs out of stages 6 to 8 need 96 f/g results a cycle, beyond the 64 elements of the core. Pairs limited to stages 1 to 5, which fit in 48 of the 64 elements, give 0.602. The figure sits on the limit: the same 4,000-draw statistic under Verilator, whose random stream differs, gives 0.597 (`make coverage`, where `model_stats` shows as an expected failure that passed). Pairing inside Rate-1 subtrees as well would shorten a full attempt at A = 64, L = 8 from 196 to 158 cycles but raise the ratio to 0.646, so it was not taken. The estimates of each schedule are in the design description. |
 | Several cover points are hit by one test alone (the abort phases, the FIFO full with the reader stopped, the responder's ring points), so a change to that test's stimulus fails the coverage gate. | Each such case needs a directed stimulus. |
-| No layout, equivalence check, gate-level test or `make pnr` exists. | Not done yet. The synthesis figures above are the only timing evidence, and the core's +28 ps before layout leaves little margin for wires and the clock tree. |
+| `ff_scf_ue2` has only +8.3 ps of setup slack after layout. Its worst path runs from an APB input to a register of `ff_csr`, where hold buffers take 1,302 ps of 1,783 ps of cell delay. | The ports' minimum input delay of 20 ps is taken against a clock that arrives 160 to 220 ps later at the fast corner, so hold repair pads every APB input path. Timing is repaired before detailed routing only, so both layouts pass on the setup and hold margins of the configuration (60 and 30 ps). |
+| The gate-level runs compare records and ports but not the observation points, which the netlist does not keep. Tests whose reorder buffer fills (a slow reader, long runs of skipped or invalid records) fail at gate level on the completion-cycle field, and fail the same way on the RTL with the gate-level testbench, so they are left out of `make gls`. | Without the observation points the testbench cannot see the retire cycle, and the model retires each record as soon as it is written. |
 | The vectors of a succeeding flip on the last information or CRC bit, on each of CRC bits 0 to 7, and on leaves decided in a pair of steps are built by editing the LLRs of a clean codeword, not found by a noise search. | Noise never placed the last bit among the eight least reliable decisions in 400,000 draws, and a noise search of 2,048 draws per point found no succeeding flip on CRC bits 0 to 7. |
 | The reference model takes the cycle in which each record retires into the sink from the design's observation point, so the sink's take and write timing is checked only by `tb_rv_fifo_take`, `tb2_rv_ring_take` and `tb2_rv_ring_retire`. The specification does not give the cycle in which a read of RECORD 7 lowers FIFO_LEVEL, nor which cycle of a window read the FIFO writer waits in. | The retire cycle under window reads is therefore not predicted. |
 | The scheduler proof covers the configuration of `ff_scf_ue2` only. The hypothesis iterator and the deadline rule of dispatch are not proved, and the cores' verdict rule is assumed. | The one-core scheduler, the iterator and the deadline rule are checked by unit tests and simulation assertions only. |
@@ -102,6 +109,8 @@ then `make formal`, `make coverage`, every mutant and the mutant proofs.
 | `make coverage` | line and branch coverage with the same testbenches under Verilator, with a 90% gate, and the test plan's cover points |
 | `make formal` | SymbiYosys proofs of the LLR banks, scheduler, dispatch, ring writer, reorder buffer, flip list and duplicate check |
 | `make gls` | top-level tests of both builds on the netlists of `make synth`, started from X |
+| `make pnr` | synthesis, layout of both tops whole at both corners, the check of the layout reports, then `make lec` |
+| `make lec` | equivalence of each routed netlist against its RTL |
 | `make mutants` | planted one-line faults against their catching tests |
 | `make mutant-proofs` | equivalence proofs of the surviving mutants that are equal to the design |
 | `make bler` | full BLER sweep of the fixed-point against the double-precision decoder |

@@ -11,4 +11,5 @@ dv/tb/ff_tb_axis_source.sv
 dv/tb/ff_tb_frame_timer.sv
 dv/tb/ff_tb_monitor.sv
 dv/tb/ff_tb_scoreboard.sv
+dv/tb/ff_tb_cover.sv
 dv/tb/ff_scf_ue_tb.sv

@@ -1,15 +1,4 @@
 +define+FF_TB_UE2
 -f rtl/ff_scf_ue2.f
-dv/models/fakeram7_2048x39.sv
-dv/models/fakeram7_256x32.sv
-dv/model/ff_model_pkg.sv
-+incdir+dv/tb
-dv/tb/ff_tb_pkg.sv
-dv/tb/ff_tb_apb_master.sv
-dv/tb/ff_tb_axis_source.sv
-dv/tb/ff_tb_frame_timer.sv
+-f dv/tb/ff_tb.f
 dv/tb/ff_tb_axi_mem.sv
-dv/tb/ff_tb_monitor.sv
-dv/tb/ff_tb_scoreboard.sv
-dv/tb/ff_tb_cover.sv
-dv/tb/ff_scf_ue_tb.sv

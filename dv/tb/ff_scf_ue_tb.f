@@ -1,13 +1,2 @@
 -f rtl/ff_scf_ue.f
-dv/models/fakeram7_2048x39.sv
-dv/models/fakeram7_256x32.sv
-dv/model/ff_model_pkg.sv
-+incdir+dv/tb
-dv/tb/ff_tb_pkg.sv
-dv/tb/ff_tb_apb_master.sv
-dv/tb/ff_tb_axis_source.sv
-dv/tb/ff_tb_frame_timer.sv
-dv/tb/ff_tb_monitor.sv
-dv/tb/ff_tb_scoreboard.sv
-dv/tb/ff_tb_cover.sv
-dv/tb/ff_scf_ue_tb.sv
+-f dv/tb/ff_tb.f

@@ -125,6 +125,13 @@ The APB4 completer has a 12-bit byte address and 32-bit data. Every access takes
 wait state. PPROT is ignored. A write must have PSTRB equal to 4'b1111. An access that ends with
 PSLVERR high changes no register, except the error flag that it sets, and reads as zero.
 
+The setup cycle of a transfer is its cycle with PSEL high and PENABLE low. Its access cycles follow,
+up to and including the one with PREADY high, and the access cycle of a transfer without wait states
+is that one cycle. A register read returns the value that the register reads as in the setup cycle,
+so it includes every event of earlier cycles and none of the setup cycle or later. A write takes
+effect at the end of its access cycle, and the register reads the new value from the next cycle. A
+read of the record window is the exception, with the timing of Record window and FIFO sink.
+
 PSLVERR is returned for a write with another PSTRB, a write to a read-only register, an access to an
 unmapped address, a write to the working set while ARMED is set, a refused ARM, a write of RETRIES
 above 8, a write of a SIZE entry with VALID set and A outside 12 to 140, a read of the record
@@ -157,7 +164,8 @@ Offset    Name            Access  Fields                                        
 0x040+4i  SIZE i (i<4)    RW      7:0 A, 31 VALID                                                0
 0x060+4i  RNTI i (i<8)    RW      15:0 RNTI, 31 ENABLE                                           0
 0x100+4i  CAND i (i<64)   RW      4:0 L, 14:8 start CCE, 19:16 size mask                         0
-0x200+4w  RECORD w (w<8)  RO      word w of the record at the FIFO head                          0
+0x200+4w  RECORD w (w<8)  RO      word w of the record at the FIFO head (see Record window and   0
+                                  FIFO sink)
 ========  ==============  ======  =============================================================  =============
 
 Unlisted bits read as zero and ignore writes. Reads of ABORT return zero. BUILD reads 0x0008_2001 in
@@ -167,7 +175,8 @@ cores, ring, 8 reorder slots, 2 outstanding bursts).
 ERR bits are set by events and cleared by writing one. An event in the cycle of a clearing write keeps
 the bit set. A stream error is an event in the cycle after the beat that causes it (for a partial CCE,
 the beat with TLAST or the held first beat), so its bit reads as set from the second cycle after that
-beat. An ARM refusal, an ABORT write and an empty window read are events in the cycle of their access.
+beat. An ARM refusal and an ABORT write are events in the cycle of their access, and an empty window
+read is an event in its second access cycle.
 
 ===  =================  =========================================================================
 Bit  Name               Event
@@ -207,16 +216,6 @@ the access cycle of the CTRL write that sets it, and an occasion that is running
 CTRL is one register, so an ARM write also writes QUIESCE from its bit 1.
 
 An ABORT write names an occasion by its number, and its effect is given in Abort.
-
-Record window
-~~~~~~~~~~~~~
-
-A read of RECORD w returns word w of the record at the FIFO head, after one wait state. A read of
-RECORD 7 pops that record, so eight reads in order consume one record. Any word can be read any number
-of times before the pop. While the FIFO is empty a read returns zero with PSLVERR and sets
-ERR.FIFO_EMPTY. The window read has priority over the record writer at the FIFO memory, so a read never
-takes more than one wait state. The writer waits one cycle for every window read, including a read of
-an empty FIFO. STATUS.FIFO_LEVEL counts complete records.
 
 Hypotheses
 ----------
@@ -438,8 +437,14 @@ An attempt whose last cycle is ``t_e`` and that ends its hypothesis writes its r
 buffer in cycle ``t_e + 1``: FOUND if it passed, FAILED if it failed and leads to no retry. Verdicts of
 both cores may write records in the same cycle. Records retire from the reorder buffer into the
 duplicate check in the order in which the prep stage decided on their hypotheses, which is by occasion
-and then by hypothesis, one per cycle at most, from the cycle after they were written, whenever the
-duplicate check accepts one. The reorder buffer is shared by all occasions. A record counts against its
+and then by hypothesis. A record retires in the first cycle in which all of these hold:
+
+- it was written into the reorder buffer in an earlier cycle;
+- every record before it in that order retired in an earlier cycle;
+- the duplicate check holds no record (see Duplicate check).
+
+So at most one record retires per cycle, and the duplicate check takes the record in its retire cycle.
+The reorder buffer is shared by all occasions. A record counts against its
 8 slots from the cycle in which the prep stage decides on its hypothesis until the cycle in which it
 retires, inclusive, whatever its occasion, so records of an earlier occasion that have not retired delay
 the prep stage of the next one, and its records retire after them. An occasion has finished from the
@@ -496,19 +501,73 @@ A full table is therefore still searched, and a DUPLICATE record never has the u
 Every other record passes unchanged. A DUPLICATE record keeps every other field of the FOUND record.
 Since records arrive in hypothesis order, the kept hypothesis always comes before the duplicate.
 
-The check holds one record at a time. It takes a record from the reorder buffer when it holds none,
-offers it to the sink from the second cycle after it took it, and holds none again from the cycle after
-the sink accepts it.
+The check holds one record at a time and passes it on with a fixed delay. With r the retire cycle of
+a record and a the cycle in which the sink accepts it:
 
-FIFO sink
-~~~~~~~~~
+=============  ==================================================================================
+Cycle          Duplicate check
+=============  ==================================================================================
+r              takes the record from the reorder buffer
+r + 1          compares it with the table, and empties the table first when its hypothesis index is 0
+r + 2 to a     offers the record to the sink, held unchanged until the sink accepts it (a >= r + 2)
+a              enters a FOUND record that is neither DUPLICATE nor unchecked into the table
+a + 1          holds no record, so the next record can retire in this cycle
+=============  ==================================================================================
 
-In ``ff_scf_ue`` the FIFO writer takes a record from the duplicate check in a cycle in which it holds
-none, and holds it from the next cycle. It writes one word of the held record, word 0 first, in every
-cycle in which STATUS.FIFO_LEVEL is below 32 and the writer does not wait for a window read (see Record
-window), so the first word is written in the cycle after the take at the earliest. The writer holds
-none again, and can take the next record, from the cycle after the eighth word. Software reads the
-record through the record window.
+The compare in r + 1 therefore sees every earlier record of the occasion, and one record passes the
+check every three cycles at most. The sink accepts the offered record by the rule of its build: in
+``ff_scf_ue`` when the FIFO writer holds no record (Record window and FIFO sink), and in
+``ff_scf_ue2`` when fewer than two records are staged in the ring writer (Ring writer). In either
+build, a sink that stops accepting keeps the record in the duplicate check, which stops the retires,
+which fills the reorder buffer and stops the prep stage.
+
+Record window and FIFO sink
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In ``ff_scf_ue`` the records go from the duplicate check into a FIFO of 32 records, which software
+reads through the record window (RECORD 0 to 7). A read of RECORD w returns word w of the record at
+the FIFO head. A read of RECORD 7 pops that record, so eight reads in order consume one record, and any
+word can be read any number of times before the pop. While the FIFO is empty a read returns zero with
+PSLVERR and sets ERR.FIFO_EMPTY. STATUS.FIFO_LEVEL counts complete records.
+
+The FIFO writer holds one record at a time. It accepts the record offered by the duplicate check in
+any cycle in which it holds none, and holds it from the next cycle. It then writes the eight words of
+the record into the FIFO, word 0 first, one word in each cycle in which both of these hold:
+
+- STATUS.FIFO_LEVEL is below 32;
+- no window read is in its first access cycle.
+
+The writer holds no record from the cycle after the eighth word is written, and can accept the next
+record in that cycle. With room in the FIFO and no window reads, a record accepted in cycle a has its
+words written in cycles a + 1 to a + 8, and the next record is accepted in a + 9 at the earliest.
+
+A window read takes exactly two access cycles, p with PREADY low and p + 1 with PREADY high. The read
+is served at the FIFO memory in p, ahead of the writer, so the writer writes no word in p, whether the
+FIFO is empty or not, and loses exactly one cycle for every window read. The FIFO is empty for a read
+when STATUS.FIFO_LEVEL reads zero in p.
+
+===================================================  ==========================================================
+Event                                                Effect
+===================================================  ==========================================================
+eighth word written in cycle c                       FIFO_LEVEL counts the record from c + 1. The RECORD event,
+                                                     and the OCC_DONE event for the last record of an occasion,
+                                                     is in c + 1, so IRQ_STATUS reads it from c + 2.
+window read with first access cycle p, FIFO not      PRDATA in p + 1 is word w of the record at the head in p
+empty
+read of RECORD 7 with first access cycle p, FIFO     the record is popped, and FIFO_LEVEL reads one lower from
+not empty                                            p + 1
+window read with first access cycle p, FIFO empty    PRDATA zero and PSLVERR in p + 1. The FIFO_EMPTY event is
+                                                     in p + 1, so ERR reads it from p + 2.
+a word of the writer due in p                        written in p + 1 instead, so an eighth word due in p
+                                                     raises FIFO_LEVEL from p + 2
+FIFO_LEVEL reads 32                                  the writer writes no word and keeps its record, so the
+                                                     duplicate check keeps offering and nothing retires
+===================================================  ==========================================================
+
+A pop and the eighth word of a record never fall in one cycle, since the writer writes nothing in the
+first access cycle of a window read. The FIFO level rises only with the writer's own eighth word, so
+the room rule holds back word 0 alone. When a read of RECORD 7 lowers the level from 32 in p, a held
+record has word 0 written in p + 1.
 
 Records
 -------
@@ -571,7 +630,8 @@ working-set write in the cycle of occasion start    refused with PSLVERR, since 
 ARM write in the cycle of occasion start            refused with PSLVERR, since ARMED is still set
 W1C write in the cycle of a new event               the bit stays set
 record window read and record write to the FIFO     the read is served first, the writer waits a cycle
-pop and record completion in one cycle              FIFO level unchanged
+read of RECORD 7 and the eighth word of a record    cannot meet, since the writer waits for the read, and
+                                                    the eighth word follows in the next cycle
 bank release and a waiting first beat               the beat is taken from the cycle after release
 first beat while filling and the other bank owned   beat held, occasion closed, TREADY low until free
 both input sets of a core ready in one cycle        the set that became ready first, else the earlier
@@ -645,21 +705,44 @@ is at address ``RING_BASE + 32 (p mod 2^RING_SIZE)``. The ring holds ``(RING_WR 
 records that software has not read. Software reads records from RING_RD up to RING_WR and then writes
 RING_RD.
 
-The writer stages up to two records, taken in order from the duplicate check whenever a staging entry is
-free. A record taken in cycle c is staged from c + 1, so its burst is issued in c + 1 at the earliest,
-and an entry freed by a response in cycle r takes the next record from r + 1. It keeps an issue pointer
-I, equal to RING_WR at reset. It issues the burst of the oldest staged record that has not been issued,
-with pointer I, when all of these hold:
+The writer has two staging entries. It accepts the record offered by the duplicate check in any cycle
+in which fewer than two records are staged, counted as the cycle begins, so a response in the same
+cycle does not make room. A record accepted in cycle a is staged from a + 1 until the cycle of the OKAY
+(or EXOKAY) response to its burst, inclusive, and the entry can accept the next record from the cycle
+after that response. An error response and a discarded response free no entry.
 
-- ERR.RING_ERROR is clear;
-- fewer than two bursts are outstanding (a burst is outstanding from its issue until its write
-  response);
+The writer keeps an issue pointer I, equal to RING_WR at reset. It issues the burst of the oldest
+staged record that has not been issued, with pointer I, in the first cycle in which all of these hold:
+
+- ERR.RING_ERROR reads clear, and no discarded response is awaited (see below);
+- fewer than two bursts are outstanding, a burst being outstanding from its issue cycle up to and
+  including the cycle of its write response;
 - ``(I - RING_RD) mod 65536 < 2^RING_SIZE``, so a record counts against the ring from the cycle its
   burst is issued and outstanding bursts never overwrite a record that software has not read;
-- the W beats of the previous burst have all been accepted.
+- the AW handshake and every W beat of the previous burst have been accepted in earlier cycles.
 
-A burst is issued in the cycle in which AWVALID rises for it, and I advances by one in that cycle. A
-full ring therefore holds records in staging, then in the duplicate check and the reorder buffer,
+A burst is issued in the cycle in which AWVALID rises for it, and I advances by one in that cycle. The
+burst of a record accepted in cycle a is therefore issued in a + 1 at the earliest. With i the issue
+cycle of a burst, its handshakes at the ports give every later cycle:
+
+=====================================  ==========================================================
+Step                                   Cycle
+=====================================  ==========================================================
+AW handshake                           first cycle from i with AWREADY high, h0
+W beat b (0 to 3)                      presented from h0 + 1 for b = 0, and from the cycle after
+                                       the handshake of beat b - 1 otherwise, held until WREADY
+next burst issued                      from the cycle after the handshake of beat 3 at the
+                                       earliest, h3 + 1
+write response                         any cycle with BVALID high (BREADY is high), in issue order
+OKAY response in cycle e               RING_WR one higher from e + 1, the RECORD event (and
+                                       OCC_DONE for the last record of an occasion) in e, entry
+                                       free from e + 1
+=====================================  ==========================================================
+
+With AWREADY and WREADY high, a burst occupies cycles i to i + 4 and the next one is issued in i + 5.
+Because two bursts can be outstanding and two records staged, the writer accepts a third record only
+after the OKAY response of the first, so a memory that answers late stops the duplicate check. A full
+ring holds its records in staging in the same way, then in the duplicate check and the reorder buffer,
 which delays later attempt starts but never stretches a running attempt.
 
 ===========  ===============================================================================
@@ -678,21 +761,19 @@ WLAST        on beat 3
 BREADY       high from the second cycle after reset (see Reset in the dual-core build)
 ===========  ===============================================================================
 
-AWVALID stays high until AWREADY. The W beats of a burst are presented from the cycle after its AW
-handshake, in order, each held until WREADY. Responses come back in order, since every burst has ID 0.
-An OKAY (or EXOKAY) response for the oldest outstanding burst advances RING_WR by one and frees that
+AWVALID stays high until AWREADY, and responses come back in order, since every burst has ID 0. An
+OKAY (or EXOKAY) response for the oldest outstanding burst advances RING_WR by one and frees that
 record's staging entry. A SLVERR or DECERR response sets ERR.RING_ERROR, leaves RING_WR where it is and
-sets I back to RING_WR. The responses of the bursts that are still outstanding at that point are taken
-and change nothing, whenever they arrive. The writer issues nothing while ERR.RING_ERROR is set or such
-a response is awaited. Once both are over, the staged records are issued again, the failed one first,
-so every record reaches the ring exactly once with an OKAY response and RING_WR passes it only then.
+sets I back to RING_WR. The responses of the bursts that are still outstanding at that point, including
+a burst issued in the cycle of the error response, are discarded: they are taken whenever they arrive
+and change nothing. Once ERR.RING_ERROR has been cleared and every discarded response has arrived, the
+staged records are issued again, the failed one first, so every record reaches the ring exactly once
+with an OKAY response and RING_WR passes it only then. While the writer is halted it still accepts
+records into free staging entries.
 
-A burst counts as outstanding up to and including the cycle of its write response, and the W beats of
-a burst count as accepted from the cycle after the handshake of its last beat. A burst issued in the
-cycle of an error response counts among the bursts whose responses are discarded. RING_WR, the RECORD
-and OCC_DONE events and the RING_ERROR event are all taken at the end of the response cycle, so
-RING_WR reads its new value in the same cycle in which IRQ_STATUS.RECORD or ERR.RING_ERROR first reads
-as set.
+RING_WR, the RECORD and OCC_DONE events and the RING_ERROR event are all taken at the end of the
+response cycle e, so RING_WR reads its new value from e + 1, the same cycle in which IRQ_STATUS.RECORD
+or ERR.RING_ERROR first reads as set.
 
 A write of RING_RD with value v is accepted when ``(v - RING_RD) mod 65536 <= (RING_WR - RING_RD) mod
 65536``, and refused with PSLVERR otherwise. A write of RING_BASE or RING_SIZE is accepted when no burst

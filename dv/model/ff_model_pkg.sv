@@ -1156,6 +1156,134 @@ package ff_model_pkg;
     endfunction
   endclass
 
+  // duplicate check and sink timing, predicted from the sink's port events
+  localparam logic [11:0] ModelWindowBase = 12'h200;
+  localparam int ModelFifoRecords = 32;
+  localparam int ModelRingStaged = 2;
+
+  class ff_model_sink;
+    bit ring;
+    longint now;
+
+    // duplicate check: one record, offered from the second cycle after its retire
+    bit dup_full;
+    longint dup_offer;
+    int takes;
+
+    // fifo writer and level, and the level as a register read in its setup cycle returns it
+    int level;
+    bit writer_full;
+    int words;
+    bit apb_setup;
+    int setup_level;
+
+    // ring staging and the responses discarded after an error
+    int staged;
+    int discard;
+    longint issued;
+    longint responses;
+    bit aw_pending;
+
+    function new(bit ring = 1'b0);
+      this.ring = ring;
+      now = 0;
+      dup_full = 1'b0;
+      dup_offer = 0;
+      takes = 0;
+      level = 0;
+      writer_full = 1'b0;
+      words = 0;
+      apb_setup = 1'b0;
+      setup_level = 0;
+      staged = 0;
+      discard = 0;
+      issued = 0;
+      responses = 0;
+      aw_pending = 1'b0;
+    endfunction
+
+    // the reorder buffer's head may retire in this cycle
+    function bit retire_due(ff_model_sched sched);
+      return !dup_full && sched.rob.size() != 0 && sched.rob[0].written &&
+          sched.rob[0].write_time < sched.now;
+    endfunction
+
+    // first access cycle of a window read, in which the read is served ahead of the writer
+    function bit window_first(ff_apb_req_t req);
+      return apb_setup && req.psel === 1'b1 && req.penable === 1'b1 && req.pwrite === 1'b0 &&
+          req.paddr[11:5] == ModelWindowBase[11:5];
+    endfunction
+
+    function bit can_take();
+      if (ring) return staged < ModelRingStaged;
+      return !writer_full;
+    endfunction
+
+    function void fifo_cycle(ff_apb_req_t req);
+      bit read;
+      bit complete;
+      bit pop;
+      read = window_first(req);
+      complete = 1'b0;
+      if (writer_full && level < ModelFifoRecords && !read) begin
+        words++;
+        if (words == RecordWords) begin
+          complete = 1'b1;
+          writer_full = 1'b0;
+        end
+      end
+      pop = read && req.paddr[4:2] == 3'd7 && level != 0;
+      level += int'(complete) - int'(pop);
+    endfunction
+
+    function void ring_cycle(ff_axi_req_t req, ff_axi_rsp_t rsp);
+      if (req.aw_valid === 1'b1 && !aw_pending) issued++;
+      aw_pending = req.aw_valid === 1'b1 && rsp.aw_ready !== 1'b1;
+      if (req.b_ready === 1'b1 && rsp.b_valid === 1'b1) begin
+        if (discard != 0) discard--;
+        else if (rsp.b_resp[1] === 1'b0) staged--;
+        else discard = int'(issued - responses - 1);
+        responses++;
+      end
+    endfunction
+
+    function string state();
+      string check;
+      check = !dup_full ? "check empty" : dup_offer < now ? "check offering" : "check holding";
+      if (ring)
+        return $sformatf("%s, %0d staged, %0d responses to discard", check, staged, discard);
+      return $sformatf("%s, writer %0d at word %0d, level %0d", check, writer_full, words, level);
+    endfunction
+
+    // one cycle: the retire, then the take and the sink's own events of the cycle
+    function void step(ff_model_sched sched, ff_apb_req_t apb_req, ff_axi_req_t axi_req,
+                       ff_axi_rsp_t axi_rsp);
+      bit retire;
+      bit take;
+      retire = retire_due(sched);
+      sched.step(retire);
+      take = dup_full && dup_offer <= now && can_take();
+      if (apb_req.psel === 1'b1 && apb_req.penable !== 1'b1) setup_level = ring ? 0 : level;
+      if (ring) ring_cycle(axi_req, axi_rsp);
+      else fifo_cycle(apb_req);
+      apb_setup = apb_req.psel === 1'b1 && apb_req.penable !== 1'b1;
+      if (take) begin
+        dup_full = 1'b0;
+        takes++;
+        if (ring) staged++;
+        else begin
+          writer_full = 1'b1;
+          words = 0;
+        end
+      end
+      if (retire) begin
+        dup_full  = 1'b1;
+        dup_offer = now + 2;
+      end
+      now++;
+    endfunction
+  endclass
+
   // one occasion from an empty reorder buffer; retire cycles are occasion cycles
   function automatic int ff_model_run_occasion(
       input ff_model_occasion occ, input int retire_cycles[$], input int max_cycles = 2000000,

@@ -1504,6 +1504,106 @@ module tb_model_selftest;
     check(intake.closed[5].err == 3'b010, "overflow, not partial");
   endtask
 
+  // retires by the sink's rules, from port events given cycle by cycle
+  function automatic ff_model_occasion invalid_occasion(int count);
+    ff_model_occasion occ;
+    occ = new_occasion(8, 40, 0, ModelCycleMax);
+    for (int c = 0; c < count; c++)
+    occ.set.cand[c] = '{level: 5'd3, start_cce: 7'd0, size_mask: 4'b0001};
+    return occ;
+  endfunction
+
+  function automatic ff_apb_req_t window_read(int word, int phase);
+    ff_apb_req_t req;
+    req = '0;
+    req.psel = 1'b1;
+    req.penable = phase != 0;
+    req.paddr = 12'h200 + 12'(4 * word);
+    return req;
+  endfunction
+
+  task automatic test_sink_fifo();
+    ff_model_sched sched;
+    ff_model_sink sink;
+    int retired[$];
+    int level_full;
+    sched = new();
+    sink  = new(1'b0);
+    sched.start(invalid_occasion(40));
+    level_full = -1;
+    for (int x = 0; x < 420; x++) begin
+      ff_apb_req_t req;
+      req = '0;
+      if (x >= 400 && x <= 402) req = window_read(7, x - 400);
+      sink.step(sched, req, '0, '0);
+      if (sched.ev.retire) retired.push_back(x);
+      if (level_full < 0 && sink.level == ModelFifoRecords) level_full = x;
+    end
+    check(retired.size() == 35, $sformatf("fifo sink: %0d retires, expected 35", retired.size()));
+    if (retired.size() != 35) return;
+    check(retired[0] == 2 && retired[1] == 5, "fifo sink: the first two retires in cycles 2 and 5");
+    for (int i = 2; i < 34; i++) begin
+      check(retired[i] == 5 + 9 * (i - 1), $sformatf(
+            "fifo sink: retire %0d in cycle %0d, expected %0d", i, retired[i], 5 + 9 * (i - 1)));
+    end
+    check(level_full == 291, $sformatf(
+          "fifo sink: level 32 after cycle %0d, expected 291", level_full));
+    check(retired[34] == 411, $sformatf(
+          "fifo sink: a pop in 401 lets the held record finish and the next retire in 411, not %0d",
+          retired[34]
+          ));
+  endtask
+
+  task automatic test_sink_window_wait();
+    ff_model_sched sched;
+    ff_model_sink sink;
+    int retired[$];
+    sched = new();
+    sink  = new(1'b0);
+    sched.start(invalid_occasion(3));
+    for (int x = 0; x < 40; x++) begin
+      ff_apb_req_t req;
+      req = '0;
+      if (x >= 6 && x <= 8) req = window_read(0, x - 6);
+      if (x >= 9 && x <= 11) req = window_read(3, x - 9);
+      sink.step(sched, req, '0, '0);
+      if (sched.ev.retire) retired.push_back(x);
+    end
+    check(retired.size() == 3 && retired[0] == 2 && retired[1] == 5 && retired[2] == 16,
+          "fifo sink: two window reads delay the writer by two cycles");
+  endtask
+
+  task automatic test_sink_ring();
+    ff_model_sched sched;
+    ff_model_sink sink;
+    int retired[$];
+    sched = new();
+    sink  = new(1'b1);
+    sched.start(invalid_occasion(10));
+    for (int x = 0; x < 200; x++) begin
+      ff_axi_req_t req;
+      ff_axi_rsp_t rsp;
+      req = '0;
+      rsp = '0;
+      req.b_ready = 1'b1;
+      if (x == 100 || x == 130 || x == 135) begin
+        req.aw_valid = 1'b1;
+        rsp.aw_ready = 1'b1;
+      end
+      if (x == 120 || x == 140 || x == 150 || x == 160) rsp.b_valid = 1'b1;
+      if (x == 140) rsp.b_resp = 2'b10;
+      sink.step(sched, '0, req, rsp);
+      if (sched.ev.retire) retired.push_back(x);
+    end
+    check(retired.size() == 5, $sformatf("ring sink: %0d retires, expected 5", retired.size()));
+    if (retired.size() != 5) return;
+    check(retired[0] == 2 && retired[1] == 5 && retired[2] == 8,
+          "ring sink: two records staged and one held by the check without a response");
+    check(retired[3] == 122, "ring sink: an OKAY response in 120 frees an entry from 121");
+    check(retired[4] == 162,
+          "ring sink: an error response frees nothing and the response after it is discarded");
+  endtask
+
   initial begin
     #1000000;
     $fatal(1, "watchdog");
@@ -1525,6 +1625,9 @@ module tb_model_selftest;
     test_abort_dispatch();
     test_abort_full();
     test_shared_rob();
+    test_sink_fifo();
+    test_sink_window_wait();
+    test_sink_ring();
     test_duplicates();
     test_duplicate_occasion();
     test_intake();

@@ -49,6 +49,12 @@ module ff_scf_ue_tb;
 `else
   localparam ff_cfg_t TbCfg = CfgUe;
 
+  ff_axi_req_t axi_req;
+  ff_axi_rsp_t axi_rsp;
+
+  assign axi_req = '0;
+  assign axi_rsp = '0;
+
   ff_scf_ue dut (
       .clk_i    (clk),
       .rst_ni   (rst_n),
@@ -102,6 +108,7 @@ module ff_scf_ue_tb;
 
   ff_tb_scoreboard #(
       .NumCores(TbCfg.num_cores),
+      .Ring    (TbCfg.sink == SinkRing),
       .Observed(Observed)
   ) scoreboard (
       .clk_i     (clk),
@@ -111,6 +118,8 @@ module ff_scf_ue_tb;
       .axis_rsp_i(axis_rsp),
       .apb_req_i (apb_req),
       .apb_rsp_i (apb_rsp),
+      .axi_req_i (axi_req),
+      .axi_rsp_i (axi_rsp),
       .stamp_i   (stamp)
   );
 
@@ -675,6 +684,8 @@ module ff_scf_ue_tb;
         scoreboard.stop_pass, scoreboard.stop_parity, scoreboard.stop_first_crc,
         scoreboard.stop_mask);
     $display("first beats held while filling: %0d", scoreboard.holds);
+    $display("retires %0d, cycles with the reorder buffer full %0d", scoreboard.retires,
+             scoreboard.rob_full_cycles);
     begin
       int unsigned accepted;
       accepted = 0;
@@ -686,6 +697,9 @@ module ff_scf_ue_tb;
           scoreboard.status_count[StatusRetriesCut]);
     end
     if ($test$plusargs("EXPECT_HOLD") && scoreboard.holds == 0) fail("no first beat was held");
+    if ($test$plusargs("EXPECT_ROB_FULL") && scoreboard.rob_full_cycles == 0) begin
+      fail("the reorder buffer never filled");
+    end
     if ($test$plusargs("EXPECT_MASK_EMPTY") && scoreboard.stop_mask == 0) begin
       fail("no attempt stopped on an empty RNTI mask");
     end

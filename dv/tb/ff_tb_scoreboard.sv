@@ -4,6 +4,7 @@ module ff_tb_scoreboard
   import ff_model_pkg::*;
 #(
     parameter int unsigned NumCores = 1,
+    parameter bit          Ring     = 1'b0,
     parameter bit          Observed = 1'b1
 ) (
     input logic         clk_i,
@@ -13,6 +14,8 @@ module ff_tb_scoreboard
     input ff_axis_rsp_t axis_rsp_i,
     input ff_apb_req_t  apb_req_i,
     input ff_apb_rsp_t  apb_rsp_i,
+    input ff_axi_req_t  axi_req_i,
+    input ff_axi_rsp_t  axi_rsp_i,
     input ff_stamp_t    stamp_i
 );
 
@@ -37,6 +40,7 @@ module ff_tb_scoreboard
 
   ff_model_intake        intake;
   ff_model_sched         sched;
+  ff_model_sink          sink;
 
   // accepted arms in order, with the cycle of the accepting edge
   tb_occasion            armed                [       $];
@@ -86,6 +90,10 @@ module ff_tb_scoreboard
   int unsigned           lengths              [int];
   bit                    start_reported;
 
+  // retires by the sink's rules, and cycles with all reorder slots taken
+  longint unsigned       retires;
+  longint unsigned       rob_full_cycles;
+
   initial begin
     errors = 0;
     cycle = 0;
@@ -94,6 +102,7 @@ module ff_tb_scoreboard
     quiesce_cycle = 0;
     intake = new();
     sched = new(NumCores);
+    sink = new(Ring);
     err_expected = '0;
     err_event = '{default: 0};
     read_occ = 0;
@@ -107,6 +116,8 @@ module ff_tb_scoreboard
     attempt_aborts = 0;
     start_reported = 1'b0;
     released_count = 0;
+    retires = 0;
+    rob_full_cycles = 0;
   end
 
   function automatic void fail(string message);
@@ -124,6 +135,7 @@ module ff_tb_scoreboard
   always @(negedge rst_ni) begin
     intake.reset();
     sched = new(NumCores);
+    sink  = new(Ring);
     armed.delete();
     armed_cycle.delete();
     quiesce = 1'b0;
@@ -158,13 +170,6 @@ module ff_tb_scoreboard
   function automatic void err_event_at(int unsigned bit_index, longint unsigned at);
     err_expected[bit_index] = 1'b1;
     if (at > err_event[bit_index]) err_event[bit_index] = at;
-  endfunction
-
-  // without the observation points the model retires each record as soon as it is written, which
-  // gives the design's timing only while the reorder buffer has room
-  function automatic bit retire_now();
-    if (Observed) return mon_i.sched.retire;
-    return sched.rob.size() != 0 && sched.rob[0].written && sched.rob[0].write_time < sched.now;
   endfunction
 
   function automatic void step_cycle();
@@ -243,13 +248,18 @@ module ff_tb_scoreboard
       abort_full = intake.closed.size();
       abort_after_release = started.size() != 0 && released_count == started.size();
     end
-    sched.step(retire_now());
+    sink.step(sched, apb_req_i, axi_req_i, axi_rsp_i);
+    check_level();
     ev = sched.ev;
     if (Observed) begin
       compare_events(ev);
       for (int c = 0; c < int'(NumCores); c++) collect(c, mon_i.core[c]);
     end
-    if (ev.retire) expected.push_back(ev.retired);
+    if (ev.retire) begin
+      expected.push_back(ev.retired);
+      retires++;
+    end
+    if (sched.rob.size() >= ModelRobDepth) rob_full_cycles++;
 
     if (ev.bank_release && started.size() != 0) begin
       release_bank(started[$].model.number[0]);
@@ -264,6 +274,24 @@ module ff_tb_scoreboard
       intake.push(axis_req_i.tdata, axis_req_i.tuser, axis_req_i.tlast, stamp_i);
       for (int i = 0; i < 4; i++) if (intake.err[i]) err_event_at(i, cycle + 1);
       track_beat(was_filling);
+    end
+  endfunction
+
+  // STATUS.FIFO_LEVEL as the sink's rules give it in the setup cycle of the read
+  function automatic void check_level();
+    logic [5:0] level;
+    if (!(apb_req_i.psel && apb_req_i.penable && apb_rsp_i.pready && !apb_req_i.pwrite &&
+          apb_req_i.paddr == RegStatus && !apb_rsp_i.pslverr)) begin
+      return;
+    end
+    level = apb_rsp_i.prdata[21:16];
+    if (level !== 6'(sink.setup_level)) begin
+      fail($sformatf(
+           "cycle %0d: STATUS.FIFO_LEVEL reads %0d, the sink's rules give %0d",
+           cycle,
+           level,
+           sink.setup_level
+           ));
     end
   endfunction
 
@@ -338,6 +366,17 @@ module ff_tb_scoreboard
            mon_i.sched.record_hyp,
            ev.record_write,
            ev.record_hyp
+           ));
+    end
+
+    if (mon_i.sched.retire != ev.retire) begin
+      fail($sformatf(
+           "cycle %0d (occasion cycle %0d): retire %0d, the sink's rules give %0d (%s)",
+           cycle,
+           ev.cycle,
+           mon_i.sched.retire,
+           ev.retire,
+           sink.state()
            ));
     end
 

@@ -93,6 +93,7 @@ module ff_tb_scoreboard
   // retires by the sink's rules, and cycles with all reorder slots taken
   longint unsigned       retires;
   longint unsigned       rob_full_cycles;
+  string                 sink_before;
 
   initial begin
     errors = 0;
@@ -248,6 +249,7 @@ module ff_tb_scoreboard
       abort_full = intake.closed.size();
       abort_after_release = started.size() != 0 && released_count == started.size();
     end
+    sink_before = sink.state();
     sink.step(sched, apb_req_i, axi_req_i, axi_rsp_i);
     check_level();
     ev = sched.ev;
@@ -371,12 +373,12 @@ module ff_tb_scoreboard
 
     if (mon_i.sched.retire != ev.retire) begin
       fail($sformatf(
-           "cycle %0d (occasion cycle %0d): retire %0d, the sink's rules give %0d (%s)",
+           "cycle %0d (occasion cycle %0d): retire %0d, the sink's rules give %0d (sink as the cycle began: %s)",
            cycle,
            ev.cycle,
            mon_i.sched.retire,
            ev.retire,
-           sink.state()
+           sink_before
            ));
     end
 

@@ -87,7 +87,7 @@ First review
      - With a stopped reader, records wait for reorder slots and start cycles depend on the reader.
      - low
      - Kept as backpressure by design. Nothing is lost, no attempt is stretched, and the reference model
-       takes the retire cycles as input.
+       predicts the retire cycles from the window reads.
      - ``tb_dr_reader_stop``
    * - DR-12
      - About 18,000 flops per core and arrays near 4,096 bits were not budgeted.

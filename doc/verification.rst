@@ -5,7 +5,7 @@ Both builds are verified against one bit-accurate and cycle-accurate reference m
 package ``ff_model_pkg`` in ``dv/model``, written from the interface specification. The model covers
 rate recovery, every decoding attempt with its flip list and retries, the scheduler with the
 alternation rule between the two input sets of a core, one or two cores, abort, the reorder buffer and
-the duplicate check. One top-level testbench, ``ff_scf_ue_tb``, runs both builds. Its file list for
+the duplicate check with both sinks. One top-level testbench, ``ff_scf_ue_tb``, runs both builds. Its file list for
 ``ff_scf_ue2`` defines ``FF_TB_UE2`` and connects an AXI4 memory responder with random latency to the
 manager port, and a ring reader takes the records from memory as software would. The testbench steps
 the model in lockstep with the design and compares every decision, attempt, prep, record write,
@@ -23,20 +23,28 @@ Reference model
 
 ``ff_model_pkg`` gives the code of one (L, A) (N, mode, pre-frozen, frozen and schedule masks, roles,
 step cycle of every bit and L_full by walking the schedule), rate recovery, one decoding attempt with
-the distributed CRC, the RNTI mask and the flip list, the stream intake, the duplicate check, and a
-scheduler class that is stepped once per cycle with one or two cores. The scheduler plans the retries
-of every hypothesis, runs them by the dispatch, alternation and deadline rules, and applies every
-ABORT write that it is given in its access cycle. It takes only the observed occasion starts and
-retire cycles from the design, and the scoreboard checks each start against its own start rule. The
-API is described in Reference model API, beside the package.
+the distributed CRC, the RNTI mask and the flip list, the stream intake, the duplicate check, a
+scheduler class that is stepped once per cycle with one or two cores, and a sink class that predicts
+the retire cycle. The scheduler plans the retries of every hypothesis, runs them by the dispatch,
+alternation and deadline rules, and applies every ABORT write that it is given in its access cycle.
+The sink class holds the duplicate check's one record and either the FIFO writer with the FIFO level
+(``ff_scf_ue``) or the two staging entries of the ring writer (``ff_scf_ue2``). In every cycle it
+retires the head of the reorder buffer by the retire rule of the specification, so the scheduler's
+prep stage sees the reorder buffer fill as the design's does. Its inputs are port events that the
+testbench samples at the clock edge, as it samples the stream beats: the APB transfers, of which the
+first access cycle of each record window read counts, and in ``ff_scf_ue2`` the rise of AWVALID for a
+new burst and every write response with its BRESP. The model takes only the observed occasion starts
+from the design, and the scoreboard checks each start against its own start rule. The API is
+described in Reference model API, beside the package.
 
 Its own tests are ``tb_model_selftest`` and ``tb_model_stats``. The first checks the tables, codes,
 step walk (against a literal visit of the tree, the example of section Steps of the interface
 specification and a single live leaf at N = 512), rate recovery and noiseless decoding through an encoder
 written in the test, then flips,
 retries, short flip lists, alternation on one and two cores, the order of record writes, aborts in
-every phase and with a full reorder buffer, the duplicate check and the intake. The second measures
-targets on the model.
+every phase and with a full reorder buffer, the duplicate check, the retires of a FIFO that fills
+and is read, and of a ring with an OKAY, an error and a discarded response, and the intake. The
+second measures targets on the model.
 
 Vector generator
 ----------------
@@ -96,7 +104,11 @@ Check                                                   Source of the expected v
 every decision (bit, value, info flag, magnitude) and   ``ff_model_pkg``, stepped in lockstep
 its cycle, attempt start with hypothesis and retry,
 attempt stop and abort, prep start, record write,
-occasion abort, retire and bank release
+occasion abort and bank release
+retire into the duplicate check, in every cycle         ``ff_model_pkg``, its sink class fed with the
+                                                        window reads, AWVALID and the write responses
+STATUS.FIFO_LEVEL in every STATUS read of               the sink class, as it stands in the setup
+``ff_scf_ue``                                           cycle of the read
 every record read from the FIFO or the ring, in all     the record that the model retired in that
 eight words                                             position, after its own duplicate check
 duplicate rule on the records read (DUPLICATE, kept     the scoreboard's own application of the rule
@@ -180,8 +192,8 @@ Model and decoder
 Test                                  What it checks
 ====================================  ==================================================================
 model_selftest_s1, _s2                the model's tables, codes, step walk, rate recovery, noiseless
-                                      decoding, flips, retries, alternation, aborts, duplicate check and
-                                      intake
+                                      decoding, flips, retries, alternation, aborts, duplicate check,
+                                      the retire cycles of both sinks and intake
 model_stats                           on the model, the mean attempt length over L_full on noise for
                                       A = 40, 64 at L = 2, 8, the time of a 64-hypothesis N = 512
                                       occasion on one and two cores, and its largest attempt latency at
@@ -642,11 +654,10 @@ no record of a hypothesis that reaches an attempt, and it runs ``ff_scf_ue`` onl
 The memory responder checks that no burst is issued against the ring writer's rules, but not that a
 burst is issued as soon as they allow, and it takes a RING_WR read that lags the OKAY responses by a
 cycle. Both are checked exactly in the ``ring_wr`` tests and by the proof of ``ff_ring_wr``. The
-top-level model takes the retire cycles from the design, so the timing of the duplicate check and
-the sinks is checked in the ``dup``, ``dci_out`` and ``ring_wr`` tests, not by the top-level
-scoreboard. At the top level only ``tb_rv_fifo_take`` and ``tb2_rv_ring_retire`` check retire
-cycles, for one occasion each with no window read and no error response, and ``tb2_rv_ring_take``
-checks one take cycle against its burst.
+retire cycle is predicted from the ports in every top-level test, but the sink class of
+``ff_scf_ue2`` takes the issue and response cycles of the bursts as given, so the prediction of the
+retire rests on the responder's check of each issue. The model does not predict the cycle in which a
+burst is issued or its W beats.
 
 Every top-level abort test aborts noise occasions, so no passing verdict meets an abort there.
 ``hyp_sched_abort`` covers that case in the unit test of the scheduler. A test that draws its own T
@@ -1064,6 +1075,14 @@ gls_stream_errors, gls2_stream_errors     ``tb_stream_errors``, ``tb2_stream_err
 gls_quiesce_irq                           ``tb_quiesce_irq``: QUIESCE, STATUS and every interrupt source
 gls2_slow_reader                          ``tb2_slow_reader``: a slow ring reader with 13- and
                                           64-hypothesis occasions queued
+gls_dr_slow_reader                        ``tb_dr_slow_reader``: a slow window reader with 13- and
+                                          64-hypothesis occasions queued, the reorder buffer full
+gls_dr_deadline_cut                       ``tb_dr_deadline_cut``: three deadline-cut occasions back to
+                                          back, whose skipped records fill the reorder buffer
+gls2_dr_ring_full                         ``tb2_dr_ring_full``: a ring of four records kept full, with
+                                          response latency of 20 to 600 cycles, the reorder buffer full
+gls2_ring_error                           ``tb2_ring_error``: SLVERR and DECERR responses with records
+                                          staged and written again, the reorder buffer full
 ========================================  ============================================================
 
 Every check made at the ports stays on. Each record read from the FIFO window or the ring is compared
@@ -1084,9 +1103,10 @@ The netlist has no ``dut.mon``, so the gate-level run cannot observe the followi
   decisions, stops and aborts of each core, which the RTL runs compare with the model in every cycle;
 - the occasion start, so the model starts each occasion in the first cycle that the start rule
   allows, and a netlist that started in another cycle would show it only through the records;
-- the retire into the duplicate check, so the model retires each record as soon as it is written.
-  This gives the design's timing only while the reorder buffer has room, and a sink that falls
-  behind shows as a record mismatch, never as a pass;
+- the retire into the duplicate check. The model predicts it from the window reads, AWVALID and the
+  write responses as in the RTL runs, and a retire in another cycle shows through the records, since
+  a full reorder buffer holds back the prep stage and so moves the completion cycles, and in
+  ``ff_scf_ue`` through the FIFO level of every STATUS read;
 - the invariants built on attempts: one attempt per core at a time, the retry order, no attempt
   ending after the deadline, and the attempt lengths against the generator's schedule;
 - the checks of a FOUND or DUPLICATE record that rest on the bits its passing attempt decided: the
@@ -1095,9 +1115,8 @@ The netlist has no ``dut.mon``, so the gate-level run cannot observe the followi
 
 Tests that wait for a monitor event (aborts aimed at a phase, resets in a prep or an attempt, the arm
 race, the measurements) or that require one through an ``+EXPECT_`` plusarg, such as an empty-mask
-stop or attempts on both cores, cannot run at gate level. Occasions whose records back up in the
-reorder buffer, because the sink is slow or many records are written in a row, fail on the retire
-rule above.
+stop or attempts on both cores, cannot run at gate level. The tests whose reorder buffer fills run
+with ``+EXPECT_ROB_FULL``, so each fails unless all eight reorder slots were taken in some cycle.
 
 With two jobs on a shared eight-core machine, ``make gls`` took 2 minutes 16 seconds. Each test
 compiles its netlist afresh, and ``gls_smoke`` and ``gls2_smoke``, of 744 and 754 cycles, took 11

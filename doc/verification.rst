@@ -1118,10 +1118,12 @@ race, the measurements) or that require one through an ``+EXPECT_`` plusarg, suc
 stop or attempts on both cores, cannot run at gate level. The tests whose reorder buffer fills run
 with ``+EXPECT_ROB_FULL``, so each fails unless all eight reorder slots were taken in some cycle.
 
-With two jobs on a shared eight-core machine, ``make gls`` took 2 minutes 16 seconds. Each test
-compiles its netlist afresh, and ``gls_smoke`` and ``gls2_smoke``, of 744 and 754 cycles, took 11
-and 10 seconds with the compilation. The target needs the netlists of ``make synth``, which took
-4 minutes 8 seconds for the two tops, and neither runs in CI.
+With two jobs on a shared eight-core machine, ``make gls`` ran 12 tests in 2 minutes 16 seconds.
+With the four tests of a full reorder buffer added, it ran all 16 in 11 minutes 16 seconds on the
+same machine under a far heavier load. Each test compiles its netlist afresh, and ``gls_smoke``
+and ``gls2_smoke``, of 744 and 754 cycles, took 11 and 10 seconds with the compilation on the
+lighter load. The longest, ``gls2_slow_reader``, took 157 seconds. The target needs the netlists of
+``make synth``, which took 4 minutes 8 seconds for the two tops, and neither runs in CI.
 
 Layout and equivalence
 ----------------------

@@ -21,8 +21,8 @@ package ff_model_pkg;
     ff_stamp_t             stamp;
   } ff_model_beat_t;
 
-  localparam int ModelSetup = SetupCycles;
-  localparam int ModelDrain = DrainCycles;
+  localparam int ModelSetup = 1;
+  localparam int ModelDrain = 1;
   localparam int ModelRobDepth = 8;
   localparam int ModelCycleMax = (1 << CycleWidth) - 1;
   localparam int ModelBankLlrs = NumCce * CceLlrs;
@@ -319,6 +319,11 @@ package ff_model_pkg;
       start_cycle = -1;
       last_cycle = -1;
       aborted = 1'b0;
+    endfunction
+
+    // cycle of step cycle q, counted from 1
+    function int decision_cycle(int q);
+      return start_cycle + ModelSetup + q - 1;
     endfunction
 
     function void offer(int index, int magnitude, int depth);
@@ -1060,13 +1065,16 @@ package ff_model_pkg;
       ev.core[c].hyp = current[c].index;
       ev.core[c].retry = at.retry;
       if (x == at.start_cycle) ev.core[c].attempt_start = 1'b1;
-      if (decision_next[c] < at.decisions.size() &&
-          at.start_cycle + 1 + at.decisions[decision_next[c]].step == x) begin
-        ev.core[c].decision = 1'b1;
-        ev.core[c].dec = at.decisions[decision_next[c]];
-        decision_next[c]++;
+      if (decision_next[c] < at.decisions.size()) begin
+        ff_model_decision_t upcoming;
+        upcoming = at.decisions[decision_next[c]];
+        if (at.decision_cycle(upcoming.step) == x) begin
+          ev.core[c].decision = 1'b1;
+          ev.core[c].dec = upcoming;
+          decision_next[c]++;
+        end
       end
-      if (x > at.start_cycle + 1 + at.steps) ev.core[c].decision_free = 1'b1;
+      if (x > at.decision_cycle(at.steps)) ev.core[c].decision_free = 1'b1;
       if (x == at.last_cycle) begin
         ev.core[c].attempt_stop = 1'b1;
         ev.core[c].pass = at.pass;

@@ -276,7 +276,7 @@ module tb_model_selftest;
     ff_model_walk(9, '0, step, paired, total);
     check(total == 1032, $sformatf(
           "N = 512 without frozen bits takes %0d step cycles, not 1032", total));
-    check(ModelSetup + total + ModelDrain == 4 + 1032, "full length without frozen bits");
+    check(ModelSetup + total + ModelDrain == 2 + 1032, "full length without frozen bits");
     check_step_example();
 
     for (int a = AMin; a <= AMax; a++) begin
@@ -705,8 +705,8 @@ module tb_model_selftest;
         ff_model_decision_t d;
         at = sched.hyps[ev.core[c].hyp].attempts[ev.core[c].retry];
         d  = ev.core[c].dec;
-        check(at.start_cycle + 1 + d.step == ev.cycle && d.step <= at.steps,
-              "decision in cycle t + 1 + q, up to the stop bit");
+        check(at.start_cycle + d.step == ev.cycle && d.step <= at.steps,
+              "decision in cycle t + q, up to the stop bit");
         decisions++;
       end
       if (c >= sched.num_cores)
@@ -1022,22 +1022,23 @@ module tb_model_selftest;
             "one core: FAILED after T retries");
 
     // retry 1 of hyp 0 and the first attempt of hyp 1 both ready in cycle 145
-    occ = new_occasion(2, 29, 2, ModelCycleMax);
+    occ = new_occasion(2, 30, 2, ModelCycleMax);
     for (int c = 0; c < 2; c++) begin
       ff_model_code code;
       bit [AMax-1:0] payload;
       bit u[NMax];
       byte e_llrs[$];
-      code = new(1, 29);
-      random_payload(29, payload);
-      encode(code, payload, 16'h1234, u, e_llrs, 20, 29 + 4);
+      code = new(1, 30);
+      random_payload(30, payload);
+      encode(code, payload, 16'h1234, u, e_llrs, 20, 30 + 4);
       transmit(occ, c, e_llrs);
       occ.set.cand[c] = '{level: 5'd1, start_cce: 7'(c), size_mask: 4'b0001};
     end
     sched = new();
     void'(run_traced(sched, occ, -1, 0, accepted));
     check(
-        occ.hyps[0].first.length == 72 && occ.hyps[1].attempts[0].ready_cycle == 145 &&
+        occ.hyps[0].first.length == 72 && occ.hyps[0].first.steps == 70 &&
+            occ.hyps[1].attempts[0].ready_cycle == 145 &&
             occ.hyps[0].attempts[1].ready_cycle == 145,
         "tie: both ready in cycle 145");
     check(

@@ -9,8 +9,8 @@ import nr_polar
 LLR_MAX = 127
 # shortened bits are known zeros; a large finite value keeps b - a defined where infinity would not
 SHORTENED_FLOAT = 1.0e4
-SETUP_CYCLES = 2
-DRAIN_CYCLES = 2
+SETUP_CYCLES = 1
+DRAIN_CYCLES = 1
 NUM_PE = 64
 PAIR_STAGE_MAX = 5
 
@@ -93,7 +93,8 @@ class _Tree:
 def crc_verdict(code, info_bits, rntis, enabled):
     batch = info_bits.shape[0]
     columns = nr_polar.crc_columns()
-    rntis = np.asarray(rntis, dtype=np.int64)
+    # one RNTI table for the batch, or one a row
+    rntis = np.broadcast_to(np.asarray(rntis, dtype=np.int64), (batch, len(enabled)))
 
     syndrome = np.full(batch, nr_polar.crc_ones(code.a), dtype=np.int64)
     mask = np.tile(np.asarray(enabled, dtype=bool), (batch, 1))
@@ -113,7 +114,7 @@ def crc_verdict(code, info_bits, rntis, enabled):
         else:
             rnti_bit = (rntis >> (15 - (i - nr_polar.CRC_PLAIN))) & 1
             live = ~failed
-            mask[live] &= rnti_bit[None, :] == parity[live, None]
+            mask[live] &= rnti_bit[live] == parity[live, None]
             newly = live & ~mask.any(axis=1)
         stop[newly] = k
         failed |= newly
@@ -196,7 +197,8 @@ def sc_flip(code, alpha, rntis, enabled, retries, fixed, trace=False):
         if rows.size == 0:
             break
         flip = code.info[order[rows, r]]
-        retry = _attempt(code, tree, alpha[rows], flip, rntis, enabled)
+        retry_rntis = np.asarray(rntis)[rows] if np.ndim(rntis) == 2 else rntis
+        retry = _attempt(code, tree, alpha[rows], flip, retry_rntis, enabled)
 
         result["found"][rows] = retry["passed"]
         result["rnti_index"][rows] = retry["rnti_index"]

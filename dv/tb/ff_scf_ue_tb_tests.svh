@@ -1217,7 +1217,7 @@ function automatic int abort_cycle(string phase, ff_model_occasion m);
             ff_model_decision_t dec;
             dec = at.decisions[d];
             if (dec.step <= at.steps && dec.bit_info && m.hyps[i].code.paired[dec.bit_index])
-              return at.start_cycle + 1 + dec.step;
+              return at.decision_cycle(dec.step);
           end
         end
       end

@@ -87,9 +87,9 @@ test: venv
 	  TEST_TIMEOUT=$(TEST_TIMEOUT) PYTHON=$(PYTHON) \
 	  scripts/run_tests.sh $(TEST_LIST) $(BUILD)/test && [[ $$header -eq 0 ]]
 
-# the vector generator's own checks, the floating-point peer and a short BLER run
+# the vector generator's own checks, the floating-point peer, the attempt lengths and a short BLER run
 py-check: venv
-	cd dv/py && $(PYTHON) -m unittest -q test_nr_polar
+	cd dv/py && $(PYTHON) -m unittest -q test_nr_polar test_lengths
 	$(PYTHON) dv/py/bler.py
 
 # surviving mutants proved equal to the design, m037 only in the states reached from reset

@@ -33,7 +33,7 @@ UNITS ?= $(MUTANT_UNITS)
 RTL_SOURCES := $(wildcard rtl/*.sv rtl/*/*.sv)
 DV_SOURCES := $(shell find dv formal -name '*.sv' -o -name '*.svh' | sort)
 
-.PHONY: help venv lint lint-verilator lint-slang elab test py-check bler mutant-proofs regs-check coverage synth \
+.PHONY: help venv lint lint-verilator lint-slang elab test py-check bler noise-stats mutant-proofs regs-check coverage synth \
   gls pnr lec mutants mutants-draw format-check tables tool-versions clean
 
 help:
@@ -41,6 +41,7 @@ help:
 	@echo "make elab          synthesis lint: latches, loops, undriven and multiply driven nets"
 	@echo "make test          every test of $(TEST_LIST)"
 	@echo "make bler          full BLER sweep of the fixed-point against the double-precision model"
+	@echo "make noise-stats   noise-only mean attempt length over L_full at the four points, with the Python decoder"
 	@echo "make synth         synthesis and timing at the slow corner"
 	@echo "make gls           top-level tests of the netlists of make synth"
 	@echo "make pnr           layout of both tops at both corners, then the equivalence check"
@@ -101,6 +102,11 @@ mutant-proofs:
 # the full BLER sweep of the measured targets, about ten minutes
 bler: venv
 	$(PYTHON) dv/py/bler.py --full
+
+# fails when the mean plus three standard errors passes 0.60 at any point, under a minute on four cores
+NOISE_DRAWS ?= 200000
+noise-stats: venv
+	$(PYTHON) dv/py/noise_stats.py --draws $(NOISE_DRAWS)
 
 regs-check:
 	printf '%s\n' '#include "ff_scf_regs.h"' \

@@ -1,0 +1,86 @@
+import argparse
+import multiprocessing
+import sys
+import time
+
+import numpy as np
+
+import decoder
+import nr_polar
+
+POINTS = ((40, 2), (40, 8), (64, 2), (64, 8))
+TARGET = 0.60
+SIGMAS = 3
+CHUNK = 5000
+NUM_RNTI = 8
+INPUT_MAX = 31
+
+
+def parser():
+    p = argparse.ArgumentParser(description="noise-only mean attempt length over L_full at T = 0")
+    p.add_argument("--draws", type=int, default=200000, help="draws per point")
+    p.add_argument("--jobs", type=int, default=min(4, multiprocessing.cpu_count()))
+    p.add_argument("--seed", type=int, default=1)
+    return p
+
+
+# sums of the attempt length and its square over one chunk of draws
+def chunk_sums(job):
+    point, chunk, count, seed = job
+    a, level = POINTS[point]
+    code = nr_polar.dci_code(a, level)
+    rng = np.random.default_rng([seed, point, chunk])
+    e_llr = rng.integers(-INPUT_MAX, INPUT_MAX + 1, size=(count, code.e))
+    rntis = rng.integers(0, 1 << 16, size=(count, NUM_RNTI))
+    alpha = decoder.rate_recover(code, e_llr, True)
+    result = decoder.sc_flip(code, alpha, rntis, [True] * NUM_RNTI, 0, True)
+    length = decoder.attempt_length(code, result["stop_bit"]).astype(np.int64)
+    return point, count, int(length.sum()), int((length * length).sum())
+
+
+def main():
+    args = parser().parse_args()
+    if args.draws < 1 or args.jobs < 1:
+        print("nothing to measure")
+        return 1
+
+    jobs = []
+    for point in range(len(POINTS)):
+        for chunk, start in enumerate(range(0, args.draws, CHUNK)):
+            jobs.append((point, chunk, min(CHUNK, args.draws - start), args.seed))
+
+    began = time.monotonic()
+    with multiprocessing.Pool(args.jobs) as pool:
+        results = pool.map(chunk_sums, jobs)
+    seconds = time.monotonic() - began
+
+    totals = np.zeros((len(POINTS), 3), dtype=np.int64)
+    for point, count, total, squares in results:
+        totals[point] += (count, total, squares)
+
+    print(f"noise-only mean attempt length over L_full, T = 0, {NUM_RNTI} enabled RNTIs, seed {args.seed}, "
+          f"{seconds:.0f} s on {args.jobs} processes")
+    print("   A   L    N  L_full    draws    mean  std err  mean+3se  target")
+    failed = False
+    for point, (a, level) in enumerate(POINTS):
+        code = nr_polar.dci_code(a, level)
+        full = decoder.full_length(code)
+        count, total, squares = (int(value) for value in totals[point])
+        if count != args.draws:
+            print(f"A = {a}, L = {level}: {count} draws measured of {args.draws}")
+            failed = True
+            continue
+        mean = total / count
+        variance = (squares - count * mean * mean) / (count - 1) if count > 1 else float("inf")
+        ratio = mean / full
+        error = np.sqrt(variance / count) / full
+        bound = ratio + SIGMAS * error
+        verdict = "ok" if bound <= TARGET else "MISSED"
+        failed |= not bound <= TARGET
+        print(f"{a:4d} {level:3d} {code.n:4d} {full:7d} {count:8d}  {ratio:.4f}   {error:.4f}    {bound:.4f}"
+              f"    {TARGET:.2f}  {verdict}")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -53,9 +53,19 @@ attempt of a set of blocks for the bit-for-bit check. The options, the file form
 described in Python vector generator and models, beside the scripts.
 
 ``make test`` first runs the generator's self-checks (``test_nr_polar.py``, where py3gpp's own decoder
-serves as the floating-point peer for N = 512 with repetition) and a short BLER run of ``bler.py``
-with its limits widened by 0.3 dB. ``make bler`` runs the full sweep of the fixed-point decoder
-against a double-precision one.
+serves as the floating-point peer for N = 512 with repetition), the length check of
+``test_lengths.py`` and a short BLER run of ``bler.py`` with its limits widened by 0.3 dB. The length
+check takes every code of A = 12 to 140 at every L that gives a valid hypothesis, and for every
+information or CRC bit as the stop bit it requires the decoder's attempt length to be at most the
+length under the previous schedule (S = 2, D = 2, with the pair rule walked again by the test
+itself). ``make bler`` runs the full sweep of the fixed-point decoder against a double-precision one.
+
+``make noise-stats`` measures the noise-only mean attempt length over L_full with the Python decoder
+at T = 0, for A = 40 and 64 at L = 2 and 8. Each draw has uniform integer input LLRs from -31 to 31
+and a table of eight enabled random RNTIs, as in ``model_stats``. It decodes 200,000 draws per point
+(``NOISE_DRAWS``) in four processes from a fixed seed, prints the mean and its standard error at each
+point, and fails when the mean plus three standard errors exceeds 0.60 at any point or when a point
+has fewer draws than asked for.
 
 Testbenches
 -----------
@@ -185,7 +195,7 @@ model_selftest_s1, _s2                the model's tables, codes, step walk, rate
 model_stats                           on the model, the mean attempt length over L_full on noise for
                                       A = 40, 64 at L = 2, 8, the time of a 64-hypothesis N = 512
                                       occasion on one and two cores, and its largest attempt latency at
-                                      T = 0 and 8. Marked xfail, and its noise is uniform LLRs, not AWGN
+                                      T = 0 and 8, over 4,000 draws with uniform LLRs, not AWGN
 py_model_trace_s1, _s2                the Python decoder against the model at T = 8, item by item, over
                                       about 670 attempts a seed
 ====================================  ==================================================================
@@ -612,7 +622,7 @@ T = 8, every attempt failing                             ``tb_measure_retry_one_
 T = 0, K = 164, start to last record
 written, ``ff_scf_ue``
 the same, ``ff_scf_ue2``               40,000 cycles     ``tb2_measure``
-noise-only mean attempt length over    0.60              ``model_stats``
+noise-only mean attempt length over    0.60              ``model_stats``, ``make noise-stats``
 L_full, T = 0
 =====================================  ================  ===========================================
 
@@ -652,8 +662,9 @@ Every top-level abort test aborts noise occasions, so no passing verdict meets a
 ``hyp_sched_abort`` covers that case in the unit test of the scheduler. A test that draws its own T
 (``+RANDOM_T``) drops the generator's outcome of its vector occasions and compares them with the
 reference model alone. The measurement tests use L = 8 only, and ``model_stats`` measures the same
-latency on the model for a mix of L = 4, 8 and 16. Because ``model_stats`` is marked xfail for its
-noise ratio, a miss of its other figures would also count only as an expected failure.
+latency on the model for a mix of L = 4, 8 and 16. ``model_stats`` compares its 4,000-draw mean with
+0.60 without a margin for its spread, which is about 0.002, so only ``make noise-stats`` bounds the
+mean.
 
 Running
 -------
@@ -677,6 +688,8 @@ Target                      What it does
 ``make mutants``            the mutants of ``UNITS`` from ``dv/mutants.tsv`` against their catching tests
 ``make mutant-proofs``      the equivalence proofs of the surviving mutants (see Mutants)
 ``make bler``               the full BLER sweep of the fixed-point against the double-precision decoder
+``make noise-stats``        the noise-only mean attempt length at the four points with the Python
+                            decoder, against 0.60 with a margin of three standard errors
 ``make format-check``       the Verible format check of the RTL and the testbenches
 ==========================  ==========================================================================
 
@@ -687,8 +700,8 @@ marked ``xfail`` is reported as an expected failure. Test folders are under ``bu
 
 ``.ci/run`` installs the packages that the flow needs, checks that the open tools are present, and
 runs ``make lint test elab`` with ``-k`` into ``build/ci.log``. It then runs ``make formal``,
-``make coverage`` with a test time-out of 600 seconds, ``make mutants`` for every unit of
-``MUTANT_UNITS`` and ``make mutant-proofs``. It fails when any of them fails or when the log holds no
+``make coverage`` with a test time-out of 600 seconds, ``make noise-stats``, ``make mutants`` for every
+unit of ``MUTANT_UNITS`` and ``make mutant-proofs``. It fails when any of them fails or when the log holds no
 test summary line. ``make synth``, ``make gls``, ``make bler`` and ``make format-check`` are not run
 in CI.
 

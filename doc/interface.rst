@@ -321,14 +321,25 @@ and 7 is Rate-1, so its g step in, the step into leaf 6 and the step into leaf 7
 Attempt timing
 ~~~~~~~~~~~~~~
 
-An attempt that starts in cycle ``t`` takes ``S = 2`` setup cycles, then its steps from cycle ``t + 2``
-in order, one step cycle after another with no gap. Let q be the number of step cycles up to and
-including the one in which the stop bit is decided, which is the sum of the cycles of every step that is
-not absorbed, in visit order, up to the step that produced the stop bit's LLR. The attempt's last cycle
-is ``t + S + q - 1 + D`` with ``D = 2``, and its length is ``S + q + D``. Bits decided after the stop
-bit's cycle are discarded. The full length ``L_full(N, K)`` is the length when the stop bit is the last
-information or CRC bit in bit order, which is also the last step of the schedule. With no skipping, an
-N = 512 attempt would take 1,032 step cycles, since a tree without Rate-0 nodes has no pair nodes.
+An attempt that starts in cycle ``t`` takes ``S = 1`` setup cycle, the start cycle itself, in which
+its input set is chosen and the operands of its first step are read from that set. Its steps follow in
+order from cycle ``t + 1``, one step cycle after another with no gap. The first step is the first step
+out of the root, so cycle ``t + 1`` computes chunk 0 of the f step into the root's left child, or of
+the g step into its right child if the left child is Rate-0. For every code of Code parameters (K from
+36 to 164, L from 1 to 16) the left child of the root has a leaf outside the schedule mask, so the
+first step is always the f step, and it takes cycle ``t + 1`` for N = 128, cycles ``t + 1`` and
+``t + 2`` for N = 256 and cycles ``t + 1`` to ``t + 4`` for N = 512. No leaf is decided before cycle
+``t + 4``.
+
+Let q be the number of step cycles up to and including the one in which the stop bit is decided, which
+is the sum of the cycles of every step that is not absorbed, in visit order, up to the step that
+produced the stop bit's LLR. The stop bit is decided in cycle ``t + q``, and the verdict of the attempt
+is taken at the end of that cycle. The attempt's last cycle is ``t + S + q - 1 + D = t + q + 1`` with
+``D = 1``, and its length is ``S + q + D = q + 2``. The steps stop with the last cycle, so at most one
+bit is decided after the stop bit, in the last cycle, and it is discarded. The full length
+``L_full(N, K)`` is the length when the stop bit is the last information or CRC bit in bit order, which
+is also the last step of the schedule. With no skipping, an N = 512 attempt would take 1,032 step
+cycles, since a tree without Rate-0 nodes has no pair nodes.
 
 Distributed CRC and stop
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -367,6 +378,11 @@ to retry j when j <= T and the list has an entry j. Otherwise the hypothesis end
 has fewer than T entries when the first attempt decided fewer than T information or CRC bits up to its
 stop bit. A hypothesis ends as FOUND at the first attempt that passes. The list of a hypothesis is kept
 with its input set (see Dispatch and deadline), so the core keeps two lists, one for each set.
+
+The stop bit of a first attempt enters the list at the end of the attempt's last cycle. Whether a
+failed attempt leads to a retry is decided in its last cycle on the list that holds the stop bit, so a
+failed first attempt leads to retry 1 whenever T is at least 1. A retry starts in the cycle after
+that last cycle at the earliest, so it always reads the complete list.
 
 Scheduling
 ----------
@@ -458,8 +474,9 @@ no further effect.
 A hypothesis whose record was written before ta keeps it, and so does a hypothesis whose attempt had its
 last cycle in ta - 1 and ends it, whose FOUND or FAILED record is written in ta as usual. In cycle ta:
 
-- each core that runs an attempt ends it without a verdict, including an attempt whose last cycle would
-  have been ta, and is free from ta + 1;
+- each core that runs an attempt ends it without a verdict, including an attempt that started in
+  ta - 1, whose first step cycle is ta, and an attempt whose last cycle would have been ta, and is free
+  from ta + 1;
 - every hypothesis of o that holds an input set gets an ABORTED record, written in ta, including a
   hypothesis whose prep is in flight (its prep ends in ta) and one whose failed attempt ended in ta - 1
   and would lead to a retry;
@@ -625,8 +642,8 @@ dispatch (core 0 before core 1), the prep stage's record. The others are not sho
 later one, and neither are the ABORTED records of hypotheses that hold a set when an abort takes effect
 (see sched.occ_abort).
 
-Decisions reported after the stop bit's cycle belong to no attempt, nor do those reported in cycle ta
-of an attempt ended by an abort. Core 1 reads zero in ``ff_scf_ue``.
+Decisions reported after the stop bit's cycle, which can only be in the attempt's last cycle, belong
+to no attempt, nor do those reported in cycle ta of an attempt ended by an abort. Core 1 reads zero in ``ff_scf_ue``.
 
 Dual-core build
 ---------------

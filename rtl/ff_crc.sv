@@ -115,25 +115,34 @@ module ff_crc
     return info;
   endfunction
 
-  // decision
+  // decision: both outcomes are worked out from the registers, and the bit, which arrives late
+  // in its step cycle, only picks one
   logic decide;
   logic parity;
-  logic plain_fail;
-  logic [NumRnti-1:0] mask_next;
+  logic [1:0] plain_fail;
+  logic [1:0][NumRnti-1:0] mask_next;
+  logic [1:0] stop_next;
+  logic [1:0] pass_next;
+  logic [1:0][CrcLen-1:0] syndrome_next;
   logic stop_now;
 
   assign decide = (state_q == CrcRun) && bit_valid_i;
-  assign parity = (^(syndrome_q & info_q.select)) ^ bit_i;
-  assign plain_fail = !info_q.payload && info_q.plain && parity;
+  assign parity = ^(syndrome_q & info_q.select);
 
   always_comb begin
-    mask_next = mask_q;
-    if (!info_q.payload && !info_q.plain) begin
-      mask_next = mask_q & ~(info_q.rnti_bits ^{NumRnti{parity}});
+    for (int b = 0; b < 2; b++) begin
+      plain_fail[b] = !info_q.payload && info_q.plain && (parity ^ 1'(b));
+      mask_next[b]  = mask_q;
+      if (!info_q.payload && !info_q.plain) begin
+        mask_next[b] = mask_q & ~(info_q.rnti_bits ^{NumRnti{parity ^ 1'(b)}});
+      end
+      stop_next[b] = plain_fail[b] || (!info_q.payload && (mask_next[b] == '0)) || info_q.last;
+      pass_next[b] = info_q.last && !plain_fail[b] && (mask_next[b] != '0);
+      syndrome_next[b] = (info_q.payload && (b == 1)) ? syndrome_q ^ info_q.column : syndrome_q;
     end
   end
 
-  assign stop_now = plain_fail || (!info_q.payload && (mask_next == '0)) || info_q.last;
+  assign stop_now = stop_next[bit_i];
 
   // state
   always_comb begin
@@ -194,30 +203,53 @@ module ff_crc
     end
   end
 
-  // syndrome, mask and payload
+  // syndrome, mask and verdict
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       syndrome_q <= '0;
       mask_q <= '0;
       pass_q <= 1'b0;
-      payload_q <= '0;
     end else if (start_i) begin
       pass_q <= 1'b0;
     end else if (state_q == CrcPrime) begin
       syndrome_q <= crc_ones_i;
-      payload_q  <= '0;
       for (int r = 0; r < NumRnti; r++) begin
         mask_q[r] <= rnti_i[r].enable;
       end
     end else if (decide) begin
-      if (info_q.payload && bit_i) begin
-        syndrome_q <= syndrome_q ^ info_q.column;
+      syndrome_q <= syndrome_next[bit_i];
+      mask_q <= mask_next[bit_i];
+      pass_q <= pass_next[bit_i];
+    end
+  end
+
+  // payload bits are written a cycle after their decision, which keeps the late bit off the
+  // payload's fan-out; the last bit is a crc bit, so the payload is complete at the verdict
+  logic payload_write_q;
+  logic [RoleWidth-1:0] payload_role_q;
+  logic payload_bit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      payload_write_q <= 1'b0;
+      payload_role_q  <= '0;
+      payload_bit_q   <= 1'b0;
+    end else begin
+      payload_write_q <= decide && info_q.payload && (info_q.role < RoleWidth'(AMax));
+      if (decide) begin
+        payload_role_q <= info_q.role;
+        payload_bit_q  <= bit_i;
       end
-      if (info_q.payload && (info_q.role < RoleWidth'(AMax))) begin
-        payload_q[info_q.role] <= bit_i;
-      end
-      mask_q <= mask_next;
-      pass_q <= info_q.last && !plain_fail && (mask_next != '0);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      payload_q <= '0;
+    end else if (state_q == CrcPrime) begin
+      payload_q <= '0;
+    end else if (payload_write_q) begin
+      payload_q[payload_role_q] <= payload_bit_q;
     end
   end
 
@@ -244,6 +276,8 @@ module ff_crc
   a_fetch_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       advance |-> fetch_idx_q <= (KWidth + 1)'(KMax + 2));
+  a_last_is_crc :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) decide && info_q.last |-> !info_q.payload);
   a_k_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q == CrcPrime |-> k_i >= KWidth'(1) && k_i <= KWidth'(KMax));

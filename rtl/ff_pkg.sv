@@ -110,8 +110,8 @@ package ff_pkg;
   // core
   localparam int unsigned NumPe = 64;
   localparam int unsigned NumSets = 2;
-  localparam int unsigned SetupCycles = 2;
-  localparam int unsigned DrainCycles = 2;
+  localparam int unsigned SetupCycles = 1;
+  localparam int unsigned DrainCycles = 1;
   localparam int unsigned QuadLlrs = 4;
   localparam int unsigned NumQuads = NMax / QuadLlrs;
   localparam int unsigned QuadWidth = $clog2(NumQuads);

@@ -19,7 +19,7 @@ module ff_sc_core
 
   typedef enum logic [1:0] {
     AttemptIdle,
-    AttemptPrime,
+    AttemptFirst,
     AttemptRun
   } attempt_state_e;
 
@@ -87,8 +87,8 @@ module ff_sc_core
   always_comb begin
     state_d = state_q;
     unique case (state_q)
-      AttemptIdle:  if (start) state_d = AttemptPrime;
-      AttemptPrime: state_d = AttemptRun;
+      AttemptIdle:  if (start) state_d = AttemptFirst;
+      AttemptFirst: state_d = AttemptRun;
       AttemptRun:   if (finish) state_d = AttemptIdle;
       default:      state_d = AttemptIdle;
     endcase
@@ -115,11 +115,15 @@ module ff_sc_core
     end
   end
 
-  logic [NumSets-1:0][LogNWidth-1:0] set_log_n;
+  logic [NumSets-1:0][  LogNWidth-1:0] set_log_n;
+  logic [NumSets-1:0][LogNMax:LogNMin] set_log_n_onehot;
 
   always_comb begin
     for (int unsigned k = 0; k < NumSets; k++) begin
       set_log_n[k] = param[k].log_n;
+      for (int unsigned n = LogNMin; n <= LogNMax; n++) begin
+        set_log_n_onehot[k][n] = param[k].log_n == LogNWidth'(n);
+      end
     end
   end
 
@@ -133,6 +137,7 @@ module ff_sc_core
 
   // step sequencer, one cycle ahead of the datapath
   logic next_valid;
+  logic next_first;
   logic next_root;
   logic [LogNMax:1] next_src;
   logic [ChunkWidth-1:0] next_chunk;
@@ -165,6 +170,8 @@ module ff_sc_core
       .busy_o           (walk_busy)
   );
 
+  assign next_first = !walk_busy;
+
   // datapath
   logic [NMax-2:0] beta;
   logic leaf_valid;
@@ -172,25 +179,28 @@ module ff_sc_core
   llr_t leaf_llr;
 
   ff_sc_dp u_dp (
-      .rst_ni           (rst_ni),
-      .clk_i            (clk_i),
-      .next_valid_i     (next_valid),
-      .next_root_i      (next_root),
-      .next_src_i       (next_src),
-      .next_chunk_i     (next_chunk),
-      .next_g_i         (next_g),
-      .next_beta_zero_i (next_beta_zero),
-      .next_merge_i     (next_merge),
-      .next_merge_g_i   (next_merge_g),
-      .next_leaf_i      (next_leaf),
-      .next_leaf_index_i(next_leaf_index),
-      .chan_i           (chan),
-      .set_i            (set_q),
-      .log_n_onehot_i   (log_n_onehot),
-      .beta_i           (beta),
-      .leaf_valid_o     (leaf_valid),
-      .leaf_index_o     (leaf_index),
-      .leaf_llr_o       (leaf_llr)
+      .rst_ni            (rst_ni),
+      .clk_i             (clk_i),
+      .next_valid_i      (next_valid),
+      .next_first_i      (next_first),
+      .next_set_i        (attempt_req_i.set),
+      .next_root_i       (next_root),
+      .next_src_i        (next_src),
+      .next_chunk_i      (next_chunk),
+      .next_g_i          (next_g),
+      .next_beta_zero_i  (next_beta_zero),
+      .next_merge_i      (next_merge),
+      .next_merge_g_i    (next_merge_g),
+      .next_leaf_i       (next_leaf),
+      .next_leaf_index_i (next_leaf_index),
+      .chan_i            (chan),
+      .set_i             (set_q),
+      .log_n_onehot_i    (log_n_onehot),
+      .set_log_n_onehot_i(set_log_n_onehot),
+      .beta_i            (beta),
+      .leaf_valid_o      (leaf_valid),
+      .leaf_index_o      (leaf_index),
+      .leaf_llr_o        (leaf_llr)
   );
 
   // decision and partial sums
@@ -221,32 +231,26 @@ module ff_sc_core
 
   assign leaf_magnitude = leaf_llr[LlrWidth-1] ? mag_t'(-leaf_llr) : mag_t'(leaf_llr);
 
-  // information and crc decisions, registered towards the crc and the flip list
+  // information and crc decisions: the crc takes them in the step cycle, and the flip list a
+  // cycle later
+  logic info_decide;
   logic info_valid_q;
-  logic info_bit_q;
   logic [BitIdxWidth-1:0] info_index_q;
   llr_t info_llr_q;
   mag_t info_magnitude;
-  logic [BitIdxWidth-1:0] stop_index_q;
+
+  assign info_decide = decide && !leaf_frozen && !crc_stop && !halt;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       info_valid_q <= 1'b0;
-      info_bit_q   <= 1'b0;
       info_index_q <= '0;
       info_llr_q   <= '0;
-      stop_index_q <= '0;
     end else begin
-      info_valid_q <= decide && !leaf_frozen && !crc_stop && !halt;
+      info_valid_q <= info_decide;
       if (decide && !leaf_frozen) begin
-        info_bit_q   <= leaf_bit;
         info_index_q <= leaf_index;
         info_llr_q   <= leaf_llr;
-      end
-      if (start) begin
-        stop_index_q <= '0;
-      end else if (info_valid_q && !crc_stop) begin
-        stop_index_q <= info_index_q;
       end
     end
   end
@@ -267,8 +271,8 @@ module ff_sc_core
       .crc_ones_i (param[set_q].crc_ones),
       .roles_i    (roles[set_q]),
       .rnti_i     (rnti_i),
-      .bit_valid_i(info_valid_q),
-      .bit_i      (info_bit_q),
+      .bit_valid_i(info_decide),
+      .bit_i      (leaf_bit),
       .stop_o     (crc_stop),
       .pass_o     (crc_pass),
       .rnti_idx_o (crc_rnti_idx),
@@ -277,7 +281,8 @@ module ff_sc_core
 
   // one flip list per input set, cleared and filled by the first attempt on that set only, so
   // attempts of the other set may run between a first attempt and its retries; the clear waits
-  // for the prime cycle to keep it off the fan-out of the start request
+  // for the first step cycle to keep it off the fan-out of the start request, and the stop bit
+  // goes in during the last cycle
   logic [RetryWidth-1:0] flip_select;
   logic [NumSets-1:0] set_select_valid;
   logic [NumSets-1:0][BitIdxWidth-1:0] set_select_index;
@@ -286,7 +291,7 @@ module ff_sc_core
 
   always_comb begin
     unique case (state_q)
-      AttemptPrime: flip_select = retry_q;
+      AttemptFirst: flip_select = retry_q;
       default:      flip_select = retry_q + 1'b1;
     endcase
   end
@@ -295,9 +300,9 @@ module ff_sc_core
     ff_flip u_flip (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
-        .clear_i       ((state_q == AttemptPrime) && (set_q == 1'(s)) && (retry_q == '0)),
+        .clear_i       ((state_q == AttemptFirst) && (set_q == 1'(s)) && (retry_q == '0)),
         .depth_i       (retries_i),
-        .insert_i      (info_valid_q && !crc_stop && (set_q == 1'(s)) && (retry_q == '0)),
+        .insert_i      (info_valid_q && (set_q == 1'(s)) && (retry_q == '0)),
         .index_i       (info_index_q),
         .magnitude_i   (info_magnitude),
         .select_i      (flip_select),
@@ -315,23 +320,30 @@ module ff_sc_core
       flip_index_q <= '0;
     end else if (start) begin
       flip_en_q <= 1'b0;
-    end else if (state_q == AttemptPrime) begin
+    end else if (state_q == AttemptFirst) begin
       flip_en_q <= (retry_q != '0) && flip_select_valid;
       flip_index_q <= flip_select_index;
     end
   end
 
-  // response in the attempt's last cycle
+  // a first attempt's stop bit enters its list at the end of the last cycle, and always gives it
+  // entry 1
+  logic next_flip;
+
+  assign next_flip = (flip_select_valid || (info_valid_q && (retry_q == '0))) &&
+      (retry_q < retries_i);
+
+  // response in the attempt's last cycle, where the stop bit is the newest information decision
   always_comb begin
     attempt_rsp_o = '0;
     attempt_rsp_o.valid = finish;
     attempt_rsp_o.seq = seq_q;
     attempt_rsp_o.pass = crc_pass;
     attempt_rsp_o.rnti_idx = crc_pass ? crc_rnti_idx : '0;
-    attempt_rsp_o.stop_bit = stop_index_q;
+    attempt_rsp_o.stop_bit = info_index_q;
     attempt_rsp_o.retry = retry_q;
     attempt_rsp_o.flip_bit = flip_en_q ? flip_index_q : '0;
-    attempt_rsp_o.next_flip = flip_select_valid && (retry_q < retries_i);
+    attempt_rsp_o.next_flip = next_flip;
     attempt_rsp_o.payload = crc_pass ? crc_payload : '0;
   end
 
@@ -348,7 +360,7 @@ module ff_sc_core
     mon_o.magnitude = leaf_magnitude;
     mon_o.attempt_stop = finish;
     mon_o.pass = crc_pass;
-    mon_o.stop_bit = stop_index_q;
+    mon_o.stop_bit = info_index_q;
     mon_o.attempt_abort = abort_i && running;
   end
 
@@ -357,13 +369,23 @@ module ff_sc_core
   assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> state_q == AttemptIdle);
   a_no_step_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      next_valid |-> state_q inside {AttemptPrime, AttemptRun});
+      next_valid && !start |-> state_q inside {AttemptFirst, AttemptRun});
   a_stop_only_running :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       attempt_rsp_o.valid |-> state_q == AttemptRun);
   a_walk_covers_stop :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q == AttemptRun && !walk_busy && !next_valid |-> ##[0:2] crc_stop);
+      state_q == AttemptRun && !walk_busy && !next_valid |-> ##[0:1] crc_stop);
+  a_start_set_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      start && chan_wr_q.valid |-> chan_wr_q.set != attempt_req_i.set);
+  a_stop_bit_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) attempt_rsp_o.valid |-> info_valid_q);
+  a_no_decision_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == AttemptFirst |-> !leaf_valid);
+  a_start_set_setup :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      start && setup_wr.valid |-> setup_wr.set != attempt_req_i.set);
   a_set_in_use_chan :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q != AttemptIdle && chan_wr_q.valid |-> chan_wr_q.set != set_q);
@@ -380,7 +402,7 @@ module ff_sc_core
       abort_i |-> !chan_wr_i.valid && !setup_wr_i.valid);
   a_retry_has_flip :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q == AttemptPrime && retry_q != '0 |-> flip_select_valid);
+      state_q == AttemptFirst && retry_q != '0 |-> flip_select_valid);
   a_retry_within_t :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       start |-> attempt_req_i.retry <= retries_i);

@@ -82,6 +82,18 @@ module ff_sc_ctrl
     end
   end
 
+  // left child of each set's root, rate-0 when the first step must be a g step
+  logic [NumSets-1:0] set_left_dead;
+
+  always_comb begin
+    for (int unsigned k = 0; k < NumSets; k++) begin
+      set_left_dead[k] = 1'b0;
+      for (int unsigned n = LogNMin; n <= LogNMax; n++) begin
+        set_left_dead[k] |= (log_n_i[k] == LogNWidth'(n)) && set_flags[k][flag_offset(n-1)];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flags_q <= '0;
@@ -187,28 +199,45 @@ module ff_sc_ctrl
 
   assign source = at_leaf ? climb_first : stage_q[LogNMax:1];
 
+  logic next_g;
+  logic next_merge;
+  logic next_merge_g;
+  logic next_leaf;
+
   always_comb begin
     last_chunk = '0;
     next_pos = '0;
     next_stage = '0;
-    next_g_o = 1'b0;
-    next_merge_o = 1'b0;
-    next_merge_g_o = 1'b0;
-    next_leaf_o = 1'b0;
+    next_g = 1'b0;
+    next_merge = 1'b0;
+    next_merge_g = 1'b0;
+    next_leaf = 1'b0;
     for (int unsigned s = 1; s <= LogNMax; s++) begin
       if (source[s]) begin
         last_chunk |= last_chunk_of(s);
         next_pos |= land_pos[s];
         next_stage |= land_stage[s];
-        next_g_o |= go_right[s];
-        next_merge_o |= merge[s];
-        next_merge_g_o |= merge_right[s];
-        next_leaf_o |= land_leaf[s];
+        next_g |= go_right[s];
+        next_merge |= merge[s];
+        next_merge_g |= merge_right[s];
+        next_leaf |= land_leaf[s];
       end
     end
   end
 
   assign last = chunk_q == last_chunk;
+
+  // first step, chunk 0 out of the root, issued in the start cycle; while the walk is idle the
+  // outputs carry it for the requested set, so only next_valid waits for the late start
+  logic first;
+  logic first_left_dead;
+  logic [LogNWidth-1:0] first_log_n;
+  logic first_long;
+
+  assign first = !run_q;
+  assign first_left_dead = set_left_dead[set_i];
+  assign first_log_n = log_n_i[set_i];
+  assign first_long = first_log_n > LogNWidth'(ChunkStage + 1);
 
   // walk
   logic issue;
@@ -224,11 +253,17 @@ module ff_sc_ctrl
       below_root_q <= '0;
       root_q <= '0;
     end else if (start_i) begin
-      run_q <= 1'b1;
+      run_q   <= 1'b1;
       stage_q <= '0;
-      stage_q[log_n_i[set_i]] <= 1'b1;
-      pos_q <= '0;
+      pos_q   <= '0;
       chunk_q <= '0;
+      if (first_long) begin
+        stage_q[first_log_n] <= 1'b1;
+        chunk_q <= ChunkWidth'(1);
+      end else begin
+        stage_q[first_log_n-1] <= 1'b1;
+        pos_q <= first_left_dead ? pos_t'(1 << (first_log_n - 1)) : '0;
+      end
       for (int unsigned s = 1; s <= LogNMax; s++) begin
         below_root_q[s] <= LogNWidth'(s) <= log_n_i[set_i];
         root_q[s] <= LogNWidth'(s) == log_n_i[set_i];
@@ -247,12 +282,24 @@ module ff_sc_ctrl
   end
 
   // step of the next cycle, registered by the datapath
-  assign next_valid_o = issue;
-  assign next_root_o = (source & root_q) != '0;
-  assign next_src_o = source;
-  assign next_chunk_o = chunk_q;
-  assign next_beta_zero_o = next_g_o && !at_leaf;
-  assign next_leaf_index_o = next_pos;
+  logic [LogNMax:1] first_source;
+
+  always_comb begin
+    for (int unsigned s = 1; s <= LogNMax; s++) begin
+      first_source[s] = first_log_n == LogNWidth'(s);
+    end
+  end
+
+  assign next_valid_o = issue || start_i;
+  assign next_root_o = first || ((source & root_q) != '0);
+  assign next_src_o = first ? first_source : source;
+  assign next_chunk_o = first ? '0 : chunk_q;
+  assign next_g_o = first ? first_left_dead : next_g;
+  assign next_beta_zero_o = first ? first_left_dead : (next_g && !at_leaf);
+  assign next_merge_o = !first && next_merge;
+  assign next_merge_g_o = !first && next_merge_g;
+  assign next_leaf_o = !first && next_leaf;
+  assign next_leaf_index_o = first ? '0 : next_pos;
   assign busy_o = run_q;
 
 `ifndef SYNTHESIS
@@ -269,6 +316,9 @@ module ff_sc_ctrl
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue && next_merge_o |-> last_chunk == '0);
   a_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !run_q);
+  a_first_not_merged :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      start_i |-> first_log_n > LogNWidth'(MergeTop + 1));
 `endif
 
 endmodule

@@ -2,25 +2,28 @@ module ff_sc_dp
   import ff_pkg::*;
   import ff_tables_pkg::*;
 (
-    input  logic                                      clk_i,
-    input  logic                                      rst_ni,
-    input  logic                                      next_valid_i,
-    input  logic                                      next_root_i,
-    input  logic [               LogNMax:1]           next_src_i,
-    input  logic [$clog2(NMax/2/NumPe)-1:0]           next_chunk_i,
-    input  logic                                      next_g_i,
-    input  logic                                      next_beta_zero_i,
-    input  logic                                      next_merge_i,
-    input  logic                                      next_merge_g_i,
-    input  logic                                      next_leaf_i,
-    input  logic [         BitIdxWidth-1:0]           next_leaf_index_i,
-    input  llr_t [             NumSets-1:0][NMax-1:0] chan_i,
-    input  logic                                      set_i,
-    input  logic [         LogNMax:LogNMin]           log_n_onehot_i,
-    input  logic [                NMax-2:0]           beta_i,
-    output logic                                      leaf_valid_o,
-    output logic [         BitIdxWidth-1:0]           leaf_index_o,
-    output llr_t                                      leaf_llr_o
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    input  logic                                             next_valid_i,
+    input  logic                                             next_first_i,
+    input  logic                                             next_set_i,
+    input  logic                                             next_root_i,
+    input  logic [               LogNMax:1]                  next_src_i,
+    input  logic [$clog2(NMax/2/NumPe)-1:0]                  next_chunk_i,
+    input  logic                                             next_g_i,
+    input  logic                                             next_beta_zero_i,
+    input  logic                                             next_merge_i,
+    input  logic                                             next_merge_g_i,
+    input  logic                                             next_leaf_i,
+    input  logic [         BitIdxWidth-1:0]                  next_leaf_index_i,
+    input  llr_t [             NumSets-1:0][       NMax-1:0] chan_i,
+    input  logic                                             set_i,
+    input  logic [         LogNMax:LogNMin]                  log_n_onehot_i,
+    input  logic [             NumSets-1:0][LogNMax:LogNMin] set_log_n_onehot_i,
+    input  logic [                NMax-2:0]                  beta_i,
+    output logic                                             leaf_valid_o,
+    output logic [         BitIdxWidth-1:0]                  leaf_index_o,
+    output llr_t                                             leaf_llr_o
 );
 
   localparam int unsigned NumChunks = NMax / 2 / NumPe;
@@ -29,8 +32,6 @@ module ff_sc_dp
   localparam int unsigned MergeTop = 5;
   localparam int unsigned MergeWidth = 1 << (MergeTop - 1);
   localparam int unsigned MergeFirst = 1 << MergeTop;
-  localparam int unsigned SecondFirst = MergeFirst;
-  localparam int unsigned SecondLast = MergeFirst + MergeWidth - 1;
   localparam int unsigned AlphaEntries = NMax - 2;
   localparam int unsigned SubBlocks = 32;
 
@@ -123,7 +124,27 @@ module ff_sc_dp
     end
   end
 
-  // root operands, read from the attempt's set a cycle ahead since the set is fixed
+  // root operands of the first step, chunk 0 of both sets, so the set chosen late in the start
+  // cycle only drives the select at the registers
+  llr_t [NumSets-1:0][NumPe-1:0] first_a;
+  llr_t [NumSets-1:0][NumPe-1:0] first_b;
+
+  always_comb begin
+    for (int unsigned k = 0; k < NumSets; k++) begin
+      for (int unsigned p = 0; p < NumPe; p++) begin
+        first_a[k][p] = '0;
+        first_b[k][p] = '0;
+        for (int unsigned n = LogNMin; n <= LogNMax; n++) begin
+          first_a[k][p] |= {LlrWidth{set_log_n_onehot_i[k][n]}} & chan_i[k][chan_index(p, n)];
+          first_b[k][p] |= {LlrWidth{set_log_n_onehot_i[k][n]}} & chan_i[k][chan_index(
+              (1<<(n-1))+p, n
+          )];
+        end
+      end
+    end
+  end
+
+  // later root operands, read from the attempt's set a cycle ahead since the set is fixed
   llr_t [ NMax-1:0] chan;
   llr_t [NumPe-1:0] root_a_q;
   llr_t [NumPe-1:0] root_b_q;
@@ -147,44 +168,44 @@ module ff_sc_dp
           )];
         end
       end
-      root_a_q[p] <= a;
-      root_b_q[p] <= b;
+      root_a_q[p] <= next_first_i ? first_a[next_set_i][p] : a;
+      root_b_q[p] <= next_first_i ? first_b[next_set_i][p] : b;
     end
   end
 
   // first operation: 64 elements
   llr_t [AlphaEntries-1:0] alpha_q;
-  llr_t [NumPe-1:0] first_a;
-  llr_t [NumPe-1:0] first_b;
-  logic [NumPe-1:0] first_beta;
+  llr_t [NumPe-1:0] op_a;
+  llr_t [NumPe-1:0] op_b;
+  logic [NumPe-1:0] op_beta;
 
   always_comb begin
     for (int unsigned p = 0; p < NumPe; p++) begin
-      first_a[p] = root_a_q[p];
-      first_b[p] = root_b_q[p];
-      first_beta[p] = 1'b0;
+      op_a[p] = root_a_q[p];
+      op_b[p] = root_b_q[p];
+      op_beta[p] = 1'b0;
 
       for (int unsigned s = 1; s < LogNMax; s++) begin
         if (s > ChunkStage) begin
           for (int unsigned c = 0; c < (1 << (s - 1)) / NumPe; c++) begin
-            first_a[p] |= {LlrWidth{read_stage_q[s][c]}} & alpha_q[alpha_offset(s)+c*NumPe+p];
-            first_b[p] |= {LlrWidth{read_stage_q[s][c]}} & alpha_q[alpha_offset(
+            op_a[p] |= {LlrWidth{read_stage_q[s][c]}} & alpha_q[alpha_offset(s)+c*NumPe+p];
+            op_b[p] |= {LlrWidth{read_stage_q[s][c]}} & alpha_q[alpha_offset(
                 s
             )+(1<<(s-1))+c*NumPe+p];
           end
         end else if (p < (1 << (s - 1))) begin
-          first_a[p] |= {LlrWidth{read_stage_q[s][0]}} & alpha_q[alpha_offset(s)+p];
-          first_b[p] |= {LlrWidth{read_stage_q[s][0]}} & alpha_q[alpha_offset(s)+(1<<(s-1))+p];
+          op_a[p] |= {LlrWidth{read_stage_q[s][0]}} & alpha_q[alpha_offset(s)+p];
+          op_b[p] |= {LlrWidth{read_stage_q[s][0]}} & alpha_q[alpha_offset(s)+(1<<(s-1))+p];
         end
       end
 
       for (int unsigned s = 1; s <= LogNMax; s++) begin
         if (s > ChunkStage) begin
           for (int unsigned c = 0; c < (1 << (s - 1)) / NumPe; c++) begin
-            first_beta[p] |= read_beta_q[s][c] && beta_i[beta_offset(s)+c*NumPe+p];
+            op_beta[p] |= read_beta_q[s][c] && beta_i[beta_offset(s)+c*NumPe+p];
           end
         end else if (p < (1 << (s - 1))) begin
-          first_beta[p] |= read_beta_q[s][0] && beta_i[beta_offset(s)+p];
+          op_beta[p] |= read_beta_q[s][0] && beta_i[beta_offset(s)+p];
         end
       end
     end
@@ -208,26 +229,16 @@ module ff_sc_dp
 
   // elements
   for (genvar p = 0; p < NumPe; p++) begin : g_pe
-    if (p < SecondFirst) begin : g_low
-      ff_sc_pe u_pe (
-          .g_i   (step_g_q),
-          .beta_i(first_beta[p]),
-          .a_i   (first_a[p]),
-          .b_i   (first_b[p]),
-          .llr_o (low_out[p])
-      );
-
-      assign pe_out[p] = low_out[p];
-    end else if (p <= SecondLast) begin : g_second
+    if (p >= MergeFirst && p < MergeFirst + MergeWidth) begin : g_second
       logic g;
       logic beta;
       llr_t a;
       llr_t b;
 
       assign g    = step_merge_q ? step_merge_g_q : step_g_q;
-      assign beta = !step_merge_q && first_beta[p];
-      assign a    = step_merge_q ? low_out[p-SecondFirst] : first_a[p];
-      assign b    = step_merge_q ? second_b[p-SecondFirst] : first_b[p];
+      assign beta = !step_merge_q && op_beta[p];
+      assign a    = step_merge_q ? low_out[p-MergeFirst] : op_a[p];
+      assign b    = step_merge_q ? second_b[p-MergeFirst] : op_b[p];
 
       ff_sc_pe u_pe (
           .g_i   (g),
@@ -236,16 +247,18 @@ module ff_sc_dp
           .b_i   (b),
           .llr_o (pe_out[p])
       );
-    end else begin : g_high
+    end else begin : g_first
       ff_sc_pe u_pe (
           .g_i   (step_g_q),
-          .beta_i(first_beta[p]),
-          .a_i   (first_a[p]),
-          .b_i   (first_b[p]),
+          .beta_i(op_beta[p]),
+          .a_i   (op_a[p]),
+          .b_i   (op_b[p]),
           .llr_o (pe_out[p])
       );
     end
   end
+
+  assign low_out = pe_out[MergeFirst-1:0];
 
   // stage memory writes
   always_ff @(posedge clk_i) begin
@@ -267,7 +280,7 @@ module ff_sc_dp
     for (int unsigned x = 1; x < MergeTop; x++) begin
       if (write_second_q[x]) begin
         for (int unsigned i = 0; i < (1 << x); i++) begin
-          alpha_q[alpha_offset(x)+i] <= pe_out[SecondFirst+i];
+          alpha_q[alpha_offset(x)+i] <= pe_out[MergeFirst+i];
         end
       end
     end
@@ -276,7 +289,7 @@ module ff_sc_dp
   // leaf
   assign leaf_valid_o = step_leaf_q;
   assign leaf_index_o = step_leaf_index_q;
-  assign leaf_llr_o   = step_merge_q ? pe_out[SecondFirst] : pe_out[0];
+  assign leaf_llr_o   = step_merge_q ? pe_out[MergeFirst] : pe_out[0];
 
 `ifndef SYNTHESIS
   a_one_source :

@@ -392,7 +392,7 @@ module tb_sc_core;
   endtask
 
   // an abort during the attempt on set 1 while set 0 holds a pending retry, which must still
-  // decode exactly in the first cycle after the abort; cut picks the abort offset: the prime
+  // decode exactly in the first cycle after the abort; cut picks the abort offset: the first step
   // cycle, the cycle that would have been the last, or one in between
   task automatic abort_pair(input int a_case, input int b_case, input int cut);
     int length;
@@ -536,7 +536,7 @@ module tb_sc_core;
         first = model_att[model_base[current]];
         p = py_base[current] + current_retry;
         offset = cycle - start_cycle;
-        stop_offset = 1 + at.steps;
+        stop_offset = ModelSetup - 1 + at.steps;
         last_offset = at.length - 1;
 
         if (current_abort > 0 && offset == current_abort && current_abort <= last_offset) begin
@@ -568,14 +568,14 @@ module tb_sc_core;
               int q;
               d = at.decisions[next_decision];
               q = py_dec_base[p] + next_decision;
-              if (offset != 1 + d.step || mon.bit_index != d.bit_index ||
+              if (offset != ModelSetup - 1 + d.step || mon.bit_index != d.bit_index ||
                   mon.bit_value != d.bit_value || mon.bit_info != d.bit_info ||
                   mon.magnitude != d.magnitude) begin
                 $error(
                     "case %0d: decision %0d got bit %0d value %0d info %0d mag %0d at offset %0d, model bit %0d value %0d info %0d mag %0d at offset %0d",
                     current, next_decision, mon.bit_index, mon.bit_value, mon.bit_info,
                     mon.magnitude, offset, d.bit_index, d.bit_value, d.bit_info, d.magnitude,
-                    1 + d.step);
+                    ModelSetup - 1 + d.step);
                 errors++;
               end
               if (next_decision < py_dec_count[p] &&
@@ -589,7 +589,7 @@ module tb_sc_core;
               checked_decisions++;
             end
           end else if (!mon.decision && next_decision < at.decisions.size()
-                       && offset == 1 + at.decisions[next_decision].step) begin
+                       && offset == ModelSetup - 1 + at.decisions[next_decision].step) begin
             $error("case %0d: decision of bit %0d missing at offset %0d", current,
                    at.decisions[next_decision].bit_index, offset);
             errors++;

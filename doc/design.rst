@@ -335,12 +335,16 @@ ff_sc_core
 ----------
 
 The core owns two input sets (``ff_chan_set``), the step controller, the datapath, the partial sums,
-the distributed CRC and the flip list. Its attempt control goes idle, prime, run. For an attempt
-started in cycle t, the controller computes the first step in t + 1, the datapath registers it, and
-the first step executes in t + 2, so S = 2. A leaf decided at the end of step cycle c is registered in
-c + 1 towards ``ff_crc`` and ``ff_flip``, the CRC verdict is registered in c + 2, and the response is
-valid in that cycle, so D = 2. The walk halts on the response, and decisions of cycles c + 1 and c + 2
-reach neither the CRC nor the flip list. The core reads the RNTI table and T from the shadow set
+the distributed CRC and the flip list. Its attempt control goes idle, first, run. For an attempt
+started in cycle t, the first step is chunk 0 of the step out of the root, whose controls depend only
+on N and on whether the root's left child is Rate-0. While the walk is idle the controller presents
+that step for the requested set, and the datapath reads its root operands from both sets in the start
+cycle and picks one at the operand registers with the set select, which arrives late in the cycle.
+The first step thus executes in t + 1, so S = 1. A leaf decided in step cycle c goes to ``ff_crc`` in
+that cycle. ``ff_crc`` works out both outcomes of the next decision from its registers (syndrome,
+RNTI mask, stop and pass), the decided bit selects one at the end of c, and the verdict is registered
+there. The response is valid in c + 1 and is driven from registers, so D = 1. The walk halts on the
+response, and a decision of cycle c + 1 reaches neither the CRC nor the flip list. The core reads the RNTI table and T from the shadow set
 without a copy, which holds because an occasion starts only after every attempt of the previous one
 has stopped.
 
@@ -377,9 +381,12 @@ cycle that produced it.
 
 ``ff_crc`` holds the 24-bit syndrome, the RNTI mask, the pass flag and the 140-bit payload. It fetches
 roles two bits ahead and precomputes for the next bit its CRC column (``FF_CRC_COL``), its parity
-select and the RNTI bits, so the decision cycle is one AND-XOR reduction, the mask update and the stop
-test. Payload bits are written by role, which places the payload in order without a deinterleaving
-pass. ``ff_flip`` is an eight-entry sorted list of (index, magnitude) with one insertion a cycle by
+select and the RNTI bits. Its decision logic runs from registers only, so both outcomes are ready
+before the bit arrives, and two decisions in consecutive cycles work because each one updates the
+syndrome and the mask at the end of its own cycle. Payload bits are written by role one cycle after
+their decision, which places the payload in order without a deinterleaving pass and keeps the late
+bit off 140 flops. The last information or CRC bit is always a CRC bit (role K - 1), so the payload is
+complete when the verdict is read. ``ff_flip`` is an eight-entry sorted list of (index, magnitude) with one insertion a cycle by
 parallel compares and a shift.
 
 Two paths set the core's timing. The step loop runs from the stage memory through the read select,
@@ -429,35 +436,42 @@ Flip lists and retries
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The core keeps one ``ff_flip`` list for each input set. A list is cleared when a first attempt on its
-set passes its prime cycle, and only a first attempt on that set inserts into it. The clear waits for
-the prime cycle because the start request already drives the Rate-0 flags, the walk state and the
-CRC, and the first insertion cannot come before the first step's decision two cycles later. Retries
+set passes its first cycle, t + 1, and only a first attempt on that set inserts into it. The clear
+waits for t + 1 because the start request already drives the Rate-0 flags, the walk state, the first
+step and the CRC, and no leaf is decided before t + 4. Insertions follow their decisions by one
+cycle, from a registered copy of the decision, so the stop bit enters the list at the end of the
+attempt's last cycle. Retries
 read the list of their own set and never write it, so an attempt on the other set may run between a
 first attempt and each of its retries, as the alternation of Dispatch and deadline requires.
 
-In the prime cycle of retry r the core selects entry r of the attempt's list and registers the flip
-index and an enable. ``ff_psum`` inverts the leaf decision when its index equals the flip index, and
-that inverted bit is the one that enters the pending partial sum, the information bit register
-towards ``ff_crc`` and ``mon.bit_value``. In the attempt's last cycle the core reads entry r + 1 of the
-same list for ``next_flip``, which is high when that entry is present and r + 1 <= T. ``flip_bit`` is
+In cycle t + 1 of retry r the core selects entry r of the attempt's list and registers the flip index
+and an enable. ``ff_psum`` inverts the leaf decision when its index equals the flip index, and that
+inverted bit is the one that enters the pending partial sum, ``ff_crc`` and ``mon.bit_value``. In the
+attempt's last cycle the core reads entry r + 1 of the same list for ``next_flip``, which is high when
+that entry is present and r + 1 <= T. The stop bit of a first attempt is still being inserted then,
+and it always gives the list entry 1, so ``next_flip`` of a first attempt also counts the insertion
+in progress. The response's stop bit is the registered index of the newest information decision. ``flip_bit`` is
 the registered flip index for a retry and 0 for a first attempt.
 
 The two lists add 136 flops, and the select is a two-way multiplexer after the list read, off the
 step loop.
 
 The start request of an attempt is the core's widest fan-out, and it arrives from the scheduler late
-in its cycle. The list clears therefore use the registered set and retry of the prime cycle, and
-``ff_crc`` loads its syndrome, RNTI mask and payload in its prime cycle only, so the start request
-clears nothing but the pass flag there. The first decision reaches ``ff_crc`` two cycles after the
-prime cycle, so both moves are free.
+in its cycle. The list clears therefore use the registered set and retry of cycle t + 1, and ``ff_crc``
+loads its syndrome, RNTI mask and payload in t + 1 only, so the start request clears nothing but the
+pass flag there. The first decision reaches ``ff_crc`` in t + 4 at the earliest, after its role
+pipeline has filled in t + 2, so both moves are free. The start request itself reaches the datapath
+only as the step's valid bit, because the controller presents the first step whenever its walk is
+idle.
 
 Abort
 ~~~~~
 
 ``abort_i`` is high in cycle ta. In that cycle the core withholds the verdict (``finish`` is gated, so
 ``attempt_rsp_o.valid`` and ``mon.attempt_stop`` stay low even when ta would have been the last
-cycle), raises ``mon.attempt_abort`` when it was in prime or run, halts the step controller and
-returns to idle at the end of ta. The controller's halt input takes the OR of the verdict and the
+cycle), raises ``mon.attempt_abort`` when it was in its first cycle or running, halts the step
+controller and returns to idle at the end of ta. An attempt that started in ta - 1 has executed its
+first step in ta and ends there. The controller's halt input takes the OR of the verdict and the
 abort, so no step is issued in ta and no leaf appears in ta + 1. A decision of cycle ta is shown on the
 monitor but is not passed to the CRC or the flip lists, which keeps a stale insertion from meeting the
 clear of a first attempt that starts in ta + 1. The CRC, the partial sums and the walk state are left

@@ -392,7 +392,7 @@ module tb_sc_core;
   endtask
 
   // an abort during the attempt on set 1 while set 0 holds a pending retry, which must still
-  // decode exactly in the first cycle after the abort; cut picks the abort offset: the prime
+  // decode exactly in the first cycle after the abort; cut picks the abort offset: the first step
   // cycle, the cycle that would have been the last, or one in between
   task automatic abort_pair(input int a_case, input int b_case, input int cut);
     int length;

@@ -318,6 +318,15 @@ module tb_model_selftest;
         end
         check(code.l_full == ModelSetup + code.num_steps + ModelDrain, {
               tag, " last information bit ends the schedule"});
+        begin
+          bit left_live;
+          left_live = 1'b0;
+          for (int i = 0; i < code.n / 2; i++) left_live |= !code.sched[i];
+          check(left_live, {tag, " first step is the f step out of the root"});
+        end
+        for (int i = 0; i < code.n; i++)
+        if (!code.sched[i])
+          check(code.step[i] >= 4, $sformatf("%s bit %0d decided before t + 4", tag, i));
         for (int i = 1; i < code.info_bits.size(); i++)
         check(code.step[code.info_bits[i]] > code.step[code.info_bits[i-1]], {
               tag, " one decision per cycle"});

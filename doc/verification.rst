@@ -568,6 +568,49 @@ tb2_rv_record_lanes                   both cores' verdicts, a skip at dispatch a
                                       completion cycles place all four writes in x
 ====================================  ==================================================================
 
+Attempt timing
+~~~~~~~~~~~~~~
+
+These tests place attempts at the edges of the rules of Attempt timing and of Dispatch and deadline,
+where a change of S or D moves a start, a stop or a deadline fit by one cycle. Each one draws noise
+occasions of four hypotheses at T = 8 until the model's schedule shows its case, and then requires
+the attempts that the monitor sees to start and stop in exactly the predicted cycles and on the
+predicted core, on top of the cycle-by-cycle comparison of every test. Every test runs in both builds,
+as ``tb_at_`` and ``tb2_at_``.
+
+====================================  ==================================================================
+Test                                  What it checks
+====================================  ==================================================================
+tb_at_back_to_back                    a first attempt whose set became ready while its core was busy,
+                                      and a retry right after its failed attempt, each starting in the
+                                      cycle after the last cycle of the attempt before it on that core
+tb_at_abort_start, _first_step,       ta in the start cycle t of a first attempt that waited for its
+_stop, _last                          core, in t + S, in the cycle that decides its stop bit, and in
+                                      its last cycle. In t the attempt does not start, and otherwise it
+                                      ends in ta without a verdict. Its hypothesis gets one ABORTED
+                                      record of cycle ta
+tb_at_abort_retry_start,              the same for a retry that waited for an attempt of the other set
+_first_step, _stop, _last
+tb_at_skip_then_retry                 DEADLINE one cycle short for the first attempt that a core
+                                      considers in cycle t, which is DEADLINE_SKIPPED in t, while its
+                                      other set holds a retry ready by t, which starts in t + 1
+tb_at_cut_then_retry                  the same with a retry that is cut (RETRIES_CUT) in t
+tb_at_first_fits, _first_cut          DEADLINE equal to the start cycle plus L_full of a first attempt
+                                      that starts right after another attempt, so it starts in exactly
+                                      that cycle, and one less, so it is DEADLINE_SKIPPED in that cycle
+tb_at_retry_fits, _retry_cut          the same for a retry, which is RETRIES_CUT one cycle short
+tb_at_first_crc                       the code whose first CRC bit in bit order is a parity bit with the
+                                      fewest step cycles up to it. A first attempt stops there, and so
+                                      does a retry right after an attempt that stopped there, and every
+                                      attempt that stops there lasts S + q + D cycles
+====================================  ==================================================================
+
+No attempt can stop at the first information or CRC bit in bit order, because the DCI interleaver
+puts a payload bit first in every valid code. ``tb_at_first_crc`` checks this over every valid L and
+A, and finds the earliest parity stop at L = 1 and A = 12, in step cycle 14. All 32 tests fail when the
+model's S is one more or its D one less than the design's, in a copy of the model, through the
+scoreboard's comparison and, with that comparison's error limit lifted, through their own checks too.
+
 Registers
 ~~~~~~~~~
 

@@ -1776,6 +1776,8 @@ task automatic run_test(input string name);
     "rv_dup_wrap": test_rv_dup_wrap();
     "rv_rob_share": test_rv_rob_share();
     "rv_dup_full_match": test_rv_dup_full_match();
+    "at_back_to_back", "at_abort", "at_after_cut", "at_deadline", "at_first_crc":
+    run_timing_test(name);
 `ifdef FF_TB_UE2
     default: run_ue2_test(name);
 `else
@@ -2247,6 +2249,488 @@ task automatic test_rv_dup_full_match();
            seen.size() ? record_text(
                seen[0]
            ) : "no record"
+           ));
+    end
+  end
+endtask
+
+// attempts at the edges of the attempt timing: back-to-back starts, aborts in the first and last
+// cycles of an attempt, a retry behind a skip or cut of the other set, the deadline fit, and the
+// earliest stop
+
+task automatic run_timing_test(input string name);
+  case (name)
+    "at_back_to_back": test_at_back_to_back();
+    "at_abort": test_at_abort();
+    "at_after_cut": test_at_after_cut();
+    "at_deadline": test_at_deadline();
+    "at_first_crc": test_at_first_crc();
+    default: $fatal(1, "unknown test %s", name);
+  endcase
+endtask
+
+// noise occasion with one candidate per code, each on CCEs of its own, eight RNTIs and T retries
+function automatic tb_occasion at_occasion(int unsigned levels[$], int unsigned sizes[$],
+                                           int unsigned retries);
+  tb_occasion  occ;
+  int unsigned cce;
+  occ = new();
+  occ.enable_rntis(NumRnti);
+  occ.set.retries = RetryWidth'(retries);
+  cce = 0;
+  foreach (levels[c]) begin
+    int z;
+    z = -1;
+    for (int i = 0; i < NumSizes; i++) begin
+      if (z < 0 && occ.set.size[i].valid && occ.set.size[i].a == AWidth'(sizes[c])) z = i;
+    end
+    for (int i = 0; i < NumSizes; i++) begin
+      if (z < 0 && !occ.set.size[i].valid) begin
+        occ.set.size[i] = '{valid: 1'b1, a: AWidth'(sizes[c])};
+        z = i;
+      end
+    end
+    if (z < 0) $fatal(1, "more than %0d sizes", NumSizes);
+    if (cce % levels[c] != 0) cce += levels[c] - cce % levels[c];
+    occ.set.cand[c] = '{
+        level: LevelWidth'(levels[c]),
+        start_cce: CceWidth'(cce),
+        size_mask: NumSizes'(1 << z)
+    };
+    cce += levels[c];
+  end
+  occ.noise(cce);
+  return occ;
+endfunction
+
+// the attempt that the model runs on the same core just before `at`, else null
+function automatic ff_model_attempt at_before(ff_model_occasion m, ff_model_attempt at);
+  ff_model_attempt best;
+  best = null;
+  foreach (m.hyps[i]) begin
+    foreach (m.hyps[i].attempts[j]) begin
+      ff_model_attempt other;
+      other = m.hyps[i].attempts[j];
+      if (other.start_cycle < 0 || other.core != at.core || other.start_cycle >= at.start_cycle)
+        continue;
+      if (best == null || other.start_cycle > best.start_cycle) best = other;
+    end
+  end
+  return best;
+endfunction
+
+// an attempt that starts in the cycle after the last cycle of the one before it on its core
+function automatic bit at_back(ff_model_occasion m, ff_model_attempt at);
+  ff_model_attempt previous;
+  if (at.start_cycle < 0) return 1'b0;
+  previous = at_before(m, at);
+  return previous != null && at.start_cycle == previous.last_cycle + 1;
+endfunction
+
+// the design's attempt of a hypothesis and retry in occasion `index`, else -1
+function automatic int at_seen(int unsigned index, int hyp, int retry);
+  foreach (monitor.attempts[i]) begin
+    if (monitor.attempts[i].occ_index == index && monitor.attempts[i].hyp == hyp &&
+        monitor.attempts[i].retry == retry)
+      return i;
+  end
+  return -1;
+endfunction
+
+// the design's attempt that started last before attempt i on the same core, else -1
+function automatic int at_seen_before(int i);
+  int best;
+  best = -1;
+  foreach (monitor.attempts[k]) begin
+    if (monitor.attempts[k].occ_index != monitor.attempts[i].occ_index ||
+        monitor.attempts[k].core != monitor.attempts[i].core ||
+        monitor.attempts[k].start >= monitor.attempts[i].start)
+      continue;
+    if (best < 0 || monitor.attempts[k].start > monitor.attempts[best].start) best = k;
+  end
+  return best;
+endfunction
+
+// the design ran the model's attempt in its predicted cycles and core, and with `back` set in the
+// cycle after the last cycle of the attempt before it on that core
+function automatic void at_expect(int unsigned index, ff_model_hyp h, ff_model_attempt at, bit back,
+                                  string what);
+  int i;
+  int k;
+  i = at_seen(index, h.index, at.retry);
+  if (i < 0) begin
+    fail($sformatf(
+         "%s: hyp %0d attempt %0d never started, predicted in cycle %0d",
+         what,
+         h.index,
+         at.retry,
+         at.start_cycle
+         ));
+    return;
+  end
+  $display("%s: hyp %0d retry %0d on core %0d in cycles %0d to %0d, predicted %0d to %0d", what,
+           h.index, at.retry, monitor.attempts[i].core, monitor.attempts[i].start,
+           monitor.attempts[i].stop, at.start_cycle, at.last_cycle);
+  if (monitor.attempts[i].start != longint'(at.start_cycle) ||
+      monitor.attempts[i].core != at.core || monitor.attempts[i].aborted ||
+      monitor.attempts[i].stop != longint'(at.last_cycle)) begin
+    fail($sformatf("%s: hyp %0d retry %0d not in its predicted cycles", what, h.index, at.retry));
+  end
+  if (back) begin
+    k = at_seen_before(i);
+    if (k < 0 || monitor.attempts[k].stop + 1 != monitor.attempts[i].start) begin
+      fail($sformatf(
+           "%s: hyp %0d retry %0d does not follow the attempt before it", what, h.index, at.retry));
+    end
+  end
+endfunction
+
+// one record of the hypothesis, with this status and completion cycle
+function automatic void at_expect_record(int unsigned number, int hyp, status_e status,
+                                         int completion, string what);
+  ff_record_t seen[$];
+  rv_records(number, hyp, seen);
+  if (seen.size() != 1 || seen[0].status != status || seen[0].cycle != cycle_t'(completion)) begin
+    fail($sformatf(
+         "%s: hyp %0d should have one %s record of cycle %0d: %s",
+         what,
+         hyp,
+         status_name(
+             status
+         ),
+         completion,
+         seen.size() ? record_text(
+             seen[0]
+         ) : "no record"
+         ));
+  end
+endfunction
+
+// draws of a four-hypothesis noise occasion at T = 8 until the model runs an attempt with two or
+// more step cycles that waited for its core and starts right after the attempt before it there: a
+// first attempt (kind first) or a retry behind an attempt of the other set (kind retry)
+function automatic tb_occasion at_busy(input string kind, output ff_model_occasion m,
+                                       output int hyp, output int retry);
+  for (int draws = 0; draws < 200; draws++) begin
+    tb_occasion occ;
+    occ = at_occasion('{8, 2, 4, 1}, '{40, 24, 64, 12}, MaxRetries);
+    m   = predict(occ);
+    foreach (m.hyps[i]) begin
+      foreach (m.hyps[i].attempts[j]) begin
+        ff_model_attempt at;
+        at = m.hyps[i].attempts[j];
+        if ((kind == "first") != (j == 0) || !at_back(
+                m, at
+            ) || at.steps < 2 || at.ready_cycle >= at.start_cycle)
+          continue;
+        hyp   = i;
+        retry = j;
+        return occ;
+      end
+    end
+  end
+  $fatal(1, "no %s attempt that waits for a busy core", kind);
+  return null;
+endfunction
+
+// a retry right after its failed attempt, and a first attempt that was ready while its core was
+// busy, each in the cycle after the last cycle of the attempt before it
+task automatic test_at_back_to_back();
+  tb_occasion plan[$];
+  tb_occasion occ;
+  ff_model_occasion m;
+  int unsigned index;
+  int first;
+  int retry_hyp;
+  int retry;
+
+  retry_hyp = -1;
+  for (int draws = 0; draws < 20 && retry_hyp < 0; draws++) begin
+    int unused;
+    occ = at_busy("first", m, first, unused);
+    foreach (m.hyps[i]) begin
+      for (int j = 1; j < m.hyps[i].attempts.size(); j++) begin
+        ff_model_attempt at;
+        at = m.hyps[i].attempts[j];
+        if (retry_hyp < 0 && at_back(m, at) && at_before(m, at) == m.hyps[i].attempts[j-1]) begin
+          retry_hyp = i;
+          retry = j;
+        end
+      end
+    end
+  end
+  if (retry_hyp < 0) $fatal(1, "no retry right after its failed attempt");
+  plan.push_back(occ);
+  index = monitor.starts.size();
+  run_plan(plan, plan_records(plan));
+  at_expect(index, m.hyps[first], m.hyps[first].attempts[0], 1'b1,
+            "first attempt ready while its core was busy");
+  at_expect(index, m.hyps[retry_hyp], m.hyps[retry_hyp].attempts[retry], 1'b1,
+            "retry right after its failed attempt");
+endtask
+
+// ta in the start cycle t of an attempt that follows another attempt on its core (it must not
+// start), in t + S (its first step cycle), in the cycle that decides its stop bit, or in its last
+// cycle, for a first attempt (CASE=first) or a retry (CASE=retry)
+task automatic test_at_abort();
+  string phase;
+  string kind;
+  tb_occasion plan[$];
+  tb_occasion occ;
+  ff_model_occasion m;
+  ff_model_attempt at;
+  int unsigned index;
+  int hyp;
+  int retry;
+  int ta;
+  int i;
+  if (!$value$plusargs("PHASE=%s", phase)) phase = "start";
+  if (!$value$plusargs("CASE=%s", kind)) kind = "first";
+  occ = at_busy(kind, m, hyp, retry);
+  at  = m.hyps[hyp].attempts[retry];
+  case (phase)
+    "start": ta = at.start_cycle;
+    "first_step": ta = at.start_cycle + ModelSetup;
+    "stop": ta = at.start_cycle + ModelSetup + at.steps - 1;
+    "last": ta = at.last_cycle;
+    default: $fatal(1, "unknown phase %s", phase);
+  endcase
+  $display("hyp %0d retry %0d in cycles %0d to %0d, stop bit in cycle %0d, ta %0d", hyp, retry,
+           at.start_cycle, at.last_cycle, at.start_cycle + ModelSetup + at.steps - 1, ta);
+  plan.push_back(occ);
+  plan.push_back(rv_noise_occasion(3, 2, 24, 2));
+  rv_run_abort(plan, ta, index);
+
+  at_expect_record(occ.number, hyp, StatusAborted, ta, "abort");
+  i = at_seen(index, hyp, retry);
+  if (phase == "start") begin
+    int k;
+    if (i >= 0) fail($sformatf("hyp %0d started attempt %0d in ta", hyp, retry));
+    k = -1;
+    foreach (monitor.attempts[a]) begin
+      if (monitor.attempts[a].occ_index == index && monitor.attempts[a].core == at.core &&
+          monitor.attempts[a].stop + 1 == longint'(ta))
+        k = a;
+    end
+    if (k < 0) fail("no attempt on the core ended in the cycle before ta");
+  end else if (i < 0 || monitor.attempts[i].start != longint'(at.start_cycle) ||
+               !monitor.attempts[i].aborted || monitor.attempts[i].stop != longint'(ta)) begin
+    fail($sformatf(
+         "hyp %0d: attempt %0d of cycle %0d should end without a verdict in ta",
+         hyp,
+         retry,
+         at.start_cycle
+         ));
+  end
+endtask
+
+// DEADLINE that skips (CASE=skip) or cuts (CASE=cut) the set a core considers in t, so that the
+// retry of its other set, ready by t, starts in t + 1
+task automatic test_at_after_cut();
+  string kind;
+  tb_occasion plan[$];
+  tb_occasion occ;
+  ff_model_occasion m;
+  int unsigned index;
+  int cut_hyp;
+  int cut_cycle;
+  int next_hyp;
+  int next_retry;
+  if (!$value$plusargs("CASE=%s", kind)) kind = "skip";
+  cut_hyp = -1;
+  for (int draws = 0; draws < 100 && cut_hyp < 0; draws++) begin
+    ff_model_occasion unbounded;
+    // each core holds a short code in one set and a long one in the other
+    if (TbCfg.num_cores == 1) occ = at_occasion('{2, 8, 1, 16}, '{24, 140, 12, 100}, MaxRetries);
+    else occ = at_occasion('{2, 1, 8, 16}, '{24, 12, 140, 100}, MaxRetries);
+    unbounded = predict(occ);
+    foreach (unbounded.hyps[i]) begin
+      foreach (unbounded.hyps[i].attempts[j]) begin
+        ff_model_attempt at;
+        ff_model_hyp h;
+        at = unbounded.hyps[i].attempts[j];
+        if (cut_hyp >= 0 || at.start_cycle < 0 || (kind == "skip") != (j == 0)) continue;
+        occ.set.deadline = cycle_t'(at.start_cycle + unbounded.hyps[i].code.l_full - 1);
+        m = predict(occ);
+        h = m.hyps[i];
+        if (h.record.status != (j == 0 ? StatusSkipped : StatusRetriesCut) || h.prep_start < 0 ||
+            h.write_cycle != at.start_cycle)
+          continue;
+        foreach (m.hyps[y]) begin
+          for (int r = 1; r < m.hyps[y].attempts.size(); r++) begin
+            ff_model_attempt next;
+            next = m.hyps[y].attempts[r];
+            if (cut_hyp < 0 && next.core == h.core && next.start_cycle == at.start_cycle + 1 &&
+                next.ready_cycle <= at.start_cycle) begin
+              cut_hyp = i;
+              cut_cycle = at.start_cycle;
+              next_hyp = y;
+              next_retry = r;
+            end
+          end
+        end
+      end
+    end
+  end
+  if (cut_hyp < 0) $fatal(1, "no retry behind a %s of the other set", kind);
+  $display("DEADLINE %0d: hyp %0d %s in cycle %0d, then retry %0d of hyp %0d", occ.set.deadline,
+           cut_hyp, kind, cut_cycle, next_retry, next_hyp);
+  plan.push_back(occ);
+  index = monitor.starts.size();
+  run_plan(plan, plan_records(plan));
+  at_expect_record(occ.number, cut_hyp, kind == "skip" ? StatusSkipped : StatusRetriesCut,
+                   cut_cycle, kind);
+  if (at_seen(index, cut_hyp, m.hyps[cut_hyp].made) >= 0) begin
+    fail($sformatf("hyp %0d started the attempt that does not fit", cut_hyp));
+  end
+  at_expect(index, m.hyps[next_hyp], m.hyps[next_hyp].attempts[next_retry], 1'b0, $sformatf(
+            "retry behind the %s", kind));
+endtask
+
+// DEADLINE equal to the start of an attempt plus L_full, plus SLACK, for a first attempt
+// (CASE=first) or a retry (CASE=retry) that starts right after the attempt before it
+task automatic test_at_deadline();
+  string kind;
+  tb_occasion plan[$];
+  tb_occasion occ;
+  ff_model_occasion m;
+  int unsigned index;
+  int slack;
+  int hyp;
+  int retry;
+  int start;
+  if (!$value$plusargs("CASE=%s", kind)) kind = "first";
+  if (!$value$plusargs("SLACK=%d", slack)) slack = 0;
+  hyp = -1;
+  for (int draws = 0; draws < 100 && hyp < 0; draws++) begin
+    ff_model_occasion unbounded;
+    occ = at_occasion('{8, 2, 4, 1}, '{40, 24, 64, 12}, MaxRetries);
+    unbounded = predict(occ);
+    foreach (unbounded.hyps[i]) begin
+      foreach (unbounded.hyps[i].attempts[j]) begin
+        ff_model_attempt at;
+        ff_model_hyp h;
+        bit shown;
+        at = unbounded.hyps[i].attempts[j];
+        if (hyp >= 0 || !at_back(unbounded, at) || (kind == "first") != (j == 0)) continue;
+        occ.set.deadline = cycle_t'(at.start_cycle + unbounded.hyps[i].code.l_full + slack);
+        m = predict(occ);
+        h = m.hyps[i];
+        if (slack >= 0)
+          shown = h.attempts[j].start_cycle == at.start_cycle && at_back(m, h.attempts[j]);
+        else
+          shown = h.record.status == (j == 0 ? StatusSkipped : StatusRetriesCut) &&
+              h.write_cycle == at.start_cycle && h.made == j;
+        if (!shown) continue;
+        hyp   = i;
+        retry = j;
+        start = at.start_cycle;
+      end
+    end
+  end
+  if (hyp < 0) $fatal(1, "no %s attempt at the deadline edge", kind);
+  $display("hyp %0d retry %0d: start %0d, L_full %0d, DEADLINE %0d", hyp, retry, start,
+           m.hyps[hyp].code.l_full, occ.set.deadline);
+  plan.push_back(occ);
+  index = monitor.starts.size();
+  run_plan(plan, plan_records(plan));
+  if (slack >= 0) begin
+    at_expect(index, m.hyps[hyp], m.hyps[hyp].attempts[retry], 1'b1, "attempt that fits");
+  end else begin
+    at_expect_record(occ.number, hyp, retry == 0 ? StatusSkipped : StatusRetriesCut, start,
+                     "attempt one cycle too long");
+    if (at_seen(index, hyp, retry) >= 0) fail("the attempt that does not fit started");
+  end
+endtask
+
+// the code whose first CRC bit in bit order is a parity bit decided in the fewest step cycles,
+// since no code decides a CRC bit first; a first attempt and a retry right after it both stop there
+task automatic test_at_first_crc();
+  int levels[5];
+  tb_occasion plan[$];
+  tb_occasion occ;
+  ff_model_occasion m;
+  int unsigned index;
+  int crc_first;
+  int level;
+  int a;
+  int q;
+  int stop_bit;
+  int first_hyp;
+  int retry_hyp;
+  int retry;
+  levels = '{1, 2, 4, 8, 16};
+  crc_first = 0;
+  q = -1;
+  foreach (levels[l]) begin
+    for (int size = AMin; size <= AMax; size++) begin
+      ff_model_code code;
+      code = new(levels[l], size);
+      if (!code.valid) continue;
+      if (code.role[code.info_bits[0]] >= size) crc_first++;
+      foreach (code.info_bits[k]) begin
+        int bit_index;
+        bit_index = code.info_bits[k];
+        if (code.role[bit_index] < size) continue;
+        if (code.role[bit_index] < size + int'(CrcPlainBits) &&
+            (q < 0 || code.step[bit_index] < q)) begin
+          q = code.step[bit_index];
+          level = levels[l];
+          a = size;
+          stop_bit = bit_index;
+        end
+        break;
+      end
+    end
+  end
+  $display(
+      "codes that decide a CRC bit first: %0d; first CRC bit earliest at L %0d A %0d, bit %0d, step cycle %0d",
+      crc_first, level, a, stop_bit, q);
+  if (crc_first != 0) fail("a code decides a CRC bit first, so the earliest stop is not covered");
+
+  first_hyp = -1;
+  retry_hyp = -1;
+  for (int draws = 0; draws < 200 && (first_hyp < 0 || retry_hyp < 0); draws++) begin
+    occ = at_occasion('{level, level, level, level}, '{a, a, a, a}, MaxRetries);
+    m = predict(occ);
+    first_hyp = -1;
+    retry_hyp = -1;
+    foreach (m.hyps[i]) begin
+      foreach (m.hyps[i].attempts[j]) begin
+        ff_model_attempt at;
+        at = m.hyps[i].attempts[j];
+        if (at.start_cycle < 0 || at.pass || at.stop_bit != stop_bit) continue;
+        if (j == 0 && first_hyp < 0) first_hyp = i;
+        if (j > 0 && retry_hyp < 0 && m.hyps[i].attempts[j-1].stop_bit == stop_bit && at_before(
+                m, at
+            ) == m.hyps[i].attempts[j-1] && at_back(
+                m, at
+            )) begin
+          retry_hyp = i;
+          retry = j;
+        end
+      end
+    end
+  end
+  if (first_hyp < 0 || retry_hyp < 0) $fatal(1, "no stops at the first CRC bit in a row");
+  plan.push_back(occ);
+  index = monitor.starts.size();
+  run_plan(plan, plan_records(plan));
+  at_expect(index, m.hyps[first_hyp], m.hyps[first_hyp].attempts[0], 1'b0,
+            "first attempt stopped at the first CRC bit");
+  at_expect(index, m.hyps[retry_hyp], m.hyps[retry_hyp].attempts[retry], 1'b1,
+            "retry stopped at the first CRC bit after an attempt that stopped there");
+  foreach (monitor.attempts[i]) begin
+    if (monitor.attempts[i].occ_index == index && !monitor.attempts[i].aborted &&
+        monitor.attempts[i].stop_bit == stop_bit && !monitor.attempts[i].pass &&
+        monitor.attempts[i].stop - monitor.attempts[i].start + 1 != ModelSetup + q + ModelDrain) begin
+      fail($sformatf(
+           "hyp %0d retry %0d stopped at bit %0d after %0d cycles, expected S + q + D = %0d",
+           monitor.attempts[i].hyp,
+           monitor.attempts[i].retry,
+           stop_bit,
+           monitor.attempts[i].stop - monitor.attempts[i].start + 1,
+           ModelSetup + q + ModelDrain
            ));
     end
   end

@@ -813,6 +813,11 @@ Group                              Sampled from
                                    a W1C of RING_ERROR and a burst issued in the cycle of an error
                                    response
 ``cg_cores``                       ``ff_scf_ue2`` only: records of both cores written in one cycle
+``cg_timing``                      every attempt start in the cycle after an attempt end, a skip or
+                                   a cut at dispatch on its core, every start, skip or cut at
+                                   dispatch in a cycle that plus L_full is DEADLINE or one past it,
+                                   and in ta an attempt in its first step cycle or in the cycle of its
+                                   stop bit, or a free core with a ready set
 ``c_fifo_full_stopped``            ``ff_scf_ue`` only: a STATUS read at the APB port that shows 32
                                    records after the reader has stopped
 ``c_ring_slverr``,                 ``ff_scf_ue2`` only: SLVERR and DECERR write responses at the AXI4
@@ -836,7 +841,9 @@ E = 108 L, N = 128 and N = 256 are only reached with E below N, and N = 512 with
 L = 4, where every K punctures. The named test is one that hit the point in the last full run. Some
 points are hit by one directed test alone, such as the abort phases, ``c_fifo_full_stopped`` and the
 responder's points of ``cg_ring``, so a change to that test's stimulus can fail the gate. In the last
-run of ``make coverage`` every one of the 91 points that are not excluded was hit.
+run of ``make coverage`` every one of the 91 points that are not excluded was hit. The twelve points
+of ``cg_timing`` came later and have been checked in the tests of the Attempt timing table only,
+each hit by the test named for it.
 
 .. csv-table:: Cover points of the test plan
    :file: ../dv/cover_points.txt

@@ -180,6 +180,39 @@ module ff_tb_cover
     hold: coverpoint owned {bins other_owned = {1'b1};}
   endgroup
 
+  // attempt timing corners
+  typedef enum int {
+    TimingFirstAfterBusy,
+    TimingRetryAfterOwn,
+    TimingRetryAfterOther,
+    TimingRetryAfterSkip,
+    TimingRetryAfterCut,
+    TimingFirstFits,
+    TimingRetryFits,
+    TimingFirstShort,
+    TimingRetryShort,
+    TimingAbortReady,
+    TimingAbortFirstStep,
+    TimingAbortStopBit
+  } timing_corner_e;
+
+  covergroup cg_timing with function sample (int corner);
+    attempt: coverpoint corner {
+      bins first_after_busy = {TimingFirstAfterBusy};
+      bins retry_after_own = {TimingRetryAfterOwn};
+      bins retry_after_other = {TimingRetryAfterOther};
+      bins retry_after_skip = {TimingRetryAfterSkip};
+      bins retry_after_cut = {TimingRetryAfterCut};
+      bins first_fits = {TimingFirstFits};
+      bins retry_fits = {TimingRetryFits};
+      bins first_short = {TimingFirstShort};
+      bins retry_short = {TimingRetryShort};
+      bins abort_ready = {TimingAbortReady};
+      bins abort_first_step = {TimingAbortFirstStep};
+      bins abort_stop_bit = {TimingAbortStopBit};
+    }
+  endgroup
+
   cg_record   record_cover;
   cg_prep     prep_cover;
   cg_stop     stop_cover;
@@ -189,6 +222,7 @@ module ff_tb_cover
   cg_abort    abort_cover;
   cg_stream   stream_cover;
   cg_bank     bank_cover;
+  cg_timing   timing_cover;
 
 `ifdef FF_TB_UE2
   covergroup cg_ring with function sample (int kind);
@@ -218,6 +252,7 @@ module ff_tb_cover
     abort_cover    = new();
     stream_cover   = new();
     bank_cover     = new();
+    timing_cover   = new();
 `ifdef FF_TB_UE2
     ring_cover  = new();
     cores_cover = new();
@@ -265,6 +300,11 @@ module ff_tb_cover
   int unsigned issues_before;
 `endif
 
+  // per core, the cycle of the last attempt end and of the last skip or cut at dispatch
+  int      last_stop           [MaxCores];
+  int      last_dispatch       [MaxCores];
+  status_e last_dispatch_status[MaxCores];
+
   initial begin
     last_sched = null;
     last_now = -1;
@@ -278,6 +318,7 @@ module ff_tb_cover
     clears_before = 0;
     issues_before = 0;
 `endif
+    timing_reset();
   end
 
   function automatic dup_kind_e dup_kind(ff_record_t r);
@@ -361,11 +402,82 @@ module ff_tb_cover
     if (ff_scf_ue_tb.scoreboard.abort_filling) abort_cover.sample(AbortFilling);
   endfunction
 
+  function automatic void timing_reset();
+    foreach (last_stop[c]) begin
+      last_stop[c] = -2;
+      last_dispatch[c] = -2;
+      last_dispatch_status[c] = StatusNone;
+    end
+  endfunction
+
+  function automatic void sample_timing(ff_model_sched sched, int c, int x);
+    ff_model_core_events_t ev;
+    ff_model_hyp h;
+    ff_model_attempt at;
+    ev = sched.ev.core[c];
+    h  = sched.current[c];
+    at = sched.running[c];
+    if (ev.attempt_start && h != null && at != null) begin
+      if (last_stop[c] == x - 1 && at.retry == 0 && at.ready_cycle < x) begin
+        timing_cover.sample(TimingFirstAfterBusy);
+      end
+      if (last_stop[c] == x - 1 && at.retry != 0) begin
+        timing_cover.sample(at.ready_cycle == x ? TimingRetryAfterOwn : TimingRetryAfterOther);
+      end
+      if (last_dispatch[c] == x - 1 && at.retry != 0 && at.ready_cycle < x) begin
+        timing_cover.sample(
+            last_dispatch_status[c] == StatusSkipped ? TimingRetryAfterSkip : TimingRetryAfterCut);
+      end
+      if (longint'(x) + longint'(h.code.l_full) == longint'(sched.deadline)) begin
+        timing_cover.sample(at.retry == 0 ? TimingFirstFits : TimingRetryFits);
+      end
+    end
+    if (ev.attempt_stop || ev.attempt_abort) last_stop[c] = x;
+  endfunction
+
+  function automatic void sample_dispatch_timing(ff_model_sched sched, int x);
+    foreach (sched.dispatch_writes[i]) begin
+      ff_record_t  r;
+      ff_model_hyp h;
+      r = sched.dispatch_writes[i];
+      h = sched.hyps[r.hyp];
+      last_dispatch[h.core] = x;
+      last_dispatch_status[h.core] = status_e'(r.status);
+      if (longint'(x) + longint'(h.code.l_full) == longint'(sched.deadline) + 1) begin
+        timing_cover.sample(r.status == StatusSkipped ? TimingFirstShort : TimingRetryShort);
+      end
+    end
+  endfunction
+
+  // in ta, an attempt in its first step cycle or in the cycle of its stop bit, or a free core
+  // with a set ready, which starts nothing
+  function automatic void sample_abort_timing(ff_model_sched sched, int x);
+    for (int c = 0; c < int'(NumCores); c++) begin
+      ff_model_attempt at;
+      at = sched.running[c];
+      if (!sched.ev.core[c].attempt_abort || at == null) continue;
+      if (x == at.start_cycle + ModelSetup) timing_cover.sample(TimingAbortFirstStep);
+      if (x == at.start_cycle + ModelSetup + at.steps - 1) timing_cover.sample(TimingAbortStopBit);
+    end
+    foreach (sched.hyps[i]) begin
+      ff_model_hyp h;
+      bit ready;
+      h = sched.hyps[i];
+      if (h.prep_start < 0 || !h.written || h.record.status != StatusAborted ||
+          h.write_cycle != x || sched.ev.core[h.core].attempt_abort)
+        continue;
+      if (h.made == 0) ready = h.ready <= x;
+      else ready = !h.attempts[h.made-1].aborted && h.attempts[h.made-1].last_cycle < x;
+      if (ready) timing_cover.sample(TimingAbortReady);
+    end
+  endfunction
+
   function automatic void sample_model(longint unsigned cycle);
     ff_model_sched sched;
     int x;
     sched = ff_scf_ue_tb.scoreboard.sched;
     if (sched == null || sched == last_sched && sched.now == last_now) return;
+    if (sched != last_sched) timing_reset();
     last_sched = sched;
     last_now   = sched.now;
 
@@ -379,6 +491,7 @@ module ff_tb_cover
 
     if (!sched.active) return;
     x = int'(sched.now - 1 - sched.start_time);
+    if (sched.ev.occ_start) timing_reset();
 
     if (sched.ev.prep_start && sched.ev.prep_hyp < sched.hyps.size()) begin
       ff_model_hyp h;
@@ -387,6 +500,9 @@ module ff_tb_cover
     end
     for (int c = 0; c < int'(NumCores); c++) sample_core(sched, c, x);
     if (sched.ev.occ_abort) sample_abort(sched, x);
+    for (int c = 0; c < int'(NumCores); c++) sample_timing(sched, c, x);
+    sample_dispatch_timing(sched, x);
+    if (sched.ev.occ_abort) sample_abort_timing(sched, x);
 
     foreach (sched.prep_writes[i]) begin
       if (sched.prep_writes[i].status == StatusSkipped) deadline_cover.sample(SkipPrep);

@@ -617,9 +617,9 @@ tb_at_first_crc                       the code whose first CRC bit in bit order 
 
 No attempt can stop at the first information or CRC bit in bit order, because the DCI interleaver
 puts a payload bit first in every valid code. ``tb_at_first_crc`` checks this over every valid L and
-A, and finds the earliest parity stop at L = 1 and A = 12, in step cycle 14. All 32 tests fail when the
-model's S is one more or its D one less than the design's, in a copy of the model, through the
-scoreboard's comparison and, with that comparison's error limit lifted, through their own checks too.
+A, and finds the earliest parity stop at L = 1 and A = 12, in step cycle 14. All 32 tests fail in a
+copy of the model whose S or D is one more than the design's, through the scoreboard's comparison
+and, with that comparison's error limit lifted, through their own checks too.
 
 Registers
 ~~~~~~~~~

@@ -109,7 +109,12 @@ between that word, PSLVERR and the window. A window read issues ``ff_win_req_t``
 cycle and returns the macro's word in the second. ERR takes a stream error at the edge after the one
 that accepted its beat, because ``ff_llr_buf`` registers its error flags. PREADY, PSLVERR and PRDATA
 are combinational from the request in the access cycle, so the APB input and output delays share one
-cycle, and the write checks (strobe, range, ARMED, arm refusal) sit on that path.
+cycle, and the write checks (strobe, range, ARMED, arm refusal) sit on that path. PREADY is the access
+decode ANDed with ``ready_q``, a flop that reset clears and the first edge after reset sets, as for
+BREADY, so ``rst_ni`` is not on an output path. A transfer whose setup phase lies in reset therefore
+has its first access cycle with ``ready_q`` low and gets one wait state. Its read word is captured
+again in that cycle, since the setup-phase capture was held in reset, and its write effects wait for
+PREADY, because every write strobe of the register file is gated by ``ready_q``.
 
 
 ABORT is accepted in its access cycle when ``abortable_i`` is valid and names the occasion written
@@ -140,7 +145,7 @@ and is also ``ring_cfg_o.halt``, so a W1C of the bit releases the writer from th
 error response in the clearing cycle keeps it set and the writer halted. BUILD is built from ``Cfg``
 and reads 0x0008_2001 in ``ff_scf_ue`` and 0x0208_0006 in ``ff_scf_ue2``. STATUS.FIFO_LEVEL is forced
 to zero in the ring build. PSLVERR and PRDATA are gated by PREADY, which keeps PSLVERR low while
-``rst_ni`` is low. The module's own assertions cover the interrupt (it
+``rst_ni`` is low and in the first cycle after it. The module's own assertions cover the interrupt (it
 follows IRQ_STATUS AND IRQ_ENABLE of the previous cycle), the abort (only after an ABORT write that
 named the abortable occasion), RING_SIZE in range and a ring that moves only while the writer is idle.
 

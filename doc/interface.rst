@@ -49,9 +49,17 @@ The block has one clock and one reset, so there is one reset domain. While ``rst
 and PREADY are low and ``irq_o`` is low. Reset returns every unit to idle, drops any occasion in
 progress without records, empties both LLR banks, the reorder buffer and the FIFO, and sets every
 register to its reset value. An APB transfer in progress when ``rst_ni`` falls is abandoned, and the
-master must start it again after reset. In the first cycle after ``rst_ni`` rises the block accepts an APB
-access exactly as in any later cycle. TREADY is registered, so it is still low in that cycle and rises
-in the next one.
+master must start it again after reset. TREADY is registered, so it is still low in the first cycle
+after ``rst_ni`` rises and rises in the next one.
+
+PREADY is gated by a register that reset clears and that is set at the first rising edge of ``clk_i`` at
+which ``rst_ni`` is high, as for BREADY (see Reset in the dual-core build). PREADY is therefore low
+while ``rst_ni`` is low and in the first cycle after it rises, and can be high from the second cycle. A
+transfer whose setup phase is the first cycle after reset is served as in any later cycle. A transfer whose setup phase lies in the last cycle of reset has its first access cycle
+in the first cycle after reset and takes one wait state, with PREADY high in the second cycle. It reads
+the register values of the first cycle after reset, and a write takes effect at the end of the access
+cycle with PREADY high. A read of the record window with its setup phase in reset takes its one wait
+state in the same cycle, so it has one wait state in all.
 
 Soft values
 -----------
@@ -121,13 +129,14 @@ Registers
 ---------
 
 The APB4 completer has a 12-bit byte address and 32-bit data. Every access takes zero wait states
-(PREADY high in the first access cycle), except a read of the record window, which takes exactly one
-wait state. PPROT is ignored. A write must have PSTRB equal to 4'b1111. An access that ends with
+(PREADY high in the first access cycle), except a read of the record window and a transfer whose setup
+phase lies in reset (see Clock and reset), which take exactly one wait state. PPROT is ignored. A write must have PSTRB equal to 4'b1111. An access that ends with
 PSLVERR high changes no register, except the error flag that it sets, and reads as zero.
 
 The setup cycle of a transfer is its cycle with PSEL high and PENABLE low. Its access cycles follow,
 up to and including the one with PREADY high, and the access cycle of a transfer without wait states
-is that one cycle. A register read returns the value that the register reads as in the setup cycle,
+is that one cycle. A register read returns the value that the register reads as in the setup cycle
+(in the first cycle after reset for a setup cycle in reset),
 so it includes every event of earlier cycles and none of the setup cycle or later. A write takes
 effect at the end of its access cycle, and the register reads the new value from the next cycle. A
 read of the record window is the exception, with the timing of Record window and FIFO sink.

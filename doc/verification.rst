@@ -438,8 +438,10 @@ tb_abort_not_running                  ABORT before any occasion, of a later occa
                                       one sets ABORT_IGNORED
 tb_abort_start_cycle                  ABORT in the start cycle of its occasion, reached by holding the
                                       last beat back, is ignored
-tb_abort_after_reset                  ABORT with its access phase in the first cycle after reset is
-                                      taken with no wait state and ignored
+tb_abort_after_reset                  ABORT with its setup phase in the last reset cycle takes one wait
+                                      state, and ABORT with its setup phase in the first cycle after
+                                      reset none, PREADY high in the second cycle after reset in both,
+                                      and both are ignored. ID read with its setup phase in reset
 tb_quiesce_abort                      ABORT during a retry, with QUIESCE written in the cycle the abort
                                       takes effect. IDLE must not rise before the aborted occasion has
                                       finished and its records have left the reorder buffer, and the next
@@ -464,8 +466,9 @@ tb2_ring_error                        SLVERR and DECERR, one with the next burst
                                       issued, and one in the cycle a burst is issued. Every failed record
                                       is written again with the same data
 tb2_reset_bursts                      reset with bursts outstanding and the responder reset with the
-                                      block, later occasions decode, then a RING_WR read in the first
-                                      cycle after another reset
+                                      block, later occasions decode, then RING_WR reads with their setup
+                                      phases in the last reset cycle (one wait state) and in the first
+                                      cycle after another reset (none)
 tb2_reset_idle                        QUIESCE until STATUS.IDLE, with no burst outstanding and every
                                       record answered, then a reset of the block alone with the responder
                                       live
@@ -585,7 +588,8 @@ regs_stream_s1                        TREADY each cycle, reset, stray beats, par
 regs_window_s1                        empty window, invalid records, rereads, deadline 0, a deadline
                                       inside the first prep
 regs_reset_s1, _s2                    reset during a stream, a full FIFO, a held beat, a window wait and a
-                                      register write
+                                      register write, then a read and a write with their setup phases in
+                                      the last reset cycle, each with one wait state
 regs_random_start_s1                  the register and record window checks from a random initial state
                                       of ``ff_scf_ue``
 regs_wrap_s1                          260 arms and occasions with deadline 0, records read back exactly

@@ -108,6 +108,7 @@ module ff_csr
   // access phase tracking
   logic [31:0] rdata_q;
   logic window_wait_q;
+  logic ready_q;
 
   // address decode
   logic [11:0] addr;
@@ -240,7 +241,7 @@ module ff_csr
 
   assign setup_phase = apb_req_i.psel & ~apb_req_i.penable;
   assign access = apb_req_i.psel & apb_req_i.penable;
-  assign write_access = access & apb_req_i.pwrite;
+  assign write_access = access & ready_q & apb_req_i.pwrite;
   assign read_access = access & ~apb_req_i.pwrite;
   assign window_read = read_access & (reg_sel == RegRecord);
 
@@ -309,8 +310,15 @@ module ff_csr
   assign win_req_o.valid = window_read & ~window_wait_q;
   assign win_req_o.word  = addr[4:2];
 
+  // low in reset and high from the first edge after it, to keep the reset net off PREADY. Only a
+  // transfer whose setup phase overlaps reset sees it low, as one wait state.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) ready_q <= 1'b0;
+    else ready_q <= 1'b1;
+  end
+
   always_comb begin
-    apb_rsp_o.pready  = rst_ni & access & (~window_read | window_wait_q);
+    apb_rsp_o.pready  = ready_q & access & (~window_read | window_wait_q);
     apb_rsp_o.pslverr = 1'b0;
     apb_rsp_o.prdata  = '0;
     if (apb_rsp_o.pready) begin
@@ -326,10 +334,11 @@ module ff_csr
     end
   end
 
+  // a setup phase in reset is read again in the wait state after it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rdata_q <= '0;
-    end else if (setup_phase) begin
+    end else if (setup_phase | (access & ~ready_q)) begin
       rdata_q <= read_word;
     end
   end
@@ -504,6 +513,13 @@ module ff_csr
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    rst_ni & access & ~apb_rsp_o.pready |=> access & apb_rsp_o.pready)
   else $error("more than one wait state");
+  a_wait_cause :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      access & ~apb_rsp_o.pready |-> window_read | ~ready_q)
+  else $error("wait state outside the window and the first cycle after reset");
+  a_ready_after_reset :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni |=> ready_q)
+  else $error("PREADY flop low after the first edge out of reset");
 
   // working set frozen while armed
   assert property (@(posedge clk_i) disable iff (!rst_ni) armed_q & ~occ_start_i |=> $stable(

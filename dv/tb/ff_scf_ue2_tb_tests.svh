@@ -336,53 +336,30 @@ task automatic test_ring_error();
   if (mem.issues_at_error == 0) fail("no burst was issued in the cycle of an error response");
 endtask
 
-// a RING_WR read whose access phase is the first cycle after a reset of the block, with the first
-// beat of an occasion waiting from the reset on
+// RING_WR reads whose setup phase lies in reset and is the first cycle after a reset of the block,
+// with the first beat of an occasion waiting from the second reset on
 task automatic first_cycle_after_reset();
   tb_occasion late;
   logic [31:0] rdata;
   logic error;
-  int unsigned waits;
   int unsigned base;
   bit done;
   late = new();
   late.noise(12);
   late.random_set(12, 6, 0);
-  while (reg_busy) @(posedge clk);
-  reg_busy = 1'b1;
-  apb.hold = 1'b1;
-  @(posedge clk);
-  reset_epoch++;
-  rst_n <= 1'b0;
-  @(posedge clk);
-  fork
-    source.send(late);
-  join_none
-  repeat (2) @(posedge clk);
-  fork
-    begin
-      @(posedge clk);
-      rst_n <= 1'b1;
+  for (int first_after = 0; first_after < 2; first_after++) begin
+    if (first_after) begin
+      fork
+        begin
+          repeat (3) @(posedge clk);
+          source.send(late);
+        end
+      join_none
     end
-    begin
-      apb.hold = 1'b0;
-      apb.setup_in_reset = 1'b1;
-      apb.access(1'b0, RegRingWr, 32'h0, 4'h0, rdata, error, waits);
-      apb.setup_in_reset = 1'b0;
+    reset_access(!first_after, 1'b0, RegRingWr, 32'h0, rdata, error);
+    if (error || rdata != 0) begin
+      fail($sformatf("RING_WR read against a reset: PSLVERR %0d, data %08h", error, rdata));
     end
-  join
-  reg_busy = 1'b0;
-  working = '0;
-  working.deadline = 20'hFFFFF;
-  err_caused = '0;
-  scoreboard.err_expected = '0;
-  if (error || waits != 0 || rdata != 0) begin
-    fail($sformatf(
-         "RING_WR in the first cycle after reset: PSLVERR %0d, %0d waits, data %08h",
-         error,
-         waits,
-         rdata
-         ));
   end
   ring_setup();
   base = scoreboard.records_read;

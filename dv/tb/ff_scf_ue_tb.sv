@@ -204,7 +204,7 @@ module ff_scf_ue_tb;
         if (!reg_write_cmd && error && rdata !== 32'h0) begin
           fail($sformatf("read 0x%03h with PSLVERR returned %08h", reg_addr, rdata));
         end
-        if (waits != (!reg_write_cmd && in_window(reg_addr))) begin
+        if (waits != ((!reg_write_cmd && in_window(reg_addr)) || apb.last_setup_in_reset)) begin
           fail($sformatf("access to 0x%03h took %0d wait states", reg_addr, waits));
         end
       end
@@ -382,6 +382,57 @@ module ff_scf_ue_tb;
 `ifdef FF_TB_UE2
     ring_setup();
 `endif
+  endtask
+
+  // a reset of three cycles with one transfer whose setup phase is either the last cycle of the
+  // reset or the first cycle after it; PREADY is high in the second cycle after reset in both
+  task automatic reset_access(input bit setup_in_reset, input bit write, input logic [11:0] addr,
+                              input logic [31:0] wdata, output logic [31:0] rdata,
+                              output logic error);
+    int unsigned waits;
+    longint unsigned rise;
+    while (reg_busy) @(posedge clk);
+    reg_busy = 1'b1;
+    apb.hold = 1'b1;
+    @(posedge clk);
+    reset_epoch++;
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    if (!setup_in_reset) rst_n <= 1'b1;
+    rise = cycle + longint'(setup_in_reset);
+    fork
+      begin
+        if (setup_in_reset) begin
+          @(posedge clk);
+          rst_n <= 1'b1;
+        end
+      end
+      begin
+        // the master may start while the release is still pending in this time step
+        apb.hold = 1'b0;
+        apb.setup_in_reset = 1'b1;
+        apb.access(write, addr, wdata, 4'hF, rdata, error, waits);
+        apb.setup_in_reset = 1'b0;
+      end
+    join
+    reg_busy = 1'b0;
+    quiesce_on = 1'b0;
+    working = '0;
+    working.deadline = 20'hFFFFF;
+    err_caused = '0;
+    scoreboard.err_expected = '0;
+    if (apb.aborted || apb.last_setup_in_reset != setup_in_reset) begin
+      fail($sformatf("testbench: transfer at 0x%03h not placed against the reset", addr));
+    end
+    if (waits != int'(setup_in_reset) || cycle - rise != 2) begin
+      fail($sformatf(
+           "transfer at 0x%03h with its setup %s: %0d wait states, done %0d cycles after reset",
+           addr,
+           setup_in_reset ? "in reset" : "in the first cycle after reset",
+           waits,
+           cycle - rise
+           ));
+    end
   endtask
 
   // record reader on the window

@@ -1506,47 +1506,34 @@ task automatic check_ignored(input bit ignored);
   reg_write(RegErr, 32'(1) << ErrAbortIgnored);
 endtask
 
-// an ABORT write whose access phase is the first cycle after reset, then an occasion
+// an ABORT write whose setup phase lies in reset, another in the first cycle after a reset, then
+// an occasion
 task automatic test_abort_after_reset();
   tb_occasion plan[$];
   tb_occasion occ;
   logic [31:0] rdata;
   logic error;
-  int unsigned waits;
   occ = new();
   occ.noise(16);
   occ.random_set(16, 6, 0);
   plan.push_back(occ);
   repeat (20) @(posedge clk);
 
-  while (reg_busy) @(posedge clk);
-  reg_busy = 1'b1;
-  apb.hold = 1'b1;
-  @(posedge clk);
-  reset_epoch++;
-  rst_n <= 1'b0;
-  repeat (3) @(posedge clk);
-  fork
-    begin
-      @(posedge clk);
-      rst_n <= 1'b1;
-    end
-    begin
-      apb.hold = 1'b0;
-      apb.setup_in_reset = 1'b1;
-      apb.access(1'b1, RegAbort, 32'h0, 4'hF, rdata, error, waits);
-      apb.setup_in_reset = 1'b0;
-    end
-  join
-  reg_busy = 1'b0;
-  working = '0;
-  working.deadline = 20'hFFFFF;
-  if (error || waits != 0)
-    fail($sformatf("ABORT in the first cycle after reset: PSLVERR %0d, %0d waits", error, waits));
+  for (int first_after = 0; first_after < 2; first_after++) begin
+    reset_access(!first_after, 1'b1, RegAbort, 32'h0, rdata, error);
+    if (error) fail("ABORT against a reset answered with PSLVERR");
+`ifdef FF_TB_UE2
+    ring_setup();
+`endif
+    check_ignored(1'b1);
+  end
+  reset_access(1'b1, 1'b0, RegId, 32'h0, rdata, error);
+  if (error || rdata !== IdValue) begin
+    fail($sformatf("ID read with its setup in reset: PSLVERR %0d, data %08h", error, rdata));
+  end
 `ifdef FF_TB_UE2
   ring_setup();
 `endif
-  check_ignored(1'b1);
   run_plan(plan, scoreboard.records_read + plan_records(plan));
 endtask
 

@@ -11,7 +11,9 @@ module ff_tb_apb_master (
   bit                 aborted;
   bit                 hold;
   bit                 setup_in_reset;
+  bit                 last_setup_in_reset;
   int unsigned        resets;
+  logic               rst_at_edge;
 
   // the transfer in progress, run by the process below so that each caller stays small
   bit                 cmd_write;
@@ -30,11 +32,15 @@ module ff_tb_apb_master (
     cmd_pending = 1'b0;
     hold = 1'b0;
     setup_in_reset = 1'b0;
+    last_setup_in_reset = 1'b0;
     accesses = 0;
     resets = 0;
   end
 
   always @(negedge rst_ni) resets++;
+
+  // reset as the completer samples it, for a setup phase that lies in reset
+  always @(posedge clk_i) rst_at_edge <= rst_ni;
 
   // the bus is driven at the falling edge, half a cycle ahead of the completer's sampling edge,
   // so a transfer that follows another in the same cycle never races with its idle value
@@ -57,6 +63,7 @@ module ff_tb_apb_master (
       };
       @(negedge clk_i);
       req_o.penable = 1'b1;
+      last_setup_in_reset = !rst_at_edge;
 
       cmd_waits = 0;
       aborted = 1'b0;

@@ -222,6 +222,11 @@ module tb_regs;
   logic        [31:0] apb_rdata;
   logic               apb_error;
   int unsigned        apb_waits;
+  bit                 apb_setup_in_reset;
+  bit                 rst_at_edge;
+
+  // reset as the completer samples it at the edge that ends a setup phase
+  always @(posedge clk) rst_at_edge = rst_n;
 
   initial begin
     apb_pending = 1'b0;
@@ -249,6 +254,7 @@ module tb_regs;
     };
     apb_req = request;
     tick();
+    apb_setup_in_reset = !rst_at_edge;
     request.penable = 1'b1;
     apb_req = request;
     apb_waits = 0;
@@ -295,7 +301,9 @@ module tb_regs;
         (addr >= AddrSize && addr < AddrSize + 16 && data[31] &&
          (data[7:0] < 8'd12 || data[7:0] > 8'd140)) ||
         (arm_write && (armed || hyps > MaxHyp || !rntis));
-    if (apb_waits != 0) fail($sformatf("write 0x%03h took %0d wait states", addr, apb_waits));
+    if (apb_waits != int'(apb_setup_in_reset)) begin
+      fail($sformatf("write 0x%03h took %0d wait states", addr, apb_waits));
+    end
     if (apb_error !== expect_error) begin
       fail($sformatf(
            "write 0x%03h = 0x%08h strb %b: PSLVERR %b, expected %b (armed %0b hyps %0d)",
@@ -341,7 +349,7 @@ module tb_regs;
       if (apb_waits != 1) begin
         fail($sformatf("window read 0x%03h took %0d wait states", addr, apb_waits));
       end
-    end else if (apb_waits != 0) begin
+    end else if (apb_waits != int'(apb_setup_in_reset)) begin
       fail($sformatf("read 0x%03h took %0d wait states", addr, apb_waits));
     end
     if (apb_error && apb_rdata !== '0) begin

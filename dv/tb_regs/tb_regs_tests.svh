@@ -788,6 +788,36 @@ task automatic reset_and_restart(input string where);
   clear_flags();
 endtask
 
+// a read and a write whose setup phases lie in the last cycle of reset take one wait state
+task automatic reset_setup_transfers(input string where);
+  for (int k = 0; k < 2; k++) begin
+    #0.4 rst_n = 1'b0;
+    apb_req  = '0;
+    axis_req = '0;
+    step(2);
+    model_reset();
+    stream_reset();
+    fork
+      begin
+        if (k == 0) rd_check(AddrId, where);
+        else wr(AddrDeadline, 32'h0001_2345);
+      end
+      begin
+        tick();
+        rst_n = 1'b1;
+        in_ready_from = now() + 1;
+      end
+    join
+    if (!apb_setup_in_reset) fail("testbench: setup phase not in reset");
+    // in_ready_from is the second cycle after reset, the cycle with PREADY high
+    if (last_access_cycle != in_ready_from) begin
+      fail($sformatf(
+           "%s: PREADY in cycle %0d, expected %0d", where, last_access_cycle, in_ready_from));
+    end
+  end
+  check_all_regs(where);
+endtask
+
 task automatic test_reset();
   logic        [31:0] data;
   logic               error;
@@ -870,6 +900,8 @@ task automatic test_reset();
     join
     reset_and_restart($sformatf("reset %0d", k));
   end
+
+  reset_setup_transfers("setup phase in reset");
 endtask
 
 // a run from whatever state the block starts in

@@ -105,6 +105,8 @@ bler: venv
 regs-check:
 	printf '%s\n' '#include "ff_scf_regs.h"' \
 	  '_Static_assert(FF_SCF_RECORD(7) == 0x21Cu, "record window");' \
+	  '_Static_assert(FF_SCF_ID_VALUE == (FF_SCF_FIELD_SET(FF_SCF_ID_MAGIC, FF_SCF_ID_MAGIC) | FF_SCF_FIELD_SET(FF_SCF_ID_MAJOR, FF_SCF_ID_RELEASE_MAJOR) | FF_SCF_FIELD_SET(FF_SCF_ID_MINOR, FF_SCF_ID_RELEASE_MINOR)), "id fields");' \
+	  '_Static_assert(FF_SCF_FIELD_GET(0x46460100u, FF_SCF_ID_MAJOR) == 1u && FF_SCF_FIELD_GET(0x46460100u, FF_SCF_ID_MINOR) == 0u, "release 1.0");' \
 	  '_Static_assert(FF_SCF_FIELD_SET(FF_SCF_CAND_SIZE_MASK, 0xFu) == 0x000F0000u, "size mask");' \
 	  '_Static_assert(FF_SCF_FIELD_GET(0x80000000u, FF_SCF_RNTI_ENABLE) == 1u, "rnti enable");' \
 	  '_Static_assert(FF_SCF_RING_WR == 0x03Cu, "ring write pointer");' \

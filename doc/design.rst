@@ -140,14 +140,16 @@ RING_RD         ``(v - RING_RD) mod 65536`` exceeds ``(RING_WR - RING_RD) mod 65
 RING_WR         always (read-only)
 ==============  =====================================================================================
 
-The RING_RD check is two 16-bit subtractions and a compare on the PSLVERR path. ERR has eight bits. Bit 7 (RING_ERROR) is set by ``ring_status_i.error``
-and is also ``ring_cfg_o.halt``, so a W1C of the bit releases the writer from the next cycle, and an
-error response in the clearing cycle keeps it set and the writer halted. BUILD is built from ``Cfg``
-and reads 0x0008_2001 in ``ff_scf_ue`` and 0x0208_0006 in ``ff_scf_ue2``. STATUS.FIFO_LEVEL is forced
-to zero in the ring build. PSLVERR and PRDATA are gated by PREADY, which keeps PSLVERR low while
-``rst_ni`` is low and in the first cycle after it. The module's own assertions cover the interrupt (it
-follows IRQ_STATUS AND IRQ_ENABLE of the previous cycle), the abort (only after an ABORT write that
-named the abortable occasion), RING_SIZE in range and a ring that moves only while the writer is idle.
+The RING_RD check is two 16-bit subtractions and a compare on the PSLVERR path. ERR has eight bits. Bit
+7 (RING_ERROR) is set by ``ring_status_i.error`` and is also ``ring_cfg_o.halt``, so a W1C of the bit
+releases the writer from the next cycle, and an error response in the clearing cycle keeps it set and
+the writer halted. ID is built from three named fields, 0x4646 (``FF``), major release 1 and minor
+release 0, the same in both builds. BUILD is built from ``Cfg`` and reads 0x0008_2001 in ``ff_scf_ue``
+and 0x0208_0006 in ``ff_scf_ue2``. STATUS.FIFO_LEVEL is forced to zero in the ring build. PSLVERR and
+PRDATA are gated by PREADY, which keeps PSLVERR low while ``rst_ni`` is low and in the first cycle after
+it. The module's own assertions cover the interrupt (it follows IRQ_STATUS AND IRQ_ENABLE of the
+previous cycle), the abort (only after an ABORT write that named the abortable occasion), RING_SIZE in
+range and a ring that moves only while the writer is idle.
 
 ff_llr_buf
 ----------

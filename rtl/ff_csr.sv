@@ -31,7 +31,11 @@ module ff_csr
     output logic                                irq_o
 );
 
-  localparam logic [31:0] IdValue = 32'h4646_0100;
+  // identifier "FF" and release 1.0
+  localparam logic [15:0] IdMagic = 16'h4646;
+  localparam logic [7:0] IdMajor = 8'd1;
+  localparam logic [7:0] IdMinor = 8'd0;
+  localparam logic [31:0] IdValue = {IdMagic, IdMajor, IdMinor};
   localparam int unsigned NumErr = 8;
   localparam int unsigned NumIrq = 3;
 

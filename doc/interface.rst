@@ -636,6 +636,8 @@ Where requests meet
 ==================================================  ===================================================
 Case                                                Outcome
 ==================================================  ===================================================
+APB setup phase in the last cycle of reset          one wait state, PREADY high in the second cycle
+                                                    after reset
 working-set write in the cycle of occasion start    refused with PSLVERR, since ARMED is still set
 ARM write in the cycle of occasion start            refused with PSLVERR, since ARMED is still set
 W1C write in the cycle of a new event               the bit stays set

@@ -777,8 +777,8 @@ AWVALID stays high until AWREADY, and responses come back in order, since every 
 OKAY (or EXOKAY) response for the oldest outstanding burst advances RING_WR by one and frees that
 record's staging entry. A SLVERR or DECERR response sets ERR.RING_ERROR, leaves RING_WR where it is and
 sets I back to RING_WR. The responses of the bursts that are still outstanding at that point, including
-a burst issued in the cycle of the error response, are discarded: they are taken whenever they arrive
-and change nothing. Once ERR.RING_ERROR has been cleared and every discarded response has arrived, the
+a burst issued in the cycle of the error response, are discarded, so they are taken whenever they
+arrive and change nothing. Once ERR.RING_ERROR has been cleared and every discarded response has arrived, the
 staged records are issued again, the failed one first, so every record reaches the ring exactly once
 with an OKAY response and RING_WR passes it only then. While the writer is halted it still accepts
 records into free staging entries.

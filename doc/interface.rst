@@ -49,9 +49,17 @@ The block has one clock and one reset, so there is one reset domain. While ``rst
 and PREADY are low and ``irq_o`` is low. Reset returns every unit to idle, drops any occasion in
 progress without records, empties both LLR banks, the reorder buffer and the FIFO, and sets every
 register to its reset value. An APB transfer in progress when ``rst_ni`` falls is abandoned, and the
-master must start it again after reset. In the first cycle after ``rst_ni`` rises the block accepts an APB
-access exactly as in any later cycle. TREADY is registered, so it is still low in that cycle and rises
-in the next one.
+master must start it again after reset. TREADY is registered, so it is still low in the first cycle
+after ``rst_ni`` rises and rises in the next one.
+
+PREADY is gated by a register that reset clears and that is set at the first rising edge of ``clk_i`` at
+which ``rst_ni`` is high, as for BREADY (see Reset in the dual-core build). PREADY is therefore low
+while ``rst_ni`` is low and in the first cycle after it rises, and can be high from the second cycle. A
+transfer whose setup phase is the first cycle after reset is served as in any later cycle. A transfer whose setup phase lies in the last cycle of reset has its first access cycle
+in the first cycle after reset and takes one wait state, with PREADY high in the second cycle. It reads
+the register values of the first cycle after reset, and a write takes effect at the end of the access
+cycle with PREADY high. A read of the record window with its setup phase in reset takes its one wait
+state in the same cycle, so it has one wait state in all.
 
 Soft values
 -----------
@@ -121,13 +129,14 @@ Registers
 ---------
 
 The APB4 completer has a 12-bit byte address and 32-bit data. Every access takes zero wait states
-(PREADY high in the first access cycle), except a read of the record window, which takes exactly one
-wait state. PPROT is ignored. A write must have PSTRB equal to 4'b1111. An access that ends with
+(PREADY high in the first access cycle), except a read of the record window and a transfer whose setup
+phase lies in reset (see Clock and reset), which take exactly one wait state. PPROT is ignored. A write must have PSTRB equal to 4'b1111. An access that ends with
 PSLVERR high changes no register, except the error flag that it sets, and reads as zero.
 
 The setup cycle of a transfer is its cycle with PSEL high and PENABLE low. Its access cycles follow,
 up to and including the one with PREADY high, and the access cycle of a transfer without wait states
-is that one cycle. A register read returns the value that the register reads as in the setup cycle,
+is that one cycle. A register read returns the value that the register reads as in the setup cycle
+(in the first cycle after reset for a setup cycle in reset),
 so it includes every event of earlier cycles and none of the setup cycle or later. A write takes
 effect at the end of its access cycle, and the register reads the new value from the next cycle. A
 read of the record window is the exception, with the timing of Record window and FIFO sink.
@@ -143,7 +152,7 @@ The working set is RETRIES, DEADLINE, SIZE, RNTI and CAND. Reads always return t
 ========  ==============  ======  =============================================================  =============
 Offset    Name            Access  Fields                                                         Reset
 ========  ==============  ======  =============================================================  =============
-0x000     ID              RO      31:0 identifier 0x4646_0100                                    0x46460100
+0x000     ID              RO      31:16 identifier 0x4646, 15:8 major and 7:0 minor release      0x46460100
 0x004     BUILD           RO      1:0 cores, 2 sink (0 FIFO, 1 ring), 15:8 FIFO records,         build value
                                   23:16 reorder slots, 27:24 outstanding bursts
 0x008     CTRL            RW      0 ARM (write 1 arms, reads ARMED), 1 QUIESCE                   0
@@ -168,9 +177,10 @@ Offset    Name            Access  Fields                                        
                                   FIFO sink)
 ========  ==============  ======  =============================================================  =============
 
-Unlisted bits read as zero and ignore writes. Reads of ABORT return zero. BUILD reads 0x0008_2001 in
-``ff_scf_ue`` (one core, FIFO of 32 records, 8 reorder slots) and 0x0208_0006 in ``ff_scf_ue2`` (two
-cores, ring, 8 reorder slots, 2 outstanding bursts).
+Unlisted bits read as zero and ignore writes. Reads of ABORT return zero. ID reads 0x4646_0100 in both
+builds, which is release 1.0. BUILD reads 0x0008_2001 in ``ff_scf_ue`` (one core, FIFO of 32 records, 8
+reorder slots) and 0x0208_0006 in ``ff_scf_ue2`` (two cores, ring, 8 reorder slots, 2 outstanding
+bursts).
 
 ERR bits are set by events and cleared by writing one. An event in the cycle of a clearing write keeps
 the bit set. A stream error is an event in the cycle after the beat that causes it (for a partial CCE,
@@ -643,6 +653,8 @@ Where requests meet
 ==================================================  ===================================================
 Case                                                Outcome
 ==================================================  ===================================================
+APB setup phase in the last cycle of reset          one wait state, PREADY high in the second cycle
+                                                    after reset
 working-set write in the cycle of occasion start    refused with PSLVERR, since ARMED is still set
 ARM write in the cycle of occasion start            refused with PSLVERR, since ARMED is still set
 W1C write in the cycle of a new event               the bit stays set
@@ -782,8 +794,8 @@ AWVALID stays high until AWREADY, and responses come back in order, since every 
 OKAY (or EXOKAY) response for the oldest outstanding burst advances RING_WR by one and frees that
 record's staging entry. A SLVERR or DECERR response sets ERR.RING_ERROR, leaves RING_WR where it is and
 sets I back to RING_WR. The responses of the bursts that are still outstanding at that point, including
-a burst issued in the cycle of the error response, are discarded: they are taken whenever they arrive
-and change nothing. Once ERR.RING_ERROR has been cleared and every discarded response has arrived, the
+a burst issued in the cycle of the error response, are discarded, so they are taken whenever they
+arrive and change nothing. Once ERR.RING_ERROR has been cleared and every discarded response has arrived, the
 staged records are issued again, the failed one first, so every record reaches the ring exactly once
 with an OKAY response and RING_WR passes it only then. While the writer is halted it still accepts
 records into free staging entries.

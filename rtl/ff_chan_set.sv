@@ -3,15 +3,16 @@ module ff_chan_set
 #(
     parameter int unsigned SetId = 0
 ) (
-    input  logic                                      clk_i,
-    input  logic                                      rst_ni,
-    input  ff_chan_wr_t                               chan_wr_i,
-    input  ff_setup_wr_t                              setup_wr_i,
-    output llr_t            [NMax-1:0]                llr_o,
-    output logic            [NMax-1:0]                frozen_o,
-    output logic            [NMax-1:0]                sched_o,
-    output logic            [KMax-1:0][RoleWidth-1:0] roles_o,
-    output ff_setup_param_t                           param_o
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
+    input  ff_chan_wr_t                                     chan_wr_i,
+    input  logic            [WriteQuads-1:0][ NumQuads-1:0] quad_hit_i,
+    input  ff_setup_wr_t                                    setup_wr_i,
+    output llr_t            [      NMax-1:0]                llr_o,
+    output logic            [      NMax-1:0]                frozen_o,
+    output logic            [      NMax-1:0]                sched_o,
+    output logic            [      KMax-1:0][RoleWidth-1:0] roles_o,
+    output ff_setup_param_t                                 param_o
 );
 
   localparam int unsigned SumWidth = LlrWidth + 1;
@@ -36,18 +37,29 @@ module ff_chan_set
   logic [RoleWords-1:0][SetupDataWidth-1:0] roles_q;
   ff_setup_param_t param_q;
 
-  // channel writes: read, add and write back the three quads of a write
+  // channel writes: read, add and write back the three quads of a write; the quad selects come
+  // decoded from the cycle before, which keeps the decode out of this long path
   logic chan_hit;
+  quad_t [WriteQuads-1:0] quad_old;
   quad_t [WriteQuads-1:0] quad_new;
 
   assign chan_hit = chan_wr_i.valid && (chan_wr_i.set == 1'(SetId));
 
   always_comb begin
     for (int unsigned w = 0; w < WriteQuads; w++) begin
+      quad_old[w] = '0;
+      for (int unsigned q = 0; q < NumQuads; q++) begin
+        quad_old[w] |= {($bits(quad_t)) {quad_hit_i[w][q]}} & llr_q[q];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned w = 0; w < WriteQuads; w++) begin
       for (int unsigned l = 0; l < QuadLlrs; l++) begin
         llr_t old_value;
         llr_t in_value;
-        old_value = chan_wr_i.init ? '0 : llr_q[chan_wr_i.quad[w]][l];
+        old_value = chan_wr_i.init ? '0 : quad_old[w][l];
         in_value = chan_wr_i.llr[w*QuadLlrs+l];
         quad_new[w][l] = chan_wr_i.accumulate ? saturate(sum_t'(old_value) + sum_t'(in_value)) :
             in_value;
@@ -61,7 +73,7 @@ module ff_chan_set
         logic written;
         written = 1'b0;
         for (int unsigned w = 0; w < WriteQuads; w++) begin
-          if (!written && chan_wr_i.quad_en[w] && (chan_wr_i.quad[w] == QuadWidth'(q))) begin
+          if (!written && quad_hit_i[w][q]) begin
             llr_q[q] <= quad_new[w];
             written = 1'b1;
           end
@@ -112,6 +124,12 @@ module ff_chan_set
           chan_hit && chan_wr_i.quad_en[w] && chan_wr_i.quad_en[v]
           |-> chan_wr_i.quad[w] != chan_wr_i.quad[v]);
     end
+  end
+
+  for (genvar w = 0; w < WriteQuads; w++) begin : g_hit
+    a_quad_hit :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        chan_hit |-> quad_hit_i[w] == (chan_wr_i.quad_en[w] ? (NumQuads'(1) << chan_wr_i.quad[w]) : '0));
   end
 
   a_mask_index :

@@ -23,16 +23,24 @@ module ff_sc_core
     AttemptRun
   } attempt_state_e;
 
-  // writes into the input sets, channel writes one cycle late for the read-add-write
-  ff_chan_wr_t  chan_wr_q;
+  // writes into the input sets, channel writes one cycle late for the read-add-write, with their
+  // quads decoded on the way
+  ff_chan_wr_t chan_wr_q;
+  logic [WriteQuads-1:0][NumQuads-1:0] quad_hit_q;
   ff_setup_wr_t setup_wr;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      chan_wr_q <= '0;
+      chan_wr_q  <= '0;
+      quad_hit_q <= '0;
     end else begin
       chan_wr_q <= chan_wr_i;
       chan_wr_q.valid <= chan_wr_i.valid && (chan_wr_i.core == 1'(CoreId));
+      for (int unsigned w = 0; w < WriteQuads; w++) begin
+        for (int unsigned q = 0; q < NumQuads; q++) begin
+          quad_hit_q[w][q] <= chan_wr_i.quad_en[w] && (chan_wr_i.quad[w] == QuadWidth'(q));
+        end
+      end
     end
   end
 
@@ -54,6 +62,7 @@ module ff_sc_core
         .clk_i     (clk_i),
         .rst_ni    (rst_ni),
         .chan_wr_i (chan_wr_q),
+        .quad_hit_i(quad_hit_q),
         .setup_wr_i(setup_wr),
         .llr_o     (chan[s]),
         .frozen_o  (frozen[s]),

@@ -350,7 +350,9 @@ has stopped.
 
 ``ff_chan_set`` is one input set: 512 channel LLRs of 8 bits in rate-matching order (4,096 flops), the
 frozen and schedule masks (512 bits each), 21 role words of 64 bits and the parameter word. A channel
-write reads, saturates and writes back three quads in one cycle. The datapath reads the channel LLRs
+write reads, saturates and writes back three quads in one cycle. The core registers the write for a
+cycle and decodes its three quad numbers into one-hot selects on the way (384 flops), so the set
+reads and writes its quads with those selects. The datapath reads the channel LLRs
 through the inverse sub-block interleaver, which is fixed wiring per N, so no deinterleaving pass is
 needed.
 
@@ -389,12 +391,14 @@ bit off 140 flops. The last information or CRC bit is always a CRC bit (role K -
 complete when the verdict is read. ``ff_flip`` is an eight-entry sorted list of (index, magnitude) with one insertion a cycle by
 parallel compares and a shift.
 
-Two paths set the core's timing. The step loop runs from the stage memory through the read select,
+Three paths set the core's timing. The step loop runs from the stage memory through the read select,
 one PE (two 9-bit adders, saturation and the late select) and, in a paired cycle, a second PE back to
-the stage memory, with the partial sum arriving through the read-side fold. The channel write runs
-from the core's registered write through three 7-bit quad decodes over 128 quads and a saturating add
-into the set's flops. With paired cycles on elements 0 to 47, ``make synth`` gives the core alone a
-worst slack of 70.5 ps at 2,083 ps, on the step loop from the pending decision into the stage memory.
+the stage memory, with the partial sum arriving through the read-side fold. The decided bit of a leaf
+leaves the same loop as the select between the two precomputed outcomes of ``ff_crc``. The decision
+enable runs from the registered set through the frozen bit of the leaf into ``ff_crc``'s role
+pipeline. The channel write runs from the one-hot quad selects through a 128-way read and a saturating
+add into the set's flops. With paired cycles on elements 0 to 47, ``make synth`` gives the core alone
+a worst slack of 90.5 ps at 2,083 ps, on the decision enable.
 
 Step schedule
 ~~~~~~~~~~~~~

@@ -7,14 +7,14 @@ prove: mode prove
 prove: depth 4
 cover: mode cover
 cover: depth 16
-timeout 300
+timeout 600
 
 [engines]
 smtbmc bitwuzla
 
 [script]
 # the design's own assertions use implications, which this reader does not take
-read_slang -DSYNTHESIS --top ff_hyp_sched_formal ff_pkg.sv ff_hyp_iter_cut.sv ff_rob.sv ff_dispatch.sv ff_hyp_sched.sv ff_rob_props.sv ff_dispatch_props.sv ff_hyp_sched_props.sv ff_hyp_sched_formal.sv
+read_slang -DSYNTHESIS --top ff_hyp_sched_formal ff_pkg.sv ff_hyp_iter_cut.sv ff_rob.sv ff_dispatch.sv ff_hyp_sched.sv ff_rob_props.sv ff_dispatch_props.sv ff_hyp_sched_props.sv ff_deadline_props.sv ff_tb_bind.sv ff_hyp_sched_formal.sv
 # the iterator's outputs and the prep length are free, within the rules of ff_hyp_sched_props
 cutpoint -blackbox
 cutpoint ff_hyp_sched_formal/u_dut.prep_left_q
@@ -32,4 +32,6 @@ formal/ff_hyp_iter_cut.sv
 formal/ff_rob_props.sv
 formal/ff_dispatch_props.sv
 formal/ff_hyp_sched_props.sv
+formal/ff_deadline_props.sv
+dv/tb/ff_tb_bind.sv
 formal/ff_hyp_sched_formal.sv

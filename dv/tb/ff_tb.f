@@ -10,3 +10,5 @@ dv/tb/ff_tb_monitor.sv
 dv/tb/ff_tb_scoreboard.sv
 dv/tb/ff_tb_cover.sv
 dv/tb/ff_scf_ue_tb.sv
+formal/ff_deadline_props.sv
+dv/tb/ff_tb_bind.sv

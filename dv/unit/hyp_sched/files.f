@@ -8,4 +8,6 @@ dv/unit/hyp_sched/tb_hyp_sched_ue2.sv
 formal/ff_rob_props.sv
 formal/ff_dispatch_props.sv
 formal/ff_hyp_sched_props.sv
+formal/ff_deadline_props.sv
+dv/tb/ff_tb_bind.sv
 formal/ff_hyp_iter_props.sv

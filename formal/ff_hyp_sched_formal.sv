@@ -1,6 +1,8 @@
 module ff_hyp_sched_formal
   import ff_pkg::*;
-(
+#(
+    parameter int unsigned Cores = 2
+) (
     input logic                           clk_i,
     input logic                           rst_ni,
     input logic                           armed_i,
@@ -31,7 +33,7 @@ module ff_hyp_sched_formal
   ff_sched_mon_t                   mon;
 
   ff_hyp_sched #(
-      .Cfg(CfgUe2)
+      .Cfg(Cores == 1 ? CfgUe : CfgUe2)
   ) u_dut (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),

@@ -1,12 +1,15 @@
 [tasks]
 prove
 cover
+prove_ue one_core
 
 [options]
 prove: mode prove
 prove: depth 4
 cover: mode cover
 cover: depth 16
+prove_ue: mode prove
+prove_ue: depth 4
 timeout 600
 
 [engines]
@@ -14,7 +17,8 @@ smtbmc bitwuzla
 
 [script]
 # the design's own assertions use implications, which this reader does not take
-read_slang -DSYNTHESIS --top ff_hyp_sched_formal ff_pkg.sv ff_hyp_iter_cut.sv ff_rob.sv ff_dispatch.sv ff_hyp_sched.sv ff_rob_props.sv ff_dispatch_props.sv ff_hyp_sched_props.sv ff_deadline_props.sv ff_tb_bind.sv ff_hyp_sched_formal.sv
+~one_core: read_slang -DSYNTHESIS --top ff_hyp_sched_formal ff_pkg.sv ff_hyp_iter_cut.sv ff_rob.sv ff_dispatch.sv ff_hyp_sched.sv ff_rob_props.sv ff_dispatch_props.sv ff_hyp_sched_props.sv ff_deadline_props.sv ff_tb_bind.sv ff_hyp_sched_formal.sv
+one_core: read_slang -DSYNTHESIS -G Cores=1 --top ff_hyp_sched_formal ff_pkg.sv ff_hyp_iter_cut.sv ff_rob.sv ff_dispatch.sv ff_hyp_sched.sv ff_rob_props.sv ff_dispatch_props.sv ff_hyp_sched_props.sv ff_deadline_props.sv ff_tb_bind.sv ff_hyp_sched_formal.sv
 # the iterator's outputs and the prep length are free, within the rules of ff_hyp_sched_props
 cutpoint -blackbox
 cutpoint ff_hyp_sched_formal/u_dut.prep_left_q

@@ -160,7 +160,10 @@ occasion, no attempt verdict after the deadline and no attempt launched that doe
 past T, no start in an abort cycle, no allocation into a full reorder buffer or a busy slot, a kept
 hypothesis before its duplicate, a stalled record held stable, the flip list sorted, one filling
 bank at a time, no read and write on one bank in a cycle, and in the ring writer at most two
-outstanding bursts and no issue while halted.
+outstanding bursts and no issue while halted. The property module of the deadline rule,
+``ff_deadline_props``, is bound into the scheduler of both builds (see Formal proofs), so every RTL
+test also checks each attempt start and each cut at dispatch against DEADLINE and the L_full of its
+hypothesis.
 
 Tests
 -----
@@ -816,19 +819,24 @@ the rows of a further draw and never changes the existing ones.
 Formal proofs
 -------------
 
-``make formal`` proves seven units with SymbiYosys. For each unit, ``formal/`` holds a property module
-(``ff_llr_buf_props``, ``ff_hyp_sched_props``, ``ff_dispatch_props``, ``ff_ring_wr_props``,
-``ff_rob_props``, ``ff_flip_props`` and ``ff_dup_props``) that keeps a history of the unit's ports by
-the rules of the interface specification and checks the ports and the unit's registers against it. A
-``bind`` statement in the same file places the module in every instance of the unit. A formal top per
+``make formal`` proves eight units with SymbiYosys. For each unit, ``formal/`` holds a property module
+(``ff_llr_buf_props``, ``ff_hyp_sched_props``, ``ff_hyp_iter_props``, ``ff_dispatch_props``,
+``ff_ring_wr_props``, ``ff_rob_props``, ``ff_flip_props`` and ``ff_dup_props``) that keeps a history of
+the unit's ports by the rules of the interface specification and checks the ports and the unit's
+registers against it. A ``bind`` statement in the same file places the module in every instance of the
+unit. The deadline rule has a property module of its own, ``ff_deadline_props``, which
+``dv/tb/ff_tb_bind.sv`` binds into every ``ff_hyp_sched``. A formal top per
 unit (``ff_llr_buf_formal`` and so on) leaves every input free, starts in reset and lets reset be
 asserted again in any later cycle. The design is read with ``SYNTHESIS`` defined, because its own
 assertions use implications that the formal front end does not take.
 
 Every property is a concurrent assertion of one expression, so the simulator runs the same modules. The
-unit file lists of ``llr_buf``, ``ring_wr``, ``dci_out`` (ring sink), ``hyp_sched`` (scheduler, dispatch
-and reorder buffer), ``crc_flip``, ``sc_core`` and ``dup`` read them, and there the constraints on the
-inputs (names starting with ``m_``) are checked as assertions too.
+unit file lists of ``llr_buf``, ``ring_wr``, ``dci_out`` (ring sink), ``hyp_sched`` (scheduler, iterator,
+dispatch, reorder buffer and the deadline rule), ``crc_flip``, ``sc_core`` and ``dup`` read them, and
+there the constraints on the inputs (names starting with ``m_``) are checked as assertions too. The
+top-level file list ``dv/tb/ff_tb.f`` reads ``ff_deadline_props`` and its bind file, so every RTL test
+of both builds checks the deadline rule and its constraints. The bind is left out under
+``FF_TB_GATE``, because the netlist keeps no scheduler.
 
 Every proof is unbounded, by k-induction with smtbmc. The depth is that of the induction step, and the
 base case is checked to the same depth. A cover task per unit must reach every cover point of the
@@ -841,7 +849,10 @@ Unit              Size                                                  Proof   
 ``ff_llr_buf``    two banks, 8-bit occasion numbers, SRAM macros cut    depth 4, Bitwuzla      24 steps
                   with free read data
 ``ff_hyp_sched``  two cores with their dispatch units and the reorder     depth 4, Bitwuzla      16 steps
-                  buffer, iterator cut, prep length free
+                  buffer, iterator cut, prep length free, and the
+                  same with one core, as in ``ff_scf_ue``
+``ff_hyp_iter``   as built, 64 candidates and 4 sizes, two shadow sets   depth 3, Yices         16 steps
+                  chosen at each seek
 ``ff_dispatch``   one core with two input sets, deadline compare free   depth 4, Bitwuzla      16 steps
 ``ff_ring_wr``    two staging entries, two bursts, 16-bit pointers,     depth 8, Bitwuzla      24 steps
                   every RING_SIZE from 2 to 12
@@ -865,8 +876,8 @@ ports do not depend on that data, and the stored LLRs are left to the unit test.
 counters keep their full width, since the induction does not need an occasion of 96 CCEs to be
 reached. ``ff_dispatch`` is proved as built, with ``remaining``, L_full and T free, so the choice
 between a start and a cut is unconstrained. Its properties take that choice from the ports and check
-everything else, and the deadline rule itself is left to the scheduler's assertions ``a_fits_rule``
-and ``a_launch_fits`` in simulation.
+everything else, and the deadline rule itself is proved in the scheduler proof by
+``ff_deadline_props``, where the counter, DEADLINE and L_full are those of the occasion.
 
 ``ff_hyp_sched`` is proved in the configuration of ``ff_scf_ue2``, with both dispatch units and the
 reorder buffer as built and their property modules bound. The hypothesis iterator is replaced by an
@@ -881,8 +892,35 @@ the done pulses of the prep units, L_full, the sink and the ABORT requests are f
 the input constraints of ``ff_dispatch_props`` (``m_fill_fresh``, ``m_prep_done``) and of
 ``ff_rob_props`` (``m_alloc_room``, ``m_names``, ``m_result_late``) into assertions with ``chformal``,
 so it shows that the scheduler keeps what the proofs of those two units assume. Only the cores'
-constraint ``m_verdict_running`` stays an assumption. The one-core configuration of ``ff_scf_ue`` is
-covered by its unit tests, not by this proof.
+constraint ``m_verdict_running`` stays an assumption. The proof runs twice, in the configuration of
+``ff_scf_ue2`` (``prove``) and in that of ``ff_scf_ue`` (``prove_ue``), with the same properties. The cover
+task runs in the two-core configuration only, because ``c_two_marks`` needs two cores.
+
+``ff_deadline_props`` keeps its own occasion counter (0 in the start cycle, saturating at 0xFFFFF),
+the L_full that the prep units deliver for each input set, and the attempts started from each set. It
+checks that every attempt starts in a cycle t with ``t + L_full <= DEADLINE``, computed without
+wrap-around, and that every cut at dispatch comes in a cycle in which ``t + L_full > DEADLINE`` and
+writes DEADLINE_SKIPPED when no attempt of the hypothesis has started and RETRIES_CUT otherwise, with
+the attempts made. Together with ``a_dispatch`` of ``ff_dispatch``, by which a free core with a ready
+set starts or cuts it in that cycle, this is the rule of Dispatch and deadline, and no attempt ends
+after the deadline. L_full is taken from the port in the cycle of the prep unit's done pulse, so the
+property holds for any cycle table. DEADLINE and L_full are free apart from these constraints:
+DEADLINE changes only in the cycle after occasion start, and the prep units deliver a nonzero L_full
+exactly once for each prep, after its first cycle and no later than its last. A zero L_full is left
+out because the scheduler decides one cycle ahead on a counter that has not saturated, so at a
+saturated counter it would refuse an attempt of length 0 that the rule lets start. Every L_full of the
+cycle table is at least S + D + 1.
+
+``ff_hyp_iter`` is proved as built. Its formal top fixes two shadow sets and CCE counts in the first
+cycle and picks one of them at every seek, so the set changes between occasions and holds within
+one. ``ff_hyp_iter_props`` computes from the set which of the 256 candidate and size positions hold a
+hypothesis and which of those are valid by the rules of Hypotheses, and checks that from the cycle
+after a seek the iterator shows the first position, and after every advance the next one in
+candidate order and then ascending size index, with its candidate entry, size index and SIZE entry,
+its validity and the last flag, and no position after the last. So every hypothesis, valid or not, is
+issued exactly once and in hypothesis order, and ANY_VALID matches the set. The scheduler proof cuts
+the iterator and relies on ``m_iter_rules`` of ``ff_hyp_sched_props``, which this proof does not
+derive. Those rules stay checked against the real iterator in every ``hyp_sched`` unit test.
 
 A bank is owned in the sense of Occasions and banks: from the cycle after its occasion starts (the
 bank take) until the cycle after the running occasion releases it, it holds the LLRs of that occasion
@@ -919,6 +957,20 @@ Unit              Property                    Statement
                   ``m_alloc_room``,           flight, an allocation has room, and verdicts, cuts, marks
                   ``m_names``,                and aborts name only open sequence numbers, each once
                   ``m_result_late``
+``ff_hyp_sched``  ``a_start_fits``            every attempt starts in a cycle t with
+                                              ``t + L_full <= DEADLINE``, L_full being that of its
+                                              hypothesis
+``ff_hyp_sched``  ``a_cut_late``              every cut at dispatch comes in a cycle t with
+                                              ``t + L_full > DEADLINE`` and writes DEADLINE_SKIPPED
+                                              before the first attempt, RETRIES_CUT after it, with the
+                                              attempts made
+``ff_hyp_iter``   ``a_have``,                 from the cycle after a seek, a position is shown exactly
+                  ``a_last``                  while one is left, and the last flag marks the last
+``ff_hyp_iter``   ``a_position``              the position shown is the first of the set after a seek,
+                                              and the next one in hypothesis order after an advance,
+                                              with its candidate entry, size index and SIZE entry
+``ff_hyp_iter``   ``a_invalid``,              the invalid flag follows the rules of Hypotheses, and
+                  ``a_any_valid``             ANY_VALID tells whether the set holds a valid hypothesis
 ``ff_dispatch``   ``a_one_attempt``           an attempt starts only while none runs on the core
 ``ff_dispatch``   ``a_dispatch``              a free core with a ready set starts or cuts one in that
                                               cycle, the set that became ready first, or the earlier
@@ -994,7 +1046,13 @@ The inputs are constrained as follows, and ``ff_dup`` has no constraint:
   owned past that cycle, so the running occasion has released its bank in the same cycle or before.
   Releases, reads and the stream are free.
 - ``ff_hyp_sched``: the iterator rules above, and a verdict of a core only while an attempt runs on it,
-  naming its sequence number and retry.
+  naming its sequence number and retry. For the deadline rule, DEADLINE changes only in the cycle after
+  occasion start, and the prep units deliver a nonzero L_full exactly once in every prep, after its
+  first cycle and no later than its last.
+- ``ff_hyp_iter``: a seek comes only when no position is left and not in the cycle after a seek, an
+  advance only while a position is shown, every valid SIZE entry has A from 12 to 140, and the bank
+  holds at most 96 CCEs. The shadow set holds from the cycle after a seek to the next seek, which the
+  formal top gives by construction and the unit tests check (``m_inputs_held``).
 - ``ff_dispatch``: a fill goes into a set that holds no hypothesis, never in ta, with a sequence number
   that the other held set and a pending mark do not use. A prep ends only for a set whose prep is in
   flight, and a verdict comes only while an attempt runs and names its sequence number and retry.
@@ -1011,7 +1069,7 @@ The inputs are constrained as follows, and ``ff_dup`` has no constraint:
 
 Each property module also ties the unit's registers to its history (``a_intake_match``,
 ``a_stage_match``, ``a_links_match``, ``a_sets_match``, ``a_counts_match``, ``a_slots_match``,
-``a_state_match`` and similar), because the induction does not close without them, and ``a_model_sound``
+``a_state_match``, ``a_counter_match``, ``a_prep_match`` and similar), because the induction does not close without them, and ``a_model_sound``
 states what the bank history of ``ff_llr_buf_props`` itself keeps, which only serves the induction. The
 cover points are a first beat held while both banks are taken, an occasion that finishes after verdicts,
 one that finishes after an abort of held sets, marks of both cores in one cycle, a held beat opening its
@@ -1022,17 +1080,27 @@ a fill, a full ring holding back a staged record, an error response behind a sec
 OKAY, a retire with all eight slots used, results of both cores in one cycle, an abort of two held sets
 and an abort in the cycle after an allocation, a full flip list giving up an entry and a tie in it, a
 duplicate, a full table, a duplicate found in a full table and a table emptied by a new
-occasion.
+occasion, an attempt that fits the deadline exactly, a first attempt skipped and a retry cut at
+dispatch, and in the iterator three advances in a row, a gap of more than eight candidates between two
+positions, an occasion of six hypotheses with an invalid one, and a second occasion.
 
 A task that ends in FAIL, UNKNOWN, TIMEOUT or ERROR fails the target, and each task stops after 150
-seconds (300 for ``ff_hyp_sched``). The logs are in ``build/formal``, with any counterexample under
-``build/formal/UNIT_TASK/engine_0``. The whole target takes about three minutes on two cores, two
-thirds of it in the proof of ``ff_hyp_sched``.
+seconds (300 for ``ff_hyp_iter``, 600 for ``ff_hyp_sched``). The logs are in ``build/formal``, with any
+counterexample under ``build/formal/UNIT_TASK/engine_0``. In the last run, on two jobs of a shared
+machine whose load average fell from 60 to 15 during it, the whole target took 6 minutes 40 seconds,
+of which the three tasks of ``ff_hyp_sched`` took 4 minutes 45 seconds together and the two of
+``ff_hyp_iter`` 30 seconds. Run as a pair without the cover task, at a load average near 60, the
+two-core proof of ``ff_hyp_sched`` took 4 minutes 22 seconds and the one-core proof 2 minutes 31
+seconds.
 
 Every property of the table for ``ff_llr_buf``, ``ff_hyp_sched`` and ``ff_dispatch`` was seen to fail on
 a one-line fault planted in a copy of its unit, in a bounded run of 10 to 20 steps from reset. Where
 another assertion failed first, the run was repeated with that one turned into a cover point, so that
-each property failed on its own. The faulty copies are not kept.
+each property failed on its own. The faulty copies are not kept. The deadline properties
+(``a_start_fits``, ``a_cut_late``) and the iterator's ``a_position`` were added later and were checked
+the other way round: a copy of ``ff_deadline_props`` with the rule one cycle stricter failed
+``hyp_sched_deadline``, ``tb_deadline``, ``tb_dr_deadline_cut``, ``tb_flip_crc_cut`` and ``tb2_deadline``, and a
+copy of ``ff_hyp_iter_props`` that expected the next size index failed the iterator proof.
 
 Gate-level runs
 ---------------
@@ -1118,9 +1186,9 @@ minutes.
 Not yet covered
 ---------------
 
-- The scheduler proof covers the two-core configuration only, with the hypothesis iterator abstracted
-  by rules that the unit tests check. The iterator itself and the deadline rule of dispatch are not
-  proved, and the cores' verdict rule is assumed.
+- The scheduler proof abstracts the hypothesis iterator by rules (``m_iter_rules``) that the proof of
+  the iterator does not derive. The unit tests check them against the real iterator, and the cores'
+  verdict rule is assumed. The cover task of the scheduler runs in the two-core configuration only.
 - Several cover points are hit by one test alone (the abort phases, the FIFO full with the reader
   stopped, the responder's ring points), so a change to that test's stimulus fails the gate.
 - The gate-level runs use the synthesized netlist, not a routed one, and take no delays from the

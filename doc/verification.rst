@@ -1087,9 +1087,9 @@ positions, an occasion of six hypotheses with an invalid one, and a second occas
 A task that ends in FAIL, UNKNOWN, TIMEOUT or ERROR fails the target, and each task stops after 150
 seconds (300 for ``ff_hyp_iter``, 600 for ``ff_hyp_sched``). The logs are in ``build/formal``, with any
 counterexample under ``build/formal/UNIT_TASK/engine_0``. In the last run, on two jobs of a shared
-machine whose load average fell from 60 to 15 during it, the whole target took 6 minutes 40 seconds,
-of which the three tasks of ``ff_hyp_sched`` took 4 minutes 45 seconds together and the two of
-``ff_hyp_iter`` 30 seconds. Run as a pair without the cover task, at a load average near 60, the
+machine with a load average near 15, the whole target took 5 minutes 49 seconds, of which the three
+tasks of ``ff_hyp_sched`` took 3 minutes 41 seconds together and the two of ``ff_hyp_iter`` 35
+seconds. Run as a pair without the cover task, at a load average near 60, the
 two-core proof of ``ff_hyp_sched`` took 4 minutes 22 seconds and the one-core proof 2 minutes 31
 seconds.
 

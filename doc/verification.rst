@@ -812,9 +812,23 @@ table when their lines were rewritten (``m004``, ``m005``, ``m009``, ``m010``, `
 a second draw added ten, so ``dv/mutants.tsv`` holds 34, each with the test that must catch it.
 ``make mutants`` applies each to a copy of the RTL and runs that test, and CI runs all of them. Of
 these, 31 are killed, ``m038`` by the directed test ``hyp_sched_first_invalid``. ``make mutant-proofs`` proves
-``m029`` equal to the design with eqy and shows ``m037`` equal from reset with a SymbiYosys miter.
-``m025`` and ``m037`` are the two waivers, with their reasons in the table. ``make mutants-draw`` adds
-the rows of a further draw and never changes the existing ones.
+``m029`` equal to the design with eqy and shows ``m037`` and ``m025`` equal from reset with SymbiYosys
+miters. ``m025`` and ``m037`` are the two waivers, with their reasons in the table. ``make mutants-draw``
+adds the rows of a further draw and never changes the existing ones.
+
+The miter of ``m037`` joins the whole of ``ff_frozen_roles`` and its mutant, which a harness resets in
+the first cycle and drives as ``ff_frozen`` does. ``ff_sc_core`` is too large for that, so the miter of
+``m025`` compares it through ``sc_core_observed`` (``dv/unit/sc_core``), which passes on the response
+fields only while the response is valid and the monitor fields only while their flag is high, and
+starts an attempt only while none runs and never in an abort cycle, as the scheduler does.
+``ff_sc_dp`` and ``ff_chan_set`` are cut: they become empty boxes whose outputs are shared inputs of
+both copies and whose inputs are compared in every cycle. Both copies start with every register at
+zero and a free reset, so every state reached from reset is covered, and ABC's ``scorr`` and ``pdr``
+prove the miter. Without the rule on attempt starts the miter failed, on a second start in the first
+cycle of an attempt, which the scheduler never gives. A copy of the mutant that also sets
+``flip_en_q`` in the first cycle of every attempt, so that first attempts are flipped, failed the
+miter in its third step, as it should. In the last run ``make mutant-proofs`` took 11 minutes 14 seconds on a shared
+machine, 4 minutes 15 seconds of it for ``m025`` and 5 minutes 30 seconds for ``m037``.
 
 Formal proofs
 -------------
@@ -1193,7 +1207,8 @@ Not yet covered
   stopped, the responder's ring points), so a change to that test's stimulus fails the gate.
 - The gate-level runs use the synthesized netlist, not a routed one, and take no delays from the
   layout. No DRC or LVS check beyond the router's own was run on the layouts.
-- ``m025`` has no proof. eqy on the whole core did not finish, and no proof from reset was run.
+- The proof of ``m025`` cuts ``ff_sc_dp`` and ``ff_chan_set``, so it covers any leaf timing and LLRs that
+  they could give, and it shows the mutant equal in the qualified fields only.
 - The BLER figures come from the Python fixed-point decoder in ``bler.py``, not from the RTL. The RTL
   is tied to that decoder through the reference model, against which ``py_model_trace_s1`` and
   ``py_model_trace_s2`` check the decoder bit for bit, and through the per-record comparison of the

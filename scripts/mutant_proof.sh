@@ -1,13 +1,18 @@
 #!/usr/bin/env bash
-# Usage: mutant_proof.sh [--from-reset HARNESS] ID TOP FILE...
+# Usage: mutant_proof.sh [--from-reset HARNESS | --observe WRAPPER CUT] ID TOP FILE...
 # Proves mutant ID of dv/mutants.tsv equal to the design on module TOP, read from the listed
 # RTL files (packages first).
 set -euo pipefail
 
 harness=""
+wrapper=""
 if [[ ${1:-} == --from-reset ]]; then
   harness=${2:?harness file}
   shift 2
+elif [[ ${1:-} == --observe ]]; then
+  wrapper=${2:?wrapper file}
+  cut=${3:?modules to cut}
+  shift 3
 fi
 id=${1:?mutant id}
 top=${2:?top module}
@@ -30,6 +35,53 @@ for file in "$@"; do
 done
 
 cd "$work"
+
+# A unit too large for a miter as a whole is compared through WRAPPER, which instantiates it and
+# passes on only the output fields that count. The modules of CUT (comma-separated) become empty
+# boxes whose outputs are shared inputs of both copies and whose inputs are compared. Both copies
+# start with every register at zero and a free reset, so every state reached from reset is
+# covered.
+if [[ -n $wrapper ]]; then
+  top=$(basename "$wrapper" .sv)
+  stubs=()
+  boxes=""
+  for module in ${cut//,/ }; do
+    { echo '(* blackbox *)'; sed -n '/^module/,/^);/p' "$repo/rtl/$module.sv"; echo endmodule; } >"$module.stub.sv"
+    stubs+=("$work/$module.stub.sv")
+    boxes+=" t:$module"
+  done
+  side() {
+    echo "read_slang -D SYNTHESIS $* ${stubs[*]} $repo/$wrapper --top $top"
+    echo "hierarchy -top $top"
+    echo "proc"
+    echo "flatten"
+    echo "expose -evert -sep __$boxes"
+  }
+  cat >"$id.sby" <<CONFIG
+[options]
+mode prove
+timeout 2400
+
+[engines]
+abc scorr; pdr
+
+[script]
+$(side "${gold[@]}")
+rename $top gold
+design -stash gold
+$(side "${gate[@]}")
+rename $top gate
+design -stash gate
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+miter -equiv -flatten -make_assert -ignore_gold_x gold gate miter
+hierarchy -top miter
+async2sync
+setundef -init -zero
+CONFIG
+  sby -f "$id.sby"
+  exit
+fi
 
 if [[ -z $harness ]]; then
   cat >"$id.eqy" <<CONFIG

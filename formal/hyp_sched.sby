@@ -1,20 +1,24 @@
 [tasks]
 prove
 cover
+prove_ue one_core
 
 [options]
 prove: mode prove
 prove: depth 4
 cover: mode cover
 cover: depth 16
-timeout 300
+prove_ue: mode prove
+prove_ue: depth 4
+timeout 600
 
 [engines]
 smtbmc bitwuzla
 
 [script]
 # the design's own assertions use implications, which this reader does not take
-read_slang -DSYNTHESIS --top ff_hyp_sched_formal ff_pkg.sv ff_hyp_iter_cut.sv ff_rob.sv ff_dispatch.sv ff_hyp_sched.sv ff_rob_props.sv ff_dispatch_props.sv ff_hyp_sched_props.sv ff_hyp_sched_formal.sv
+~one_core: read_slang -DSYNTHESIS --top ff_hyp_sched_formal ff_pkg.sv ff_hyp_iter_cut.sv ff_rob.sv ff_dispatch.sv ff_hyp_sched.sv ff_rob_props.sv ff_dispatch_props.sv ff_hyp_sched_props.sv ff_deadline_props.sv ff_tb_bind.sv ff_hyp_sched_formal.sv
+one_core: read_slang -DSYNTHESIS -G Cores=1 --top ff_hyp_sched_formal ff_pkg.sv ff_hyp_iter_cut.sv ff_rob.sv ff_dispatch.sv ff_hyp_sched.sv ff_rob_props.sv ff_dispatch_props.sv ff_hyp_sched_props.sv ff_deadline_props.sv ff_tb_bind.sv ff_hyp_sched_formal.sv
 # the iterator's outputs and the prep length are free, within the rules of ff_hyp_sched_props
 cutpoint -blackbox
 cutpoint ff_hyp_sched_formal/u_dut.prep_left_q
@@ -32,4 +36,6 @@ formal/ff_hyp_iter_cut.sv
 formal/ff_rob_props.sv
 formal/ff_dispatch_props.sv
 formal/ff_hyp_sched_props.sv
+formal/ff_deadline_props.sv
+dv/tb/ff_tb_bind.sv
 formal/ff_hyp_sched_formal.sv

@@ -885,11 +885,11 @@ each hit by the test named for it.
 Mutants
 -------
 
-Thirty one-line faults were drawn once across the units, half of them in control logic. Six left the
-table when their lines were rewritten (``m004``, ``m005``, ``m009``, ``m010``, ``m019`` and ``m022``), and
-a second draw added ten, so ``dv/mutants.tsv`` holds 34, each with the test that must catch it.
-``make mutants`` applies each to a copy of the RTL and runs that test, and CI runs all of them. Of
-these, 31 are killed, ``m038`` by the directed test ``hyp_sched_first_invalid``. ``make mutant-proofs`` proves
+Thirty one-line faults were drawn once across the units, half of them in control logic. Eight left the
+table when their lines were rewritten (``m004``, ``m005``, ``m009``, ``m010``, ``m012``, ``m019``, ``m022``
+and ``m039``), and a second draw added ten, so ``dv/mutants.tsv`` holds 32, each with the test that must
+catch it. ``make mutants`` applies each to a copy of the RTL and runs that test, and CI runs all of
+them. Of these, 29 are killed, ``m038`` by the directed test ``hyp_sched_first_invalid``. ``make mutant-proofs`` proves
 ``m029`` equal to the design with eqy and shows ``m037`` and ``m025`` equal from reset with SymbiYosys
 miters. ``m025`` and ``m037`` are the two waivers, with their reasons in the table. ``make mutants-draw``
 adds the rows of a further draw and never changes the existing ones.

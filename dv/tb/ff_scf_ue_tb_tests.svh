@@ -1765,6 +1765,7 @@ task automatic run_test(input string name);
     "rv_dup_full_match": test_rv_dup_full_match();
     "at_back_to_back", "at_abort", "at_after_cut", "at_deadline", "at_first_crc":
     run_timing_test(name);
+    "rv6_two_records": test_rv6_two_records();
 `ifdef FF_TB_UE2
     default: run_ue2_test(name);
 `else
@@ -2721,4 +2722,93 @@ task automatic test_at_first_crc();
            ));
     end
   end
+endtask
+
+// a core writes two records in one cycle w: the verdict of the attempt whose last cycle is w - 1,
+// and the skip (CASE=skip) or cut (CASE=cut) of its other set, considered in w
+
+// the hypothesis whose planned attempts hold `at`, else -1
+function automatic int rv6_owner(ff_model_occasion m, ff_model_attempt at);
+  foreach (m.hyps[i]) begin
+    foreach (m.hyps[i].attempts[j]) if (m.hyps[i].attempts[j] == at) return i;
+  end
+  return -1;
+endfunction
+
+task automatic test_rv6_two_records();
+  string kind;
+  string verdict;
+  status_e cut_status;
+  tb_occasion plan[$];
+  tb_occasion occ;
+  ff_model_occasion m;
+  int unsigned index;
+  int end_hyp;
+  int cut_hyp;
+  int cut_retry;
+  int w;
+  bit shown;
+  if (!$value$plusargs("CASE=%s", kind)) kind = "skip";
+  cut_status = kind == "skip" ? StatusSkipped : StatusRetriesCut;
+  cut_hyp = -1;
+  for (int draws = 0; draws < 200 && cut_hyp < 0; draws++) begin
+    ff_model_occasion unbounded;
+    // short codes end their hypotheses while long ones wait in the other set
+    if (draws % 2 == 0)
+      occ = at_occasion(
+          '{1, 8, 2, 16, 1, 8}, '{12, 140, 24, 100, 12, 140}, $urandom_range(1, MaxRetries)
+      );
+    else
+      occ = at_occasion(
+          '{2, 1, 8, 16, 1, 2}, '{24, 12, 140, 100, 12, 24}, $urandom_range(1, MaxRetries)
+      );
+    unbounded = predict(occ);
+    foreach (unbounded.hyps[i]) begin
+      foreach (unbounded.hyps[i].attempts[j]) begin
+        ff_model_attempt at;
+        ff_model_attempt previous;
+        int y;
+        at = unbounded.hyps[i].attempts[j];
+        if (cut_hyp >= 0 || (kind == "skip") != (j == 0) || !at_back(unbounded, at)) continue;
+        previous = at_before(unbounded, at);
+        y = rv6_owner(unbounded, previous);
+        if (y < 0 || y == i || unbounded.hyps[y].attempt_last != previous.last_cycle) continue;
+
+        // the attempt of hypothesis i no longer fits, and hypothesis y still ends as before
+        occ.set.deadline = cycle_t'(at.start_cycle + unbounded.hyps[i].code.l_full - 1);
+        m = predict(occ);
+        w = at.start_cycle;
+        shown = m.hyps[i].record.status == cut_status && m.hyps[i].write_cycle == w &&
+            m.hyps[i].made == j && m.hyps[y].record.status inside {StatusFound, StatusFailed} &&
+            m.hyps[y].write_cycle == w && m.hyps[y].attempt_last == w - 1 &&
+            m.hyps[y].core == m.hyps[i].core;
+        if (!shown) continue;
+        cut_hyp   = i;
+        cut_retry = j;
+        end_hyp   = y;
+      end
+    end
+  end
+  if (cut_hyp < 0) $fatal(1, "no verdict and %s of the other set in one cycle", kind);
+  verdict = status_name(m.hyps[end_hyp].record.status);
+  $display("DEADLINE %0d, T %0d: core %0d writes hyp %0d %s and hyp %0d %s in cycle %0d",
+           occ.set.deadline, occ.set.retries, m.hyps[cut_hyp].core, end_hyp, verdict, cut_hyp,
+           status_name(cut_status), w);
+  plan.push_back(occ);
+  index = monitor.starts.size();
+  run_plan(plan, plan_records(plan));
+
+  // both records of cycle w, the verdict's attempt ended in w - 1 and the cut attempt never ran
+  at_expect(index, m.hyps[end_hyp], m.hyps[end_hyp].attempts[m.hyps[end_hyp].made-1], 1'b0,
+            "attempt that ends its hypothesis");
+  at_expect_record(occ.number, end_hyp, m.hyps[end_hyp].record.status, w - 1, "verdict");
+  at_expect_record(occ.number, cut_hyp, cut_status, w, kind);
+  if (at_seen(index, cut_hyp, cut_retry) >= 0) fail("the attempt that does not fit started");
+  shown = 1'b0;
+  foreach (monitor.writes[e]) begin
+    if (monitor.writes[e].occ_index == index && monitor.writes[e].cycle == longint'(w)) begin
+      shown = monitor.writes[e].hyp == end_hyp;
+    end
+  end
+  if (!shown) fail($sformatf("the record write of cycle %0d does not show hyp %0d", w, end_hyp));
 endtask

@@ -331,14 +331,16 @@ Attempt timing
 ~~~~~~~~~~~~~~
 
 An attempt that starts in cycle ``t`` takes ``S = 1`` setup cycle, the start cycle itself, in which
-its input set is chosen and the operands of its first step are read from that set. Its steps follow in
-order from cycle ``t + 1``, one step cycle after another with no gap. The first step is the first step
-out of the root, so cycle ``t + 1`` computes chunk 0 of the f step into the root's left child, or of
-the g step into its right child if the left child is Rate-0. For every code of Code parameters (K from
-36 to 164, L from 1 to 16) the left child of the root has a leaf outside the schedule mask, so the
-first step is always the f step, and it takes cycle ``t + 1`` for N = 128, cycles ``t + 1`` and
-``t + 2`` for N = 256 and cycles ``t + 1`` to ``t + 4`` for N = 512. No leaf is decided before cycle
-``t + 4``.
+its input set is chosen and the operands of chunk 0 of its first step are read from that set. Its
+steps follow in order from cycle ``t + 1``, one step cycle after another with no gap. A step that
+reads the channel LLRs of the set (a step out of the root) reads the operands of each later chunk in
+the cycle before the one that computes it, so no step waits for its operands. The first step is the
+first step out of the root, so cycle ``t + 1`` computes chunk 0 of the f step into the root's left
+child, or of the g step into its right child if the left child is Rate-0. For every code of Code
+parameters (K from 36 to 164, L from 1 to 16) the left child of the root has a leaf outside the
+schedule mask, so the first step is always the f step, and it takes cycle ``t + 1`` for N = 128,
+cycles ``t + 1`` and ``t + 2`` for N = 256 and cycles ``t + 1`` to ``t + 4`` for N = 512. No leaf is
+decided before cycle ``t + 4``.
 
 Let q be the number of step cycles up to and including the one in which the stop bit is decided, which
 is the sum of the cycles of every step that is not absorbed, in visit order, up to the step that
@@ -367,9 +369,11 @@ CRC bit i is decided, its parity is the syndrome's coefficient for CRC bit i (th
 - For i >= 8 every RNTI in the mask whose bit ``15 - (i - 8)`` differs from the parity leaves the mask
   (RNTI bit 15 goes with CRC bit 8). The attempt stops as failed when the mask becomes empty.
 
-The mask starts as the set of enabled RNTI entries of the shadow set. An attempt passes when its last
-information or CRC bit is decided with no failure and the mask not empty. The matched RNTI is the
-lowest index left in the mask, and the payload is ``a_0`` to ``a_(A-1)`` as decided.
+The mask starts as the set of enabled RNTI entries of the shadow set. It is never empty at the
+start, because an ARM is refused when no RNTI entry is enabled (see Arming) and the working set
+cannot be written while it is armed. An attempt passes when its last information or CRC bit is
+decided with no failure and the mask not empty. The matched RNTI is the lowest index left in the
+mask, and the payload is ``a_0`` to ``a_(A-1)`` as decided.
 
 Flip list
 ~~~~~~~~~
@@ -388,10 +392,13 @@ has fewer than T entries when the first attempt decided fewer than T information
 stop bit. A hypothesis ends as FOUND at the first attempt that passes. The list of a hypothesis is kept
 with its input set (see Dispatch and deadline), so the core keeps two lists, one for each set.
 
-The stop bit of a first attempt enters the list at the end of the attempt's last cycle. Whether a
-failed attempt leads to a retry is decided in its last cycle on the list that holds the stop bit, so a
-failed first attempt leads to retry 1 whenever T is at least 1. A retry starts in the cycle after
-that last cycle at the earliest, so it always reads the complete list.
+The stop bit of a first attempt enters the list at the end of the attempt's last cycle, which is
+also the cycle in which the retry decision of a failed attempt is taken. The decision is defined on
+the list as the first attempt leaves it, stop bit included. A failed first attempt needs entry 1,
+which that list has whenever T is at least 1 because the stop bit itself is offered, so a failed
+first attempt leads to retry 1 whenever T is at least 1. A retry starts in the cycle after the last
+cycle of the attempt before it at the earliest, so the retry, and the decision after it, read the
+complete list.
 
 Scheduling
 ----------
@@ -446,24 +453,34 @@ A set is ready when it holds an attempt that may start:
 - the first attempt of its hypothesis, from the cycle after its prep's last cycle;
 - retry j, from the cycle after the last cycle of the failed attempt j that leads to it (Flip list).
 
-A core is free from the occasion start and again from the cycle after an attempt's last cycle. A free
-core considers a ready set in the first cycle t in which one of its sets is ready. When both sets are
-ready it takes the one that became ready first, and when both became ready in the same cycle, the one
-whose hypothesis comes first. So a core alternates between its sets whenever both hold an attempt, and
-an attempt never waits for more than one attempt of the other set. If ``t + L_full <= DEADLINE``,
-computed without wrap-around, the attempt starts in cycle t. Otherwise the hypothesis ends in cycle t,
-with a DEADLINE_SKIPPED record for a first attempt and a RETRIES_CUT record for a retry, both written in
-cycle t, and the core may consider its other set in cycle t + 1. L_full is that of the set's hypothesis,
-and every attempt, first or retry, obeys this rule, so no attempt ends after the deadline.
+A core is free from the occasion start and again from the cycle after an attempt's last cycle. A
+free core considers a ready set in the first cycle t in which one of its sets is ready, where t is
+the occasion cycle, counted from 0 in the cycle in which the occasion starts (see Occasion start) as
+the occasion counter is. When both sets are ready it takes the one that became ready first, and when
+both became ready in the same cycle, the one whose hypothesis comes first. So a core alternates
+between its sets whenever both hold an attempt, and an attempt never waits for more than one attempt
+of the other set. If ``t + L_full <= DEADLINE``, computed without wrap-around, the attempt starts in
+cycle t. Otherwise the hypothesis ends in cycle t, with a DEADLINE_SKIPPED record for a first
+attempt and a RETRIES_CUT record for a retry, both written in cycle t, and the core may consider its
+other set in cycle t + 1. L_full is that of the set's hypothesis, and every attempt, first or retry,
+obeys this rule. An attempt that starts in t has its last cycle in ``t + L_full - 1`` at the latest,
+so an attempt that is started ends by cycle DEADLINE - 1 and its record is written by cycle
+DEADLINE. An attempt whose last cycle could be DEADLINE or later is not started, so no attempt ends
+after the deadline.
 
 Results and the reorder buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-An attempt whose last cycle is ``t_e`` and that ends its hypothesis writes its record into the reorder
-buffer in cycle ``t_e + 1``: FOUND if it passed, FAILED if it failed and leads to no retry. Verdicts of
-both cores may write records in the same cycle. Records retire from the reorder buffer into the
-duplicate check in the order in which the prep stage decided on their hypotheses, which is by occasion
-and then by hypothesis. A record retires in the first cycle in which all of these hold:
+An attempt whose last cycle is ``t_e`` and that ends its hypothesis writes its record into the
+reorder buffer in cycle ``t_e + 1``: FOUND if it passed, FAILED if it failed and leads to no retry.
+The core is free in that cycle and may skip or cut its other set in it, so one core can write two
+records in one cycle, the record of the attempt that ended in the cycle before and a
+DEADLINE_SKIPPED or RETRIES_CUT record of its other set. Records of the other core and of the prep
+stage can fall in the same cycle too. Every record has its own slot, taken when the prep stage
+decided on its hypothesis, so all of them are written in that cycle and none waits. Records retire
+from the reorder buffer into the duplicate check in the order in which the prep stage decided on
+their hypotheses, which is by occasion and then by hypothesis. A record retires in the first cycle
+in which all of these hold:
 
 - it was written into the reorder buffer in an earlier cycle;
 - every record before it in that order retired in an earlier cycle;
@@ -667,6 +684,8 @@ both input sets of a core ready in one cycle        the set that became ready fi
                                                     hypothesis
 both cores with the same number of free sets        the prep goes to core 0
 verdicts of both cores in one cycle                 both records written in the next cycle
+verdict record of a core and a skip or cut of its   both written in that cycle, each in its own
+other set in one cycle                              slot
 ABORT of o in the start cycle of o                  ignored with ABORT_IGNORED, since o did not start
                                                     before the write
 ABORT of o in the cycle o's last record is written  accepted, no effect, since o finished before ta

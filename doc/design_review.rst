@@ -31,7 +31,8 @@ First review
      - high
      - Each bank carries its owning occasion's number, and a release names the occasion. An abort
        releases the bank only if the occasion has not released it before.
-     - ``tb_abort_released``, ``tb2_abort_released``, ``tb_abort_filling``, model self-test
+     - ``tb_abort_released``, ``tb2_abort_released``, ``tb_abort_filling``, ``model_selftest_s1``,
+       ``model_selftest_s2``
    * - DR-3
      - An abort that names no occasion aborts the wrong one when written at an occasion boundary.
      - high
@@ -52,7 +53,7 @@ First review
      - high
      - The AXI4 subordinate shares the reset, and a block-only reset is allowed only after QUIESCE
        reports idle, which covers every outstanding response.
-     - ``tb2_reset_bursts``, ``tb2_reset_idle``, ``ring_wr`` unit tests
+     - ``tb2_reset_bursts``, ``tb2_reset_idle``, ``ring_wr_reset_s1``, ``ring_wr_reset_s2``
    * - DR-6
      - Records waiting in the reorder buffer took the next occasion's stamp and sizes.
      - high
@@ -64,7 +65,8 @@ First review
      - high
      - The ring counts a record from the cycle its burst is issued, and RING_WR advances in order on
        each OKAY.
-     - ``tb2_dr_ring_full``, ``ring_wr`` unit tests (ring of 4 kept full with B latency 20 to 300)
+     - ``tb2_dr_ring_full``, ``ring_wr_full_s1`` and ``ring_wr_full_s2`` (ring of 4 kept full with B
+       latency 20 to 300)
    * - DR-8
      - The noise-only mean attempt length came to 0.63 to 0.68 of a full attempt, against 0.60.
      - high
@@ -146,7 +148,8 @@ not found by a separate review.
      - high
      - A core takes the set that became ready first, so it alternates between its two input sets, and
        each set keeps its own flip list. An attempt waits for at most one attempt of the other set.
-     - ``tb_measure_retry``, ``tb2_measure_retry``, ``hyp_sched`` alternation tests
+     - ``tb_measure_retry``, ``tb2_measure_retry``, ``hyp_sched_retry``, ``hyp_sched_retry_random_s1``,
+       ``hyp_sched_retry_random_s2``, ``hyp_sched_ue2_retry_random``, the ``dispatch`` proof
    * - R3-2
      - For L = 1 and K = 108 every position outside the pre-frozen set is an information bit, bit 0
        included, so a flipped bit of 0 in a record cannot mean "no flip".
@@ -160,14 +163,15 @@ not found by a separate review.
      - high
      - The responses of every burst outstanding at an error are discarded whenever they arrive, and
        the writer issues again only after the last of them.
-     - ``ring_wr`` unit tests, ``tb2_ring_error``, ``tb2_random_axi_errors``
+     - ``ring_wr_error_s1``, ``ring_wr_error_s2``, ``tb2_ring_error``, ``tb2_random_axi_errors``
    * - R3-4
      - An abort in the last cycles of a prep leaves rate recovery's registered channel write and a
        stale frozen-set done flag, which a later prep of the same set could meet.
      - medium
      - Every prep stage clears its valid bits on abort, outputs are gated in the abort cycle, and a
        later prep starts with a clearing write of the whole set. Assertions check one done per prep.
-     - ``rate_rec`` and ``frozen`` unit tests, ``sc_core`` abort cases
+     - ``rate_rec_s1``, ``rate_rec_s2``, ``frozen_s1``, ``frozen_s2``, and the abort cases of
+       ``sc_core_fixed``, ``sc_core_rand2``, ``sc_core_rand3`` and ``sc_core_t3``
    * - R3-5
      - A verdict in the cycle before an abort takes effect either ends its hypothesis or leads to a
        retry, and the plan did not say which record each gets.
@@ -279,5 +283,73 @@ dependence of the attempt length on N, K and the stop bit alone. One fault was r
      - high
      - Pair nodes are limited to stages 1 to 5, so a pair uses elements 0 to 31 for its first
        operation and 32 to 47 for its second, and the core keeps 64 elements in all.
-     - ``tb_paired_steps``, ``tb2_paired_steps``, ``tb_abort_pair``, ``sc_core`` unit tests,
-       ``model_stats``, ``make synth``
+     - ``tb_paired_steps``, ``tb2_paired_steps``, ``tb_abort_pair``, ``sc_core_fixed``,
+       ``sc_core_rand2``, ``sc_core_rand3``, ``sc_core_t3``, ``model_stats``, ``make synth``
+
+Review of the setup and drain cycles
+------------------------------------
+
+The attempt was then cut to one setup cycle and one drain cycle (S = 1, D = 1). The changed text was
+reviewed by a reviewer who took no part in it and was given only the requirements and the sections
+Tree and arithmetic, Steps, Attempt timing, Distributed CRC and stop, Flip list, Dispatch and
+deadline, Results and the reorder buffer, and Abort. The cases worked included a retry right after
+its failed attempt, an attempt of the other set behind it, a skip or cut of the other set after a
+verdict, an abort in the start, first step, stop-bit and last cycles of an attempt, the earliest and
+the last stop bit, a stop and a flip at a leaf decided in a pair, a flip of the stop bit, and the
+budgets of the throughput and occasion targets. Five findings were reported. R6-1, and the origin of
+t in R6-5, were already answered by sections the reviewer was not given, and the text now points to
+them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R6-1
+     - A shadow set with no RNTI entry enabled starts every attempt with an empty mask, which never
+       becomes empty, so the stop bit, the length and the retries are open.
+     - low
+     - None needed. The case cannot arise, because an ARM is refused when no RNTI entry is enabled
+       and the working set cannot be written while armed. Distributed CRC and stop now says so.
+     - ``regs_arm_s1``, ``tb_registers``
+   * - R6-2
+     - A core's attempt ends its hypothesis in t_e, and in t_e + 1 the core skips or cuts its other
+       set, so it writes two records in one cycle, where the text spoke only of one record per core.
+       A design with one write port per core would delay one of them.
+     - low
+     - Results and the reorder buffer states that a core can write the verdict record and a skip or
+       cut of its other set in one cycle, and that every record has its own slot, so all are written
+       in that cycle. A row of Where requests meet gives the case.
+     - ``tb_rv6_verdict_and_skip``, ``tb_rv6_verdict_and_cut``, ``tb2_rv6_verdict_and_skip``,
+       ``tb2_rv6_verdict_and_cut``
+   * - R6-3
+     - The retry decision was said to be taken in the last cycle on a list that holds the stop bit,
+       which enters the list only at the end of that cycle.
+     - low
+     - The decision is defined on the list as the first attempt leaves it. A failed first attempt
+       needs entry 1 only, which that list has whenever T is at least 1. No behaviour changes.
+     - ``tb_flip_parity``, ``tb2_flip_parity``, ``tb_at_back_to_back``, ``tb2_at_back_to_back``,
+       ``tb_at_first_crc``, ``tb2_at_first_crc``, ``tb_short_list``
+   * - R6-4
+     - For N = 256 and 512 the setup cycle was said to read the operands of the first step, which
+       can mean all 512 LLRs in one cycle or chunk 0 alone.
+     - low
+     - Attempt timing names chunk 0 in the setup cycle, and every later chunk of a step out of the
+       root is read in the cycle before the one that computes it. The reads are not seen at the
+       ports, and the tests check the cycles that they allow.
+     - ``tb_n512``, ``tb2_n512``, ``tb_at_abort_first_step``, ``tb2_at_abort_first_step``,
+       ``tb_at_back_to_back``, ``model_selftest_s1``
+   * - R6-5
+     - The deadline check did not say where t is counted from, so two readers could differ by one at
+       every boundary, and it did not say whether a last cycle equal to DEADLINE is allowed.
+     - low
+     - Scheduling already counts every cycle from 0 at occasion start. Dispatch and deadline now
+       says so and states that a started attempt ends by DEADLINE - 1 and has its record written by
+       DEADLINE, so an attempt whose last cycle could be DEADLINE is not started.
+     - ``tb_at_first_fits``, ``tb_at_first_cut``, ``tb_at_retry_fits``, ``tb_at_retry_cut``,
+       ``tb2_at_first_fits``, ``tb2_at_first_cut``, ``tb2_at_retry_fits``, ``tb2_at_retry_cut``,
+       ``hyp_sched_deadline``

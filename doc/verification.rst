@@ -636,6 +636,16 @@ A, and finds the earliest parity stop at L = 1 and A = 12, in step cycle 14. All
 copy of the model whose S or D is one more than the design's, through the scoreboard's comparison
 and, with that comparison's error limit lifted, through their own checks too.
 
+``tb_rv6_verdict_and_skip`` and ``tb_rv6_verdict_and_cut``, with ``tb2_rv6_`` in the dual-core
+build, make a core write two records in one cycle w. The attempt that ends a hypothesis has its last
+cycle in w - 1, and DEADLINE is one cycle short for the first attempt (skip) or the retry (cut) of
+the core's other set, which the core considers in w. The tests draw noise occasions of six
+hypotheses, short and long codes in turn, at a random T from 1 to 8, until the model's schedule
+shows the case on one core. After the run the verdict record must have completion cycle w - 1 and
+the skip or cut record w, the attempt must not start, and the monitor must show the verdict's write
+in w. The tests fail in a copy of the model that writes the skip or cut one cycle late, and in a copy
+of the test that raises DEADLINE by one before the run, so that the case does not arise.
+
 Registers
 ~~~~~~~~~
 

@@ -438,10 +438,31 @@ Only the first four rows fit the element and depth limits. A pair whose middle n
 above computes 96 LLRs a cycle, the three-step cycles and the sum tree put three or more operations in
 series, and the wide root needs 256 elements. Pairing inside Rate-1 subtrees shortens the dense end,
 and so the full attempt, more than the noise-only mean, and the ratio rises, so the built schedule
-takes steps inside Rate-1 subtrees one at a time. The density limit of the fourth row gains less than
-the spread of the estimate and was not built. On the built schedule the reference model measures
-0.527, 0.568, 0.562 and 0.602 at the four points over 4,000 draws each (``make test``,
-``model_stats``), so the requirement is missed at A = 64, L = 8.
+takes steps inside Rate-1 subtrees one at a time. The rows above were estimated with S + D = 4, and the
+built pair rule then gave 0.5996 at A = 64, L = 8 over 200,000 draws, with a standard error of 0.0003,
+which does not clear 0.60 by three standard errors.
+
+A shorter setup and drain was therefore compared on the same 200,000 draws a point. Since the stop bit
+does not depend on the schedule, each rule was applied to the same stop bits, and the paired
+differences have standard errors under 0.00005. These estimates were made outside the build.
+
+==========================================  ========  ========  ========  ========  ===============
+Rule, with the built pair rule              A 40 L 2  A 40 L 8  A 64 L 2  A 64 L 8  L_full A 64 L 8
+==========================================  ========  ========  ========  ========  ===============
+S + D = 4 (previous)                        0.5265    0.5678    0.5644    0.5996    196
+S + D = 3                                   0.5230    0.5648    0.5620    0.5975    195
+S = 1, D = 1 (built)                        0.5195    0.5618    0.5595    0.5954    194
+S + D = 1                                   0.5159    0.5588    0.5570    0.5933    193
+Pairs at most 7/8 live, S + D = 4           0.5265    0.5678    0.5627    0.5978    197
+Pairs at most 7/8 live, S = 1, D = 1        0.5195    0.5618    0.5578    0.5937    195
+==========================================  ========  ========  ========  ========  ===============
+
+S = 1 and D = 1 clear the target at every point and shorten every attempt by two cycles, so no attempt
+gets longer. The density limit adds a cycle to some full attempts and gains only 0.0017 at A = 64, so
+it was not built. A setup cycle of zero would need the input set chosen a cycle before the start. On
+the built schedule ``make noise-stats`` measures 0.5198, 0.5619, 0.5600 and 0.5954 at the four points
+over 200,000 draws each, with standard errors of 0.0003 to 0.0004, and the reference model gives 0.520,
+0.562, 0.557 and 0.597 over its 4,000 draws (``make test``, ``model_stats``).
 
 Flip lists and retries
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -664,21 +685,23 @@ hold at both, after extraction of the routed wires.
 ====================================  ===================  ===================
 Figure                                ``ff_scf_ue``        ``ff_scf_ue2``
 ====================================  ===================  ===================
-setup worst slack, TNS at ``WC``      +58.3 ps, 0          +8.3 ps, 0
-hold worst slack, TNS at ``WC``       +71.0 ps, 0          +81.9 ps, 0
-setup worst slack, TNS at ``BC``      +452.8 ps, 0         +439.2 ps, 0
-hold worst slack, TNS at ``BC``       +16.9 ps, 0          +12.7 ps, 0
-standard cells without fill          271,064              450,809
-area of cells and macros              46,262 um^2          67,532 um^2
-utilization                           53.2%                54.0%
-signal nets routed                    262,708 of 262,708   438,427 of 438,427
+setup worst slack, TNS at ``WC``      +86.6 ps, 0          +9.7 ps, 0
+hold worst slack, TNS at ``WC``       +93.0 ps, 0          +84.9 ps, 0
+setup worst slack, TNS at ``BC``      +476.2 ps, 0         +447.3 ps, 0
+hold worst slack, TNS at ``BC``       +6.1 ps, 0           +5.6 ps, 0
+standard cells without fill          270,390              453,709
+area of cells and macros              46,510 um^2          68,705 um^2
+utilization                           52.9%                53.7%
+signal nets routed                    263,855 of 263,855   444,069 of 444,069
 router DRC violations                 0                    0
 ====================================  ===================  ===================
 
-The latest paths of both tops run from the APB inputs to the working registers of ``ff_csr``. The
-inputs' minimum delay of 20 ps is taken against a clock that reaches the registers 160 to 220 ps later
-at the fast corner, so hold repair pads these paths. On the worst path, hold buffers take 966 ps of the
-1,824 ps of cell delay at the slow corner in ``ff_scf_ue``, and 1,302 ps of 1,783 ps in ``ff_scf_ue2``.
+The latest paths of both tops start at input ports, a TDATA bit into the write register of
+``ff_llr_buf`` in ``ff_scf_ue`` and an APB input into the working registers of ``ff_csr`` in
+``ff_scf_ue2``. The inputs' minimum delay of 20 ps is taken against a clock that reaches the registers
+160 to 220 ps later at the fast corner, so hold repair pads these paths with buffers that the slow
+corner then pays for. The worst hold paths at the fast corner end at the write data pins of an LLR
+macro in both tops.
 
 Paths that miss the clock are fixed in the RTL, by pipelining or by moving logic, never by a longer
 period. The SDC holds one exception, the false path from ``rst_ni`` before layout, because the reset

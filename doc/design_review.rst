@@ -70,9 +70,10 @@ First review
    * - DR-8
      - The noise-only mean attempt length came to 0.63 to 0.68 of a full attempt, against 0.60.
      - high
-     - S + D is 4 and single-child steps are merged. The figure is measured by the reference model,
-       and a miss is listed as a known issue.
-     - ``model_stats``
+     - S + D is at most 4 and single-child steps are merged, later S = 1 and D = 1 with pairs through
+       the nodes of stages 1 to 5 that are neither Rate-0 nor Rate-1. The figure is measured by the
+       reference model and the Python decoder, and a miss is listed as a known issue.
+     - ``model_stats``, ``test_lengths`` (``make test``), ``make noise-stats``
    * - DR-9
      - Prep at one macro word a cycle and a serial frozen-set scan could not keep two cores busy.
      - high

@@ -1277,12 +1277,10 @@ race, the measurements) or that require one through an ``+EXPECT_`` plusarg, suc
 stop or attempts on both cores, cannot run at gate level. The tests whose reorder buffer fills run
 with ``+EXPECT_ROB_FULL``, so each fails unless all eight reorder slots were taken in some cycle.
 
-With two jobs on a shared eight-core machine, ``make gls`` ran 12 tests in 2 minutes 16 seconds.
-With the four tests of a full reorder buffer added, it ran all 16 in 11 minutes 16 seconds on the
-same machine under a far heavier load. Each test compiles its netlist afresh, and ``gls_smoke``
-and ``gls2_smoke``, of 744 and 754 cycles, took 11 and 10 seconds with the compilation on the
-lighter load. The longest, ``gls2_slow_reader``, took 157 seconds. The target needs the netlists of
-``make synth``, which took 4 minutes 8 seconds for the two tops, and neither runs in CI.
+For release 1.0, with four jobs on a shared eight-core machine, ``make gls`` ran all 16 tests in 2
+minutes 32 seconds. Each test compiles its netlist afresh. ``gls_smoke`` took 9 seconds and the
+longest, ``gls2_slow_reader``, 57 seconds. The target needs the netlists of ``make synth``, and neither
+runs in CI.
 
 Layout and equivalence
 ----------------------
@@ -1291,9 +1289,39 @@ Layout and equivalence
 period of 2,083 ps and minimum and maximum delays on every port except ``clk_i``. Both layouts have
 every net routed, no router DRC violation and no negative setup or hold slack, and the equivalence
 check proved each routed netlist equal to its RTL, with the macros compared at their pins. The figures
-are in the design description, section Layout. ``make pnr`` is not part of CI. On a shared eight-core
-machine the two layouts took about 20 minutes side by side, and the two equivalence checks about 3
-minutes.
+are in the design description, section Layout. ``make pnr`` is not part of CI. For release 1.0 on a
+shared eight-core machine, the layouts took 9 minutes for ``ff_scf_ue`` and 25 minutes for
+``ff_scf_ue2``, one after the other, and the two equivalence checks 10 minutes side by side.
+
+Release 1.0
+-----------
+
+The release RTL is the RTL of the commit that the README calls release 1.0. These runs were made on
+it, and each passed.
+
+===========================  ==============================================================================
+Run                          Result
+===========================  ==============================================================================
+``make lint``                Verilator ``-Wall`` and slang clean on both builds
+``make test``                236 passed, 0 failed, with no expected failure
+``make elab``                no latch, loop, undriven or multiply driven net in either build
+``make formal``              every proof and cover task passed
+``make coverage``            97.3% of line points, 98.4% of branch points, 103 of 103 cover points hit, 3 excluded
+``make noise-stats``         mean plus three standard errors at most 0.5964 at the four points
+``make mutants``             29 of 32 killed, ``m029`` proved equal, ``m025`` and ``m037`` waived
+``make mutant-proofs``       ``m029`` proved equal, ``m025`` and ``m037`` shown equal from reset
+``make bler``                fixed point within 0.02 dB of double precision, T = 8 gains 0.70 to 0.90 dB
+``make synth``               no negative slack in ``ff_scf_ue``, ``ff_scf_ue2`` or ``ff_sc_core``
+``make pnr``                 both tops laid out whole, every net routed, no router DRC violation, no
+                             negative setup or hold slack at either corner
+``make lec``                 both routed netlists proved equal to the RTL
+``make gls``                 8 of 8 tests of each build passed, two in each build with the reorder buffer full
+===========================  ==============================================================================
+
+The first eight make up ``.ci/run``, which was run on a clean clone of the release commit with an empty
+HOME. Not run for the release: a DRC or LVS check beyond the router's own, a gate-level run of the
+routed netlists or with delays, and a static timing run at corners other than the two of the layout.
+
 
 Not yet covered
 ---------------
@@ -1302,11 +1330,24 @@ Not yet covered
   the iterator does not derive. The unit tests check them against the real iterator, and the cores'
   verdict rule is assumed. The cover task of the scheduler runs in the two-core configuration only.
 - Several cover points are hit by one test alone (the abort phases, the FIFO full with the reader
-  stopped, the responder's ring points), so a change to that test's stimulus fails the gate.
+  stopped, the responder's ring points, the attempt timing cases), so a change to that test's stimulus
+  fails the gate.
 - The gate-level runs use the synthesized netlist, not a routed one, and take no delays from the
   layout. No DRC or LVS check beyond the router's own was run on the layouts.
 - The proof of ``m025`` cuts ``ff_sc_dp`` and ``ff_chan_set``, so it covers any leaf timing and LLRs that
   they could give, and it shows the mutant equal in the qualified fields only.
+- The noise-only ratio of ``make noise-stats`` comes from the same Python decoder, tied to the RTL
+  the same way. Its uniform integer LLRs follow ``model_stats``, not a channel model.
+- In ``ff_scf_ue2`` the model takes the cycles in which bursts are issued and answered from the ports,
+  so the issue cycle and the W beats are checked by the memory responder against the ring writer's
+  rules and are not predicted. The cycles of the sinks' interrupt and ERR events are not compared with
+  the model at the top level.
+- The first step of an attempt is a g step when the root's left child is Rate-0. No code of the
+  specification produces that case, so no test runs that branch of the core.
+- The check of STATUS in the first cycle after reset in the ``reset`` scenario probably starts its
+  transfer one cycle late, because of the order in which the testbench releases the reset. The
+  ``reset_access`` checks of ``regs_reset_s1``, ``tb_abort_after_reset`` and ``tb2_reset_bursts`` time
+  that cycle exactly.
 - The BLER figures come from the Python fixed-point decoder in ``bler.py``, not from the RTL. The RTL
   is tied to that decoder through the reference model, against which ``py_model_trace_s1`` and
   ``py_model_trace_s2`` check the decoder bit for bit, and through the per-record comparison of the

@@ -14,6 +14,12 @@ when it fits before a programmed deadline.
  frame timer ──> stamp                                                                     irq            └─> AXI4 ring writer (ue2)
 ```
 
+This is release 1.0 of both builds, `ff_scf_ue` and `ff_scf_ue2`, which the ID register reports as
+0x4646_0100. It contains every unit and feature listed below, with the attempt timing of one setup and
+one drain cycle that meets the noise-only target at all four points. Both builds were synthesized,
+laid out whole at 480 MHz on ASAP7, proved equal to their RTL and run at gate level on this RTL, with
+the results in the table below.
+
 The specification is [doc/interface.rst](doc/interface.rst) and the design is described in
 [doc/design.rst](doc/design.rst). The review findings and the tests covering them are in
 [doc/design_review.rst](doc/design_review.rst), and the verification plan is
@@ -35,7 +41,8 @@ cores fed by one prep stage, an AXI4 manager writing 32-byte records to a ring i
   with decoding;
 - SC decoding with 64 processing elements, 8-bit saturating min-sum, Rate-0 skipping and paired
   steps through the nodes of stages 1 to 5 that are neither Rate-0 nor Rate-1, the distributed CRC
-  with an eight-RNTI mask and early stop;
+  with an eight-RNTI mask and early stop, and one setup and one drain cycle around the steps of an
+  attempt;
 - order-1 flip retries, up to T = 8, from a flip list kept per input set, with each core alternating
   between its two input sets so that a retrying hypothesis never holds up the next one for more than
   one attempt;
@@ -49,56 +56,62 @@ cores fed by one prep stage, an AXI4 manager writing 32-byte records to a ring i
 
 ## Measured results
 
+Every figure was measured on the release RTL.
+
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| N = 512 attempt, from its input being ready to its end, T = 0 | at most 1,200 cycles | 614 cycles at most in both builds; the attempt itself takes at most 347 (K = 164) | `make test` (`tb_measure`, `tb2_measure`) |
-| N = 512 attempt, same, T = 8 with every attempt failing | at most 1,200 cycles | 614 cycles at most over 72 attempts, in both builds | `make test` (`tb_measure_retry`, `tb2_measure_retry`) |
-| 64-hypothesis N = 512 occasion at T = 0, K = 164, `ff_scf_ue` | at most 78,000 cycles | 22,290 cycles | `make test` (`tb_measure`) |
-| same occasion, `ff_scf_ue2` | at most 40,000 cycles | 11,266 cycles | `make test` (`tb2_measure`) |
-| idle cycles in those occasions | none set | ue: core 82, prep stage 17,170 of 22,290; ue2: each core 162 of 11,266 | `make test` (`tb_measure`, `tb2_measure`) |
-| noise-only mean attempt length over L_full, T = 0 | at most 0.60 | 0.527 (A = 40, L = 2), 0.568 (40, 8), 0.562 (64, 2), 0.602 (64, 8) | `make test` (`model_stats`) |
+| N = 512 attempt, from its input being ready to its end, T = 0 | at most 1,200 cycles | 610 cycles at most in both builds; the attempt itself takes at most 345 (K = 164) | `make test` (`tb_measure`, `tb2_measure`) |
+| N = 512 attempt, same, T = 8 with every attempt failing | at most 1,200 cycles | 610 cycles at most over 72 attempts, in both builds | `make test` (`tb_measure_retry`, `tb2_measure_retry`) |
+| 64-hypothesis N = 512 occasion at T = 0, K = 164, `ff_scf_ue` | at most 78,000 cycles | 22,162 cycles | `make test` (`tb_measure`) |
+| same occasion, `ff_scf_ue2` | at most 40,000 cycles | 11,202 cycles | `make test` (`tb2_measure`) |
+| idle cycles in those occasions | none set | ue: core 82, prep stage 17,042 of 22,162; ue2: each core 162 of 11,202 | `make test` (`tb_measure`, `tb2_measure`) |
+| noise-only mean attempt length over L_full, T = 0, mean (standard error) over 200,000 draws a point | at most 0.60, with the mean plus three standard errors | 0.5198 (0.0003) at A = 40, L = 2; 0.5619 (0.0003) at (40, 8); 0.5600 (0.0004) at (64, 2); 0.5954 (0.0003) at (64, 8) | `make noise-stats` |
+| same ratio, reference model, 4,000 draws a point | at most 0.60 | 0.520, 0.562, 0.557, 0.597 | `make test` (`model_stats`) |
 | fixed-point against double-precision decoder at 1% BLER, T = 0 | within 0.2 dB | -0.01 to +0.01 dB for A = 40, 64 at L = 2, 8 | `make bler` |
 | fixed-point against double-precision decoder at 1% BLER, T = 8 | within 0.2 dB | -0.02 to +0.02 dB, same cases | `make bler` |
 | gain of T = 8 over T = 0, fixed point | at least 0.2 dB | 0.70 to 0.90 dB, same cases | `make bler` |
-| `ff_scf_ue` at the ASAP7 slow corner, 480 MHz, before layout | no negative slack | +324 ps worst slack, 30,652 flops, 178,937 cells | `make synth` |
-| `ff_scf_ue2`, same corner and clock, before layout | no negative slack | +290 ps worst slack, 51,950 flops, 307,316 cells | `make synth` |
-| `ff_sc_core` alone, same corner and clock, before layout | no negative slack | +71 ps worst slack, 20,990 flops, 118,328 cells | `make synth` |
-| `ff_scf_ue` laid out whole, 2,083 ps: setup worst slack and TNS at the slow corner (WC), hold at WC and at the fast corner (BC) | no negative slack | setup +58.3 ps (WC), +452.8 ps (BC), TNS 0; hold +71.0 ps (WC), +16.9 ps (BC), TNS 0 | `make pnr` |
-| `ff_scf_ue2`, same | no negative slack | setup +8.3 ps (WC), +439.2 ps (BC), TNS 0; hold +81.9 ps (WC), +12.7 ps (BC), TNS 0 | `make pnr` |
-| cells without fill, area with macros, utilization | none set | ue: 271,064 cells, 46,262 um², 53.2%; ue2: 450,809 cells, 67,532 um², 54.0% | `make pnr` |
-| routed nets and router DRC violations | every net routed, no violation | ue: 262,708 of 262,708, 0; ue2: 438,427 of 438,427, 0 | `make pnr` |
+| `ff_scf_ue` at the ASAP7 slow corner, 480 MHz, before layout | no negative slack | +163.8 ps worst slack, 31,013 flops, 182,782 cells | `make synth` |
+| `ff_scf_ue2`, same corner and clock, before layout | no negative slack | +232.3 ps worst slack, 52,311 flops, 312,649 cells | `make synth` |
+| `ff_sc_core` alone, same corner and clock, before layout | no negative slack | +90.5 ps worst slack, 21,350 flops, 122,217 cells | `make synth` |
+| `ff_scf_ue` laid out whole, 2,083 ps: setup worst slack and TNS at the slow corner (WC), hold at WC and at the fast corner (BC) | no negative slack | setup +86.6 ps (WC), +476.2 ps (BC), TNS 0; hold +93.0 ps (WC), +6.1 ps (BC), TNS 0 | `make pnr` |
+| `ff_scf_ue2`, same | no negative slack | setup +9.7 ps (WC), +447.3 ps (BC), TNS 0; hold +84.9 ps (WC), +5.6 ps (BC), TNS 0 | `make pnr` |
+| cells without fill, area with macros, utilization | none set | ue: 270,390 cells, 46,510 um², 52.9%; ue2: 453,709 cells, 68,705 um², 53.7% | `make pnr` |
+| routed nets and router DRC violations | every net routed, no violation | ue: 263,855 of 263,855, 0; ue2: 444,069 of 444,069, 0 | `make pnr` |
 | routed netlist against RTL | proved equal | both builds proved equal, macros compared at their pins | `make pnr` (`make lec`) |
-| synthesized netlists in top-level tests, started from X | pass, control outputs known after reset | 6 tests of each build pass; TREADY, PREADY, PSLVERR, the interrupt, AWVALID, WVALID and BREADY known from the first edge | `make gls` |
-| line and branch coverage of `rtl/` over every test under Verilator | at least 90% each | 97.2% of line points (526 of 541), 98.5% of branch points (638 of 648) | `make coverage` |
-| cover points of the test plan over every test under Verilator | every point hit that is not excluded | 91 of 91 hit, 3 excluded because the code parameters never produce them | `make coverage` |
+| synthesized netlists in top-level tests, started from X | pass, control outputs known after reset | 8 tests of each build pass, two of them in each build with the reorder buffer full; TREADY, PREADY, PSLVERR, the interrupt, AWVALID, WVALID and BREADY known from the first edge | `make gls` |
+| line and branch coverage of `rtl/` over every test under Verilator | at least 90% each | 97.3% of line points (548 of 563), 98.4% of branch points (669 of 680) | `make coverage` |
+| cover points of the test plan over every test under Verilator | every point hit that is not excluded | 103 of 103 hit, 3 excluded because the code parameters never produce them | `make coverage` |
 
 The attempt and occasion figures are cycle counts of the RTL, checked cycle for cycle against the
-reference model. The noise-only ratio comes from the reference model on 4,000 noise-only draws per
-case, and the RTL matches the model's attempt lengths in the noise tests. The BLER figures come from
-the Python fixed-point decoder `dv/py/decoder.py` at 20,000 blocks a point, and `make test` checks that
-decoder bit for bit against the reference model at T = 8 (`py_model_trace_s1`, `py_model_trace_s2`),
-so the figures describe the specified decoder that the RTL matches. Synthesis slacks are with ideal
-clocks before layout; the layout figures are after routing and extraction.
+reference model. The noise-only ratio of `make noise-stats` comes from the Python fixed-point decoder
+`dv/py/decoder.py`, and `model_stats` gives the reference model's figure on its own draws. `make test`
+checks that decoder bit for bit against the reference model at T = 8 (`py_model_trace_s1`,
+`py_model_trace_s2`), and the RTL matches the model's attempt lengths in every test, so these figures
+and the BLER figures (20,000 blocks a point) describe the specified decoder that the RTL matches.
+Synthesis slacks are with ideal clocks before layout; the layout figures are after routing and
+extraction.
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
-| The noise-only mean attempt length at A = 64, L = 8 is 0.602 of a full attempt, above 0.60 (`model_stats`, marked as an expected failure). | Two schedules were built. Pairs through every node below the root that is neither Rate-0 nor Rate-1 gave 0.591, but pairs out of stages 6 to 8 need 96 f/g results a cycle, beyond the 64 elements of the core. Pairs limited to stages 1 to 5, which fit in 48 of the 64 elements, give 0.602. The figure sits on the limit: the same 4,000-draw statistic under Verilator, whose random stream differs, gives 0.597 (`make coverage`, where `model_stats` shows as an expected failure that passed). Pairing inside Rate-1 subtrees as well would shorten a full attempt at A = 64, L = 8 from 196 to 158 cycles but raise the ratio to 0.646, so it was not taken. The estimates of each schedule are in the design description. |
-| Several cover points are hit by one test alone (the abort phases, the FIFO full with the reader stopped, the responder's ring points), so a change to that test's stimulus fails the coverage gate. | Each such case needs a directed stimulus. |
-| `ff_scf_ue2` has only +8.3 ps of setup slack after layout. Its worst path runs from an APB input to a register of `ff_csr`, where hold buffers take 1,302 ps of 1,783 ps of cell delay. | The ports' minimum input delay of 20 ps is taken against a clock that arrives 160 to 220 ps later at the fast corner, so hold repair pads every APB input path. Timing is repaired before detailed routing only, so both layouts pass on the setup and hold margins of the configuration (60 and 30 ps). |
-| The gate-level runs compare records and ports but not the observation points, which the netlist does not keep. Tests whose reorder buffer fills (a slow reader, long runs of skipped or invalid records) fail at gate level on the completion-cycle field, and fail the same way on the RTL with the gate-level testbench, so they are left out of `make gls`. | Without the observation points the testbench cannot see the retire cycle, and the model retires each record as soon as it is written. |
+| The noise-only ratio at A = 64, L = 8 is 0.5954 over 200,000 draws (`make noise-stats`), a margin of about 0.005 below 0.60. `model_stats` gives 0.597 on its 4,000 draws, whose spread is about 0.002, so a change of its random stream could take that regression check over the limit. | The margin comes from shortening every attempt by two cycles. The design description lists the other schedules that were estimated. |
+| Several cover points are hit by one test alone (the abort phases, the FIFO full with the reader stopped, the responder's ring points, the attempt timing cases), so a change to that test's stimulus fails the coverage gate. | Each such case needs a directed stimulus. |
+| `ff_scf_ue2` keeps only +9.7 ps of setup slack at the slow corner after layout, and both tops only about +6 ps of hold slack at the fast corner (`make pnr`). | The worst setup paths start at input ports, whose minimum input delay of 20 ps is taken against a clock that arrives 160 to 220 ps later at the fast corner, so hold repair pads them. The worst hold paths end at the write data pins of an LLR macro. Timing is repaired before detailed routing only, with the setup and hold margins of the layout configuration (60 and 30 ps). |
+| The gate-level runs use the synthesized netlist, not the routed one, and cannot see the observation points, so attempt starts, decisions and stops are checked only through the records. | The netlist keeps no `dut.mon`. The retire into the duplicate check is predicted from the ports as in the RTL runs, and a retire in another cycle shows through the records' completion cycles and STATUS.FIFO_LEVEL. |
+| In `ff_scf_ue2` the model takes the cycles in which bursts are issued and answered from the AXI4 ports, so the issue cycle and the W beats are checked against the ring writer's rules by the memory responder, not predicted. The interrupt and ERR event cycles of the sinks are not compared with the model at the top level. | The retire rule needs only those handshakes; the rest is checked by the responder, the ring writer's unit tests and its proof. |
 | The vectors of a succeeding flip on the last information or CRC bit, on each of CRC bits 0 to 7, and on leaves decided in a pair of steps are built by editing the LLRs of a clean codeword, not found by a noise search. | Noise never placed the last bit among the eight least reliable decisions in 400,000 draws, and a noise search of 2,048 draws per point found no succeeding flip on CRC bits 0 to 7. |
-| The reference model takes the cycle in which each record retires into the sink from the design's observation point, so the sink's take and write timing is checked only by `tb_rv_fifo_take`, `tb2_rv_ring_take` and `tb2_rv_ring_retire`. The specification does not give the cycle in which a read of RECORD 7 lowers FIFO_LEVEL, nor which cycle of a window read the FIFO writer waits in. | The retire cycle under window reads is therefore not predicted. |
-| The scheduler proof covers the configuration of `ff_scf_ue2` only. The hypothesis iterator and the deadline rule of dispatch are not proved, and the cores' verdict rule is assumed. | The one-core scheduler, the iterator and the deadline rule are checked by unit tests and simulation assertions only. |
-| PREADY is driven from `rst_ni` and the access decode, which puts the reset net on an output port, as BREADY did before it was given a register. | Left as it is, because a register would add a wait state to an access in the first cycle after reset, which the specification and the register tests fix. |
-| Two mutants are waived, `m025` and `m037` (see `dv/mutants.tsv`). | Both are equal to the design only in states reached from reset, which eqy cannot show because it compares from any matching state. `m037` is shown equal from reset by a SymbiYosys miter in `make mutant-proofs`. For `m025`, eqy on the whole core did not finish, and no proof from reset was run. |
+| The check of STATUS in the first cycle after reset in the top-level `reset` scenario probably starts its transfer one cycle late. | It follows the order in which the testbench releases the reset. The `reset_access` checks of `regs_reset_s1`, `tb_abort_after_reset` and `tb2_reset_bursts` time that cycle exactly. |
+| The scheduler proofs assume the cores' verdict rule and read the hypothesis iterator through an abstraction whose rules the iterator proof does not derive. | Those rules are checked against the real iterator by the scheduler's unit tests. |
+| The first step of an attempt is a g step when the left child of the root is Rate-0. The core handles that case, but no code of the specification produces it, so no test runs it. | Every K from 36 to 164 leaves a live leaf in the left half of the tree. |
+| Two mutants are waived, `m025` and `m037` (see `dv/mutants.tsv`). | Both are equal to the design only in states reached from reset, which eqy cannot show. `make mutant-proofs` shows both equal from reset with SymbiYosys miters; the miter of `m025` compares the response and monitor fields while they are qualified, with the datapath and channel sets cut. |
+| The design-review rows on the step-loop timing and the flop budget (DR-10, DR-12, R2-2) are covered by `make synth`, which is a release run, not a test of `make test`, `make formal` or `make gls`. | Timing and size are measured by synthesis and layout. |
 | py3gpp's decoder serves as the floating-point peer only for L = 8 and 16. | py3gpp 0.6.0 has no pre-frozen bits, so its encoder and decoder do not follow TS 38.212 for puncturing and shortening. The generator builds those cases itself. |
 
 ## Build and test
 
 The test command is `make lint test elab`. `.ci/run` installs what the flow needs, runs that command,
-then `make formal`, `make coverage`, every mutant and the mutant proofs.
+then `make formal`, `make coverage`, `make noise-stats`, every mutant and the mutant proofs.
 
 | Target | What it does |
 |---|---|
@@ -107,13 +120,14 @@ then `make formal`, `make coverage`, every mutant and the mutant proofs.
 | `make elab` | synthesis front end on both builds: no latch, loop, undriven or multiply driven net |
 | `make synth` | synthesis and timing at the ASAP7 slow corner, 480 MHz, of both tops and one core |
 | `make coverage` | line and branch coverage with the same testbenches under Verilator, with a 90% gate, and the test plan's cover points |
-| `make formal` | SymbiYosys proofs of the LLR banks, scheduler, dispatch, ring writer, reorder buffer, flip list and duplicate check |
+| `make formal` | SymbiYosys proofs of the LLR banks, hypothesis iterator, scheduler in both configurations with the deadline rule, dispatch, ring writer, reorder buffer, flip list and duplicate check |
 | `make gls` | top-level tests of both builds on the netlists of `make synth`, started from X |
 | `make pnr` | synthesis, layout of both tops whole at both corners, the check of the layout reports, then `make lec` |
 | `make lec` | equivalence of each routed netlist against its RTL |
 | `make mutants` | planted one-line faults against their catching tests |
 | `make mutant-proofs` | equivalence proofs of the surviving mutants that are equal to the design |
 | `make bler` | full BLER sweep of the fixed-point against the double-precision decoder |
+| `make noise-stats` | noise-only mean attempt length over L_full at the four points, with its standard error |
 | `make format-check` | Verible format check of the RTL and testbench |
 
 Test vectors are generated at test time by `dv/py/gen_vectors.py` from py3gpp 0.6.0 and NumPy.

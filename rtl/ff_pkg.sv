@@ -117,6 +117,21 @@ package ff_pkg;
   localparam int unsigned QuadWidth = $clog2(NumQuads);
   localparam int unsigned WriteQuads = PairLlrs / QuadLlrs;
 
+  // decoding modes
+  typedef enum logic {
+    ModeFlip = 1'b0,
+    ModeList = 1'b1
+  } mode_e;
+
+  // list decoding: eight path slots, each on a group of eight elements after the first split
+  localparam int unsigned NumSlots = 8;
+  localparam int unsigned SlotIdxWidth = $clog2(NumSlots);
+  localparam int unsigned SlotPe = NumPe / NumSlots;
+  localparam int unsigned PmWidth = 16;
+  localparam int unsigned SelectCycles = 2;
+
+  typedef logic [PmWidth-1:0] pm_t;
+
   // prep takes max(9 L, PrepFloorCycles) + PrepTailCycles cycles
   localparam int unsigned PrepFloorCycles = 64;
   localparam int unsigned PrepTailCycles = 8;
@@ -273,6 +288,7 @@ package ff_pkg;
     ff_rnti_t [NumRnti-1:0]  rnti;
     logic [RetryWidth-1:0]   retries;
     cycle_t                  deadline;
+    mode_e                   mode;
   } ff_set_t;
 
   // llr banks to scheduler
@@ -311,6 +327,7 @@ package ff_pkg;
     logic [KWidth-1:0]     k;
     logic [AWidth-1:0]     a;
     rm_mode_e              mode;
+    mode_e                 dec_mode;
   } ff_prep_req_t;
 
   // channel LLR writes, by rate-matching index n in quads of four
@@ -348,12 +365,13 @@ package ff_pkg;
   } ff_setup_wr_t;
 
   typedef struct packed {
-    logic [SetupDataWidth-LogNWidth-2*AWidth-CrcLen-LenWidth-1:0] rsvd;
-    logic [LenWidth-1:0]  l_full;
-    logic [CrcLen-1:0]    crc_ones;
-    logic [AWidth-1:0]    a;
-    logic [AWidth-1:0]    k;
-    logic [LogNWidth-1:0] log_n;
+    logic [SetupDataWidth-LogNWidth-2*AWidth-CrcLen-LenWidth-2:0] rsvd;
+    mode_e                                                        dec_mode;
+    logic [LenWidth-1:0]                                          l_full;
+    logic [CrcLen-1:0]                                            crc_ones;
+    logic [AWidth-1:0]                                            a;
+    logic [AWidth-1:0]                                            k;
+    logic [LogNWidth-1:0]                                         log_n;
   } ff_setup_param_t;
 
   // attempts
@@ -397,18 +415,24 @@ package ff_pkg;
 
   // observation points for the testbench's monitor
   typedef struct packed {
-    logic                   attempt_start;
-    logic [HypWidth-1:0]    hyp;
-    logic [RetryWidth-1:0]  retry;
-    logic                   decision;
-    logic [BitIdxWidth-1:0] bit_index;
-    logic                   bit_value;
-    logic                   bit_info;
-    mag_t                   magnitude;
-    logic                   attempt_stop;
-    logic                   pass;
-    logic [BitIdxWidth-1:0] stop_bit;
-    logic                   attempt_abort;
+    logic                                  attempt_start;
+    logic [HypWidth-1:0]                   hyp;
+    logic [RetryWidth-1:0]                 retry;
+    logic                                  decision;
+    logic [BitIdxWidth-1:0]                bit_index;
+    logic                                  bit_value;
+    logic                                  bit_info;
+    mag_t                                  magnitude;
+    logic                                  attempt_stop;
+    logic                                  pass;
+    logic [BitIdxWidth-1:0]                stop_bit;
+    logic                                  attempt_abort;
+    logic                                  list_select;
+    logic [NumSlots-1:0]                   slot_live;
+    logic [NumSlots-1:0][SlotIdxWidth-1:0] slot_parent;
+    logic [NumSlots-1:0]                   slot_bit;
+    logic [NumSlots-1:0]                   slot_flag;
+    pm_t [NumSlots-1:0]                    slot_pm;
   } ff_core_mon_t;
 
   typedef struct packed {

@@ -5,7 +5,8 @@ Flatfish-SCF decodes the PDCCH of one monitoring occasion at a time. Soft bits a
 AXI4-Stream port and are stored in one of two LLR banks. Software programs a working set of tables
 over APB4 and arms it. When an armed set and a full bank are both present, an occasion starts: the
 working set is copied to a shadow set, every candidate and DCI size pair becomes a hypothesis, and each
-hypothesis is rate-recovered and decoded by order-1 SC-flip with a distributed CRC. Every hypothesis
+hypothesis is rate-recovered and decoded with a distributed CRC, by order-1 SC-flip or, when the
+occasion is set to list mode, by a CRC-aided list decoder of eight paths. Every hypothesis
 gets exactly one 32-byte record, and records leave in hypothesis order, through a FIFO read over APB in
 the single-core build (top ``ff_scf_ue``) and through an AXI4 manager that writes a ring in memory in
 the dual-core build (top ``ff_scf_ue2``).
@@ -147,7 +148,7 @@ above 8, a write of a SIZE entry with VALID set and A outside 12 to 140, a read 
 window while the FIFO is empty, and the refused ring register writes of Ring writer. The record window
 is unmapped in ``ff_scf_ue2``, and the ring registers are unmapped in ``ff_scf_ue``.
 
-The working set is RETRIES, DEADLINE, SIZE, RNTI and CAND. Reads always return the working set.
+The working set is RETRIES, DEADLINE, MODE, SIZE, RNTI and CAND. Reads always return the working set.
 
 ========  ==============  ======  =============================================================  =============
 Offset    Name            Access  Fields                                                         Reset
@@ -166,6 +167,7 @@ Offset    Name            Access  Fields                                        
 0x020     RETRIES         RW      3:0 T, flip retries per hypothesis (0 to 8)                    0
 0x024     DEADLINE        RW      19:0 deadline in occasion cycles                               0xFFFFF
 0x028     HYP_COUNT       RO      8:0 hypotheses in the working set                              0
+0x02C     MODE            RW      0 decoding mode (0 SC-flip, 1 list)                            0
 0x030     RING_BASE       RW      31:5 ring base address (``ff_scf_ue2``)                        0
 0x034     RING_SIZE       RW      3:0 log2 of the ring's records, 2 to 12 (``ff_scf_ue2``)       2
 0x038     RING_RD         RW      15:0 read pointer (``ff_scf_ue2``)                             0
@@ -181,6 +183,10 @@ Unlisted bits read as zero and ignore writes. Reads of ABORT return zero. ID rea
 builds, which is release 1.0. BUILD reads 0x0008_2001 in ``ff_scf_ue`` (one core, FIFO of 32 records, 8
 reorder slots) and 0x0208_0006 in ``ff_scf_ue2`` (two cores, ring, 8 reorder slots, 2 outstanding
 bursts).
+
+MODE chooses the decoding of every hypothesis of the occasion that latches it (see Occasion start and
+List mode). Any value of bit 0 is accepted. RETRIES keeps its write rules in list mode but is not used
+there.
 
 ERR bits are set by events and cleared by writing one. An event in the cycle of a clearing write keeps
 the bit set. A stream error is an event in the cycle after the beat that causes it (for a partial CCE,
@@ -400,6 +406,137 @@ first attempt leads to retry 1 whenever T is at least 1. A retry starts in the c
 cycle of the attempt before it at the earliest, so the retry, and the decision after it, read the
 complete list.
 
+The flip list and the retries belong to SC-flip mode. A hypothesis of a list occasion has exactly one
+attempt (see List mode).
+
+List mode
+~~~~~~~~~
+
+When MODE of the shadow set is 1, every hypothesis of the occasion is decoded by one list attempt. The
+code parameters, the channel LLRs, the schedule mask, the f and g arithmetic and the rules of the
+distributed CRC are those of the sections above. The attempt follows up to eight decoding paths in
+slots 0 to 7 and keeps the eight best candidates at every information or CRC bit.
+
+A list leaf is a leaf outside the schedule mask, and b0 is the first list leaf in bit order, which is
+the first leaf that the attempt decides. Only slot 0 is live until b0 has been decided, and the live
+slots are always slots 0 to n - 1 for a live count n from 1 to 8. Each slot holds a path metric PM,
+a failed flag, the partial sums of its path, a CRC syndrome, an RNTI mask and the payload bits decided
+on its path. At the start of the attempt slot 0 has PM 0, its flag clear, and the syndrome and RNTI
+mask with which an SC-flip attempt starts (see Distributed CRC and stop). PM is an unsigned 16-bit
+value and cannot overflow, because 512 leaves of at most 127 each sum to less than 65,536.
+
+Deciding bit d on a leaf whose LLR in that slot is lambda costs a penalty of ``max(0, -lambda)`` for
+d = 0 and ``max(0, lambda)`` for d = 1, which is ``|lambda|`` when d differs from the leaf's hard
+decision and 0 otherwise. Leaves and Rate-0 nodes are handled as follows.
+
+==========================================  ==========================================================
+Node                                        Handling
+==========================================  ==========================================================
+Rate-0 node reached before b0 is decided    skipped with no cycles and no penalty, as in SC-flip mode
+Rate-0 node at stage s reached after b0     stepped into in every live slot, which computes its
+is decided                                  ``2^s`` LLRs ``alpha``. It is not visited below, its
+                                            partial sums are zero, and the PM of every live slot gains
+                                            the sum of ``max(0, -alpha_i)`` over its LLRs
+list leaf in the frozen set (N = 512 only)  decided 0 in every live slot with its penalty. Every slot
+                                            stays where it is, with its flag unchanged
+list leaf outside the frozen set            a split (below)
+==========================================  ==========================================================
+
+At a split every live slot p gives two candidates ``c = 2p + d``, for d = 0 and 1. Candidate c has
+``PM_c = PM_p + penalty(d)`` with the LLR of slot p, and its partial sums, syndrome, RNTI mask and
+payload are those of slot p with bit d folded in by the rules of Distributed CRC and stop. Its flag
+is set when the flag of slot p is set or when bit d fails on slot p:
+
+- CRC bit i with i < 8 fails when its parity (the coefficient of slot p's syndrome for CRC bit i, xor
+  d) is 1;
+- CRC bit i with i >= 8 fails when the candidate's RNTI mask is empty, which is the mask of slot p less
+  every RNTI whose bit ``15 - (i - 8)`` differs from the parity;
+- a payload bit never fails.
+
+The rank of candidate c is the number of candidates c' of live slots with ``PM_c' < PM_c``, or with
+``PM_c' = PM_c`` and ``c' < c``. The flags play no part in it. The candidates of rank 0 to 7 are kept,
+the candidate of rank r becomes slot r, and the live count becomes ``min(8, 2n)``. A flagged path
+therefore stays in the list and keeps splitting, and the list evolves as that of a list decoder which
+checks its CRC only at the end.
+
+After the selection of a split the attempt stops as failed, with this leaf as its stop bit, when every
+live slot is flagged. When the split is the last information or CRC bit in bit order the attempt
+stops at it in any case. It passes when a live slot is unflagged, and the winner is then the lowest
+unflagged slot, which is the unflagged path with the smallest PM, ties going to the earlier candidate.
+The matched RNTI is the lowest index left in the winner's mask, and the payload is the winner's
+``a_0`` to ``a_(A-1)``. With every slot flagged the attempt fails. Leaves after the last information
+or CRC bit are never decided.
+
+For example, let two slots be live at CRC bit i < 8, slot 0 with PM 5 and slot 1 with PM 7, both
+unflagged. In slot 0 the leaf's LLR is +3 and the syndrome coefficient of bit i is 0, and in slot 1
+they are -1 and 1. The candidates rank as follows.
+
+=========  ============  ====  ======================  ====  ========
+Candidate  Parent, bit   PM    Parity                  Rank  New slot
+=========  ============  ====  ======================  ====  ========
+0          0, 0          5     0                       0     0
+1          0, 1          8     1, flagged              2     2
+2          1, 0          8     1, flagged              3     3
+3          1, 1          7     0                       1     1
+=========  ============  ====  ======================  ====  ========
+
+Candidates 1 and 2 tie at PM 8, and candidate 1 takes the lower slot. Four slots are live and two of
+them are unflagged, so the attempt goes on. Had this been the last information or CRC bit, the attempt
+would have passed with slot 0 as the winner.
+
+List attempt timing
+~~~~~~~~~~~~~~~~~~~
+
+A list attempt has no absorbed steps. The decoder visits the root, and a visit of a node at stage
+``s >= 1`` takes its left child and then its right child. A child that is Rate-0 is skipped with no
+cycles while b0 has not been decided. Otherwise the decoder steps into the child, by an f step into the
+left child or a g step into the right one (with the partial sums of the left child, which are zero
+when the left child is Rate-0), and then visits it unless it is Rate-0. The visit of a list leaf
+decides it.
+
+A step into a node at stage s computes its ``2^s`` LLRs in every live slot. The step into b0 and every
+step before it take ``ceil(2^s / 64)`` cycles, since all 64 elements work on slot 0. Every later step
+takes ``ceil(2^s / 8)`` cycles, with eight elements on each slot whatever the live count, and a step
+into a Rate-0 node takes the cycles of any step into its stage.
+
+=========  ============================  ===================
+Stage s    Up to and including b0        After b0
+=========  ============================  ===================
+0 to 3     1                             1
+4          1                             2
+5          1                             4
+6          1                             8
+7          2                             16
+8          4                             32
+=========  ============================  ===================
+
+A list leaf whose step takes cycle c is decided at the end of c. Cycles c + 1 and c + 2 are its two
+selection cycles, in which no step runs, and the next step runs from c + 3. This holds for every list
+leaf, a split or a leaf in the frozen set, b0 included.
+
+An attempt that starts in cycle t has its setup cycle in t (S = 1), as in Attempt timing, and its
+steps follow from t + 1 with no gap other than the selection cycles. The first step is the f step into
+the root's left child, so no leaf is decided before t + 4. Let q be the number of cycles from t + 1 up
+to and including the second selection cycle of the stop bit, that is, the cycles of every step in visit
+order up to the step into the stop bit, plus two for every list leaf up to and including the stop bit.
+The verdict is taken at the end of cycle ``t + q``, the attempt's last cycle is ``t + q + 1`` (D = 1)
+and its length is ``L_list(N, K, stop) = q + 2``. No leaf after the stop bit is selected. The full
+length L_full(list) is L_list with the last information or CRC bit as the stop bit.
+
+Every rule of list timing refers to the schedule mask and never to the frozen set of the hypothesis,
+so L_list depends on N, K and the stop bit only. At N = 512 it is the same for L = 4, 8 and 16, and
+neither the live count nor the flags change it. The rules give these values of L_full(list).
+
+=====  ===============  ===============  =====================
+A      N = 128 (L = 1)  N = 256 (L = 2)  N = 512 (L = 4 to 16)
+=====  ===============  ===============  =====================
+12     207              244              325
+40     316              379              470
+64     397              468              591
+100    invalid          626              797
+140    invalid          774              955
+=====  ===============  ===============  =====================
+
 Scheduling
 ----------
 
@@ -414,7 +551,8 @@ occasion in order is full (from the cycle after the beat that closed it was acce
 held first beat of the next occasion when a first beat closed it), the previous occasion
 has finished (from the cycle after its last record was written into the reorder buffer), and QUIESCE
 is clear. In that cycle the shadow set is latched, the bank becomes owned and the record stamp and
-occasion number are taken from the bank.
+occasion number are taken from the bank. MODE is latched with the shadow set, so one mode holds for
+every hypothesis of the occasion.
 
 Input sets
 ~~~~~~~~~~
@@ -423,7 +561,10 @@ Each core has two input sets (0 and 1). A set holds one hypothesis from the cycl
 the hypothesis ends at that core, and it is free otherwise. Every set is free at occasion start. A set
 becomes free again from the cycle after its hypothesis ends, which is the cycle after the last cycle of
 its last attempt, the cycle after the cycle in which its hypothesis was skipped or cut at dispatch, or
-the cycle after an abort took effect.
+the cycle after an abort took effect. A set takes the mode of its occasion with its hypothesis. Since an
+occasion starts only after the previous one has finished, every set is free when the mode changes, so
+a core never holds hypotheses of two modes. Nothing that an attempt of one mode leaves in a core is
+read by an attempt of the other.
 
 Prep stage
 ~~~~~~~~~~
@@ -444,6 +585,18 @@ checked in this order:
 The prep goes to the core with more free sets, and to core 0 when both cores have the same number, and
 within that core into set 0 if it is free and set 1 otherwise. The last hypothesis leaving the prep
 stage releases the bank in the cycle the stage finishes with it, unless an abort released it before.
+
+In a list occasion the prep of a hypothesis is timed late, so that it does not wait for its core. A
+free set of core c is usable in cycle u for the prep of a hypothesis h, with ``P = P(L)`` of h, when
+the other set of core c is free in u, or when it holds a hypothesis whose attempt started in a cycle
+``t_y < u`` and ``u + P >= t_y + F_y``, with F_y the L_full(list) of that hypothesis. The other set is
+therefore not usable while its hypothesis is in prep, or ready and not started, which can only be the
+cycle in which it starts. In the last branch above, a list occasion needs a usable set rather than a
+free one. Among the cores that have a usable set, the prep goes to the one with more free sets, and to
+core 0 when they have the same number, and within that core into set 0 if it is free and set 1
+otherwise. The prep then ends no earlier than the latest last cycle of the attempt on the other set,
+so every list attempt starts, or its hypothesis is skipped, in the cycle in which its set becomes
+ready, and it ends within L_full(list) cycles of that cycle. SC-flip occasions keep the rule above.
 
 Dispatch and deadline
 ~~~~~~~~~~~~~~~~~~~~~
@@ -467,6 +620,10 @@ obeys this rule. An attempt that starts in t has its last cycle in ``t + L_full 
 so an attempt that is started ends by cycle DEADLINE - 1 and its record is written by cycle
 DEADLINE. An attempt whose last cycle could be DEADLINE or later is not started, so no attempt ends
 after the deadline.
+
+In a list occasion a set is ready only for the first attempt of its hypothesis, since there are no
+retries, and L_full is the L_full(list) of the hypothesis. A list hypothesis ends with the verdict of
+its one attempt, or as DEADLINE_SKIPPED at dispatch, and never gets a RETRIES_CUT record.
 
 Results and the reorder buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -515,6 +672,9 @@ last cycle in ta - 1 and ends it, whose FOUND or FAILED record is written in ta 
 - the bank of o is released if o has not released it yet;
 - every input set is free from ta + 1, and no dispatch decision is made for o in ta or later, so no
   attempt of o starts and no hypothesis of o is skipped or cut at dispatch from ta on.
+
+A list attempt is ended in the same way, also when ta falls in the selection cycles of a leaf, and
+its hypothesis gets an ABORTED record.
 
 From ta the prep stage writes an ABORTED record for each hypothesis that it has not finished with, by
 the prep stage rules above, so one record a cycle at most while the reorder buffer has room. The
@@ -664,6 +824,10 @@ had passed the deadline when the prep stage reached the hypothesis, and RETRIES_
 not fit. ABORTED records come from an abort, INVALID from the rules of Hypotheses, and DUPLICATE from the
 duplicate check. An ABORTED record has RNTI index, stop bit, flipped bit and payload zero.
 
+In a list occasion a FOUND, FAILED or DUPLICATE record has attempts 1, the stop bit of the list attempt
+and flipped bit 0, and RETRIES_CUT does not occur. The path metric of the winner is not reported,
+because the record has no free field for it: words 0 to 7 are full apart from a few reserved bits.
+
 Where requests meet
 -------------------
 
@@ -698,6 +862,15 @@ RING_RD write in the cycle a burst is issued        the issue sees RING_RD befor
 RING_BASE write in the cycle the writer takes a     decided on the staging before the take, and an
 record                                              accepted write sends the record to the new ring
 SLVERR or DECERR and a W1C of RING_ERROR together   RING_ERROR stays set, the writer stays halted
+list occasion after an SC-flip occasion, or the     starts only after the previous occasion has
+reverse                                             finished, and its first attempt can start on the
+                                                    core and set that the last attempt of the other
+                                                    mode used, reading nothing that the other mode
+                                                    left
+ta in a list attempt, also in a selection cycle     ended without a verdict, ABORTED, no list_select
+                                                    in ta
+prep of a list hypothesis while the other set of    waits until the set is usable (Prep stage), and
+its core runs an attempt                            the hypothesis stays first in prep order
 ==================================================  ===================================================
 
 Observation points
@@ -719,13 +892,29 @@ sched.retire             high when a record retires into the duplicate check
 sched.occ_abort          high in the cycle ta in which an abort takes effect
 core[c].attempt_start    high in the first cycle of an attempt, with hyp and retry (0 for a
                          first attempt, j for retry j)
-core[c].decision         high when a leaf bit is decided, with bit_index, bit_value, bit_info
-                         (1 for an information or CRC bit) and magnitude (reliability, also for
-                         a forced frozen bit); bit_value is the decided bit after a flip
+core[c].decision         high when a leaf bit is decided in SC-flip mode, with bit_index,
+                         bit_value, bit_info (1 for an information or CRC bit) and magnitude
+                         (reliability, also for a forced frozen bit); bit_value is the decided
+                         bit after a flip
 core[c].attempt_stop     high in the last cycle of an attempt, with pass and stop_bit
 core[c].attempt_abort    high in cycle ta when the core's attempt is ended by an abort; the
                          attempt then shows no attempt_stop
+core[c].list_select      high in the second selection cycle of a list leaf, with bit_index set
+                         to the leaf and the slot fields below
+core[c].slot_live        bit r high when slot r is live after the selection
+core[c].slot_parent      per slot, the slot p of the candidate that it took (its own slot for
+                         a leaf in the frozen set)
+core[c].slot_bit         per slot, the bit decided on the leaf
+core[c].slot_pm          per slot, the PM after the selection, including the leaf's penalty and
+                         every Rate-0 penalty added before the leaf
+core[c].slot_flag        per slot, the failed flag after the selection
 =======================  ==================================================================
+
+In list mode decision stays low, attempt_start shows retry 0, and attempt_stop, pass, stop_bit and
+attempt_abort are as in SC-flip mode. list_select is raised for every list leaf up to and including the
+stop bit, and in an attempt ended by an abort for every list leaf whose second selection cycle comes
+before ta. The slot fields of a slot that is not live are zero. Every list field reads zero in SC-flip
+mode.
 
 When several records are written into the reorder buffer in one cycle, sched.record_write shows only
 one of them, the first in this order: an attempt's record (core 0 before core 1), a skip or cut at

@@ -33,14 +33,16 @@ Internal interfaces
 =====================  ========================  ==================================================================
 Struct                 From, to                  Content
 =====================  ========================  ==================================================================
-``ff_set_t``           ff_csr, scheduler/core    shadow set: 64 candidates, 4 sizes, 8 RNTIs, T, deadline
+``ff_set_t``           ff_csr, scheduler/core    shadow set: 64 candidates, 4 sizes, 8 RNTIs, T, deadline, mode
 ``ff_bank_info_t``     ff_llr_buf, scheduler     next full bank in order: bank, occasion, C, stamp
 ``ff_bank_release_t``  scheduler, ff_llr_buf     bank and occasion number of a release
 ``ff_bank_rd_req_t``   ff_rate_rec, ff_llr_buf   read of one pair (12 LLRs) of a bank
-``ff_prep_req_t``      scheduler, prep units     core, set, bank, start CCE, L, log2 N, E, K, A, rate-matching mode
+``ff_prep_req_t``      scheduler, prep units     core, set, bank, start CCE, L, log2 N, E, K, A, rate-matching mode,
+                                                 decoding mode
 ``ff_chan_wr_t``       ff_rate_rec, core         init, accumulate, three quad addresses with enables, 12 LLRs
 ``ff_setup_wr_t``      ff_frozen, core           one 64-bit word of the frozen mask, schedule mask, roles or
-                                                 ``ff_setup_param_t`` (log2 N, K, A, CRC constant, L_full)
+                                                 ``ff_setup_param_t`` (log2 N, K, A, CRC constant, L_full of the
+                                                 set's mode, decoding mode)
 ``ff_attempt_req_t``   scheduler, core           set, sequence number, hypothesis, retry
 ``ff_attempt_rsp_t``   core, scheduler           verdict in the attempt's last cycle: pass, RNTI index, stop
                                                  bit, retry, flipped bit, next flip, payload
@@ -342,7 +344,7 @@ ff_sc_core
 ----------
 
 The core owns two input sets (``ff_chan_set``), the step controller, the datapath, the partial sums,
-the distributed CRC and the flip list. Its attempt control goes idle, first, run. For an attempt
+the distributed CRC and the flip list of SC-flip mode, and the list engine (see List engine). Its attempt control goes idle, first, run. For an attempt
 started in cycle t, the first step is chunk 0 of the step out of the root, whose controls depend only
 on N and on whether the root's left child is Rate-0. While the walk is idle the controller presents
 that step for the requested set, and the datapath reads its root operands from both sets in the start
@@ -515,6 +517,138 @@ The core's registered channel write can still carry a write issued by rate recov
 lands in the set at the end of ta. The set is free only from ta + 1, and any later prep of it starts
 with an ``init`` write that clears all 512 LLRs and rewrites every setup word, so nothing of the
 dropped prep is read. An assertion requires that no channel or setup write arrives in ta.
+
+List engine
+-----------
+
+List mode is decoded by a second engine in the core, ``ff_scl``, and the SC-flip units (``ff_sc_ctrl``,
+``ff_sc_dp``, ``ff_psum``, ``ff_crc`` and ``ff_flip``) are left as they are. The two engines share the
+core's two input sets, their setup words (frozen mask, schedule mask, roles and parameter word) and the
+attempt control with its start request, abort and response. ``ff_sc_core`` reads the mode of the
+requested set from ``dec_mode`` of its parameter word, gives the start to that engine alone and takes
+the response and the monitor fields from it. Since a core never holds sets of two modes, the mode of an
+attempt is known from the set alone and no register of either engine is shared.
+
+``ff_scl`` holds five units.
+
+==================  ============================================================================
+Unit                Content
+==================  ============================================================================
+``ff_list_ctrl``    the walk of the interface specification, section List attempt timing, with
+                    the Rate-0 flags of the schedule mask, the b0 flag, chunk counts and the wait
+                    for selection
+``ff_list_dp``      eight stage slices, the pointer table and 64 f/g elements as eight groups of
+                    eight
+``ff_list``         path metrics and failed flags, the 16 candidates, the kept eight and their
+                    slots, the stop and the winner
+``ff_list_crc``     per slot the syndrome, RNTI mask and payload, and both outcomes of a split
+``ff_list_sums``    per slot the partial sums, laid out as those of ``ff_psum``
+==================  ============================================================================
+
+The stage memory and the 64 elements of ``ff_sc_dp`` are not shared with the list engine, which has its
+own eight slices and its own elements. This costs the area of a second datapath in every core. It is
+done so that SC-flip mode stays exact by construction: no multiplexer enters the SC-flip step loop,
+which sets the core's timing, and no SC-flip register, step or cycle depends on logic that list mode
+added. Sharing would put the slot select and the pointer read in front of every SC-flip operand and
+leave the exactness of SC-flip to be shown again by test.
+
+Stage slices and pointers
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ff_list_dp`` holds eight slices, one per slot, each with the LLRs of stages 1 to 8 of one node per
+stage (``NMax - 2`` = 510 LLRs of 8 bits, 4,080 flops). The pointer table has one row per slot and one
+3-bit entry per stage, naming the slice from which that slot reads the stage. The root operands come
+from the channel set of the attempt, as in ``ff_sc_dp``, and are the same for every slot.
+
+Slot q writes a stage only into its own slice q and sets its entry for that stage to q. It reads a
+stage from the slice that its entry names. At a selection, slot r takes the whole pointer row of its
+parent, so the new paths read their parents' LLRs where they lie, and no LLR is copied. This is safe
+because every live slot takes the same step in the same cycle. A step into stage s reads stage s + 1
+and writes only stage s, and the stage-s LLRs of a node are not written again until the walk has left
+that node. The next write of stage s is therefore a step that every slot takes together, and it
+points every entry of stage s back to its own slice. A slice area that another slot's entry names is
+never overwritten while that slot can still read it.
+
+Up to and including the step into b0 all 64 elements work on slot 0, so those steps take the cycles of
+SC-flip steps without pairs. From the next step each group of eight elements works on its own slot, and
+a step into stage s takes ``ceil(2^s / 8)`` cycles whether the slot is live or not, because the number
+of live slots depends on the frozen set of the hypothesis and the length must not. For the same reason
+the step into a Rate-0 node after b0 is computed and not skipped. Its LLRs are not stored, and each
+group sums ``max(0, -alpha_i)`` over its eight outputs into ``penalty_i`` of ``ff_list`` (10 bits a
+slot). A stage-0 step gives each slot one leaf LLR, which goes to ``ff_list`` as ``leaf_llr_i``
+without being stored.
+
+Walk
+~~~~
+
+``ff_list_ctrl`` registers the Rate-0 flags of every node from the schedule mask of the attempt's set at
+start, as ``ff_sc_ctrl`` does, and needs no Rate-1 flags, since list mode has no pairs. Its state is the
+node last landed in, a chunk count for steps wider than the elements, a flag that b0 has been decided,
+and a two-cycle wait after every list leaf. The b0 flag chooses the chunk width (64 or 8) and whether a
+Rate-0 child is skipped or stepped into. A list leaf raises ``leaf_valid_i`` of ``ff_list`` and
+``ff_list_sums`` in its step cycle c, with ``leaf_split_i`` when the leaf is outside the frozen set of
+the hypothesis, and a split also raises ``split_i`` of ``ff_list_crc``. The walk halts on the stop from
+``ff_list`` and on an abort.
+
+Selection
+~~~~~~~~~
+
+A leaf stepped in cycle c is selected in c + 1 and c + 2. In c each slot's leaf LLR and the two
+failure bits of its children from ``ff_list_crc`` are valid, and the 16 candidate metrics (a 16-bit
+addition each) and flags are registered. The 120 pairwise compares of the candidates and the rank of
+each are formed in the selection cycles, and ``select_o`` with the new state of every slot (live,
+parent, bit, PM, flag), the stop, pass and winner is driven in c + 2 from registers. The engine uses
+those outputs in c + 2 to copy the pointer rows, to let ``ff_list_crc`` and ``ff_list_sums`` take the
+parent state with the new bit, and to prepare the step of c + 3, which reads the new partial sums. A
+frozen list leaf goes through the same cycles with every slot its own parent and bit 0, so the
+schedule does not depend on whether the leaf splits.
+
+``ff_list_crc`` keeps, per slot, the registers that ``ff_crc`` keeps for one attempt. It fetches the
+roles ahead of the next split and forms both outcomes of that split for every slot from registers, so
+``child_fail_o`` is ready in c. At the selection each slot takes its parent's syndrome, mask and
+payload with its bit folded in. The RNTI index and payload of the winner are valid in the cycle after
+the stop and go to the core's response, so D = 1 holds as in SC-flip mode. Both the slot copies of
+``ff_list_crc`` and of ``ff_list_sums`` are multiplexers of eight inputs in front of every register,
+driven by the parent indices from the registers of ``ff_list``.
+
+Prep and scheduling in list mode
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+MODE is a field of ``ff_set_t`` and is latched with the shadow set. The scheduler passes it to the prep
+units as ``dec_mode`` of ``ff_prep_req_t``, and ``ff_frozen`` writes it into the parameter word of the
+set, together with L_full of that mode. ``ff_frozen_len`` computes both lengths from the same schedule
+words. The list length counts the step cycles up to b0 at 64 LLRs a cycle, every later step into a
+node, Rate-0 or not, at eight a cycle, and two selection cycles for every list leaf up to the last
+information or CRC bit.
+
+In a list occasion the prep stage checks each free set against the rule of the interface
+specification, section Prep stage. For every set whose attempt is running, ``ff_dispatch`` keeps the
+number of cycles left to the latest last cycle of that attempt, loaded with L_full at the start and
+counted down, and a free set of the same core is usable when that number is at most the prep length
+``P(L)`` of the current hypothesis. This is an 11-bit compare per set, with no sum of occasion cycles.
+The choice of core and set is then made as in SC-flip mode over the usable sets. Dispatch needs no
+change for list mode, since a list set never becomes ready for a retry and its L_full is that of its
+parameter word.
+
+Storage of the list engine
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The arrays of one list engine come to about 38,400 flops per core, counted from their sizes.
+
+=============================  ==========  ==========================================
+Array                          Flops       Size
+=============================  ==========  ==========================================
+stage slices                   32,640      8 slots x 510 LLRs x 8 bits
+pointer table                  192         8 slots x 8 stages x 3 bits
+partial sums                   4,088       8 slots x 511 bits
+CRC state and payload          1,376       8 slots x (24 + 8 + 140) bits
+path metrics, flags, live      144         8 slots x (16 + 1 + 1) bits
+=============================  ==========  ==========================================
+
+Pipeline and control registers come on top of these, and the counts of the built units and their
+timing are measured by ``make synth``. A core in ``ff_scf_ue`` thus grows from about 21,100 flops to
+about 60,000, and ``ff_scf_ue2`` holds two such cores. Each slice is under the 4,096-bit macro
+threshold and stays in flops.
 
 ff_dup
 ------
@@ -689,7 +823,7 @@ setup worst slack, TNS at ``WC``      +86.6 ps, 0          +9.7 ps, 0
 hold worst slack, TNS at ``WC``       +93.0 ps, 0          +84.9 ps, 0
 setup worst slack, TNS at ``BC``      +476.2 ps, 0         +447.3 ps, 0
 hold worst slack, TNS at ``BC``       +6.1 ps, 0           +5.6 ps, 0
-standard cells without fill          270,390              453,709
+standard cells without fill           270,390              453,709
 area of cells and macros              46,510 um^2          68,705 um^2
 utilization                           52.9%                53.7%
 signal nets routed                    263,855 of 263,855   444,069 of 444,069
@@ -744,3 +878,6 @@ ff_ring_wr (ue2)                       593
 
 The core figures are per core, and ``ff_scf_ue2`` holds two. A core holds about 21,100 flops. Its largest arrays are one set's channel LLRs (4,096 bits) and the stage
 memory (4,080 bits), both at or under the macro threshold.
+
+The table holds the units of release 1.0. The arrays that the list engine adds to every core are given
+in List engine, section Storage of the list engine.

@@ -593,23 +593,44 @@ the hypothesis, and a split also raises ``split_i`` of ``ff_list_crc``. The walk
 Selection
 ~~~~~~~~~
 
-A leaf stepped in cycle c is selected in c + 1 and c + 2. In c each slot's leaf LLR and the two
-failure bits of its children from ``ff_list_crc`` are valid, and the 16 candidate metrics (a 16-bit
-addition each) and flags are registered. The 120 pairwise compares of the candidates and the rank of
-each are formed in the selection cycles, and ``select_o`` with the new state of every slot (live,
-parent, bit, PM, flag), the stop, pass and winner is driven in c + 2 from registers. The engine uses
-those outputs in c + 2 to copy the pointer rows, to let ``ff_list_crc`` and ``ff_list_sums`` take the
-parent state with the new bit, and to prepare the step of c + 3, which reads the new partial sums. A
-frozen list leaf goes through the same cycles with every slot its own parent and bit 0, so the
-schedule does not depend on whether the leaf splits.
+A leaf stepped in cycle c is selected in c + 1 and c + 2.
 
-``ff_list_crc`` keeps, per slot, the registers that ``ff_crc`` keeps for one attempt. It fetches the
-roles ahead of the next split and forms both outcomes of that split for every slot from registers, so
-``child_fail_o`` is ready in c. At the selection each slot takes its parent's syndrome, mask and
-payload with its bit folded in. The RNTI index and payload of the winner are valid in the cycle after
-the stop and go to the core's response, so D = 1 holds as in SC-flip mode. Both the slot copies of
-``ff_list_crc`` and of ``ff_list_sums`` are multiplexers of eight inputs in front of every register,
-driven by the parent indices from the registers of ``ff_list``.
+=====  ======================================================================================
+Cycle  ``ff_list``
+=====  ======================================================================================
+c      registers each slot's leaf LLR, the two failure bits of its children from
+       ``ff_list_crc`` and the 28 differences between the PMs of every pair of slots
+c + 1  forms the penalties and the 16 candidate metrics and flags, orders every pair of
+       candidates, counts each candidate's rank, places the kept eight and registers the new
+       state of every slot, the stop, the pass and the winner
+c + 2  drives ``select_o`` and the new slot state from those registers
+=====  ======================================================================================
+
+Taking the PM differences in c leaves one addition per candidate pair in c + 1: the registered
+difference of the two parents plus the penalty of one child less that of the other, whose sign gives
+the order. Two children of one slot are ordered by the sign of its LLR alone, the child of the hard
+decision first and the child of bit 0 on an LLR of zero. The rank of a candidate is a 16-input count of
+the live candidates ahead of it, and slot r takes the candidate of rank r. At a frozen leaf slot r takes
+its own child of bit 0 instead. A penalty of a Rate-0 step is added to the PM registers in its own
+cycle, and an assertion keeps Rate-0 steps out of the leaf and selection cycles. An abort in c or
+c + 1 keeps the new state from being registered, and one in c + 2 gates ``select_o``, so no selection
+is shown in ta.
+
+The engine uses the outputs of c + 2 to copy the pointer rows, to let ``ff_list_crc`` and
+``ff_list_sums`` take the parent state with the new bit, and to prepare the step of c + 3, which reads
+the new partial sums. A frozen list leaf goes through the same cycles with every slot its own parent
+and bit 0, so the schedule does not depend on whether the leaf splits.
+
+``ff_list_crc`` keeps, per slot, the syndrome, RNTI mask and payload that ``ff_crc`` keeps for one
+attempt. It fetches the role of the next split through a three-stage pipeline that fills in the two
+cycles after the start and moves on at each selection, and it forms both outcomes of that split for
+every slot from registers, so ``child_fail_o`` is ready in c. At the selection each slot takes its
+parent's syndrome, mask and payload with its bit folded in. The RNTI index and payload of the winner
+are valid in the cycle after the stop and go to the core's response, so D = 1 holds as in SC-flip mode.
+``ff_list_sums`` folds each slot's new bit into its parent's partial sums at the end of c + 2, clearing
+the stages that the leaf opens, so ``beta_o`` is valid from c + 3. The slot copies in both units are
+multiplexers of eight inputs in front of every register, driven by the parent indices from the
+registers of ``ff_list``.
 
 Prep and scheduling in list mode
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

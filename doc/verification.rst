@@ -673,6 +673,115 @@ regs_random_start_s1                  the register and record window checks from
 regs_wrap_s1                          260 arms and occasions with deadline 0, records read back exactly
 ====================================  ==================================================================
 
+List mode
+~~~~~~~~~
+
+List mode is checked by the means that check SC-flip mode. The reference model gains the list attempt
+of the interface specification, sections List mode and List attempt timing, and the late prep of list
+occasions. In every cycle the scoreboard compares ``list_select`` with its bit index, and the live flag,
+parent, bit, PM and failed flag of every slot, with the model, beside the attempt starts and stops, the
+records and every other event of the comparison. Every list field must read zero in SC-flip mode, so
+each SC-flip test also checks that the list engine stays quiet. The Python generator gains a
+fixed-point list decoder, written from the same sections apart from the model, and a double-precision
+list decoder with the same rules for the BLER sweep. The tests below make up the plan for list mode.
+Those that are not yet in ``dv/tests.list`` are named in Not yet covered.
+
+====================================  ==================================================================
+Test                                  What it checks
+====================================  ==================================================================
+model_selftest_s1, _s2                list cases on the model: the selection example of the
+                                      specification, ties at the edge of the kept eight, frozen list
+                                      leaves at N = 512, Rate-0 penalties after b0, the all-flagged
+                                      stop, the winner at the last bit, and L_list against a literal
+                                      walk of the tree
+model_list_lengths                    for every valid code and every information or CRC bit as the
+                                      stop bit, L_list of the model against the test's own walk, the
+                                      same length at L = 4, 8 and 16 for N = 512, and the L_full(list)
+                                      values of the specification's table
+py_model_trace_list_s1, _s2           the Python list decoder against the model, item by item: channel
+                                      LLRs, every selection with each slot's parent, bit, PM and flag
+                                      and its cycle, the stop bit, the length, pass, RNTI index and
+                                      payload
+list_s1, _s2                          ``ff_list`` against the testbench's own rank rule: random PMs and
+                                      LLRs at every live count, PMs from a narrow range so that ties
+                                      are frequent, flagged parents and failing children, frozen
+                                      leaves, Rate-0 penalties between leaves, the all-flagged stop,
+                                      the last bit with and without an unflagged slot, and an abort in
+                                      c, c + 1 and c + 2
+list_random_start                     the same from a random initial state of ``ff_list``
+frozen_s1, _s2                        also the L_full(list) of the parameter word for every code
+hyp_sched_list                        late prep on one and two cores with the usable rule met exactly
+                                      and one cycle short, the core choice among usable sets, the
+                                      deadline fit with L_full(list), and no retry or RETRIES_CUT
+sc_core_list                          the whole core in list mode with vectors of ``gen_sc_core.py``:
+                                      every selection and its cycle, the verdict and payload against
+                                      the model and the Python list decoder, SC-flip attempts and then
+                                      list attempts on the same set and the reverse, aborts in the
+                                      step into b0, in each selection cycle and in the last cycle, and
+                                      reset mid-attempt
+====================================  ==================================================================
+
+The top-level tests run in both builds, as ``tb_list_`` and ``tb2_list_``.
+
+====================================  ==================================================================
+Test                                  What it checks
+====================================  ==================================================================
+tb_list_random                        random list occasions of generator DCIs and noise
+tb_list_flagged_parity,               every kept path flagged before the last bit, by a parity of CRC
+tb_list_flagged_mask                  bits 0 to 7 and by empty RNTI masks, so the attempt stops there
+tb_list_noise                         noise-only occasions with eight RNTIs enabled
+tb_list_beats_flip                    a DCI that SC-flip mode with T = 0 misses and list mode finds,
+                                      the same occasion run in both modes
+tb_list_two_rnti                      two unflagged survivors at the last bit under different RNTIs
+tb_list_ties                          equal PMs at the edge of the kept eight and at the last bit
+tb_list_dup_levels                    one DCI at two aggregation levels in list mode, one DUPLICATE
+tb_list_mode_change                   a list occasion whose first attempt starts at the earliest cycle
+                                      on the core and set that the last SC-flip attempt used, and the
+                                      reverse
+tb_list_late_prep                     the prep of a busy core's set at the first usable cycle, and the
+                                      latency from input ready at its largest
+tb_list_abort                         aborts in a step, in each selection cycle and in the last cycle of
+                                      a list attempt, each followed by an SC-flip occasion
+tb_list_fits, tb_list_cut             DEADLINE equal to the start cycle plus L_full(list), and one less
+tb_list_l4_l8                         N = 512 codes of one K at L = 4 and L = 8, whose start and stop
+                                      cycles must follow the model at both levels
+tb_list_rep_saturation                L = 8 and 16 at 40 dB, repetition near saturation
+====================================  ==================================================================
+
+``ff_list`` also gets SymbiYosys proofs at reduced width: the kept set is the best eight candidates,
+ties go in candidate order, a flag is inherited, the attempt stops when every kept slot is flagged, and
+each slot takes exactly one candidate. ``make gls`` gains one list occasion in each build, and the
+mutant table gains rows drawn over the list engine by ``make mutants-draw``, without changing the rows
+it holds.
+
+The list mode has these figures. The occasion and latency figures are those of SC-flip mode at T = 0,
+taken as the targets of list mode.
+
+=========================================  ======================================  ======================
+Figure                                     Target                                  Run
+=========================================  ======================================  ======================
+largest N = 512 list attempt latency,      1,200 cycles                            ``tb_measure_list``,
+from input ready, K = 164, L = 8 and 16                                            ``tb2_measure_list``
+64-hypothesis N = 512 list occasion,       78,000 cycles (``ff_scf_ue``), 40,000   the same
+K = 164, start to last record written      (``ff_scf_ue2``)
+fixed point against a double-precision     within 0.2 dB at 1% BLER, A = 40 and    ``make bler``
+list decoder with the same rules           64 at L = 2 and 8
+list mode against SC-flip mode at T = 8    1% BLER at a lower Es/N0 at each of     ``make bler``
+                                           the four points
+py3gpp's list decoder with L = 8           reported beside the two above, no       ``make bler``
+                                           target
+noise-only mean list attempt over          0.60, mean plus three standard errors   ``make noise-stats``
+L_full(list)
+FOUND on noise-only input, eight RNTIs     at most 3 in 80,000 draws over the      ``make noise-stats``
+enabled                                    four points
+=========================================  ======================================  ======================
+
+py3gpp's list decoder checks its CRC at the end and not bit by bit, so its figure shows the cost of
+the distributed CRC and bounds no result. With the stop rules of the specification alone the
+noise-only mean is not expected to reach 0.60, because no path is flagged before the first CRC bit. A
+further stop rule on the decoded state, taken only at a split so that the timing keeps depending on N,
+K and the stop bit, is needed to meet it.
+
 Measured targets
 ~~~~~~~~~~~~~~~~
 
@@ -1325,6 +1434,12 @@ routed netlists or with delays, and a static timing run at corners other than th
 
 Not yet covered
 ---------------
+
+- The tests, proofs and figures of list mode in section List mode are a plan. None of them is in
+  ``dv/tests.list``, ``make formal``, ``make gls``, ``make bler`` or ``make noise-stats`` yet, and the
+  list engine has no mutant rows and no cover points.
+- The specification stops a list attempt early only when every kept path is flagged, so the noise-only
+  target of 0.60 is expected to be missed in list mode until a further stop rule is specified.
 
 - The scheduler proof abstracts the hypothesis iterator by rules (``m_iter_rules``) that the proof of
   the iterator does not derive. The unit tests check them against the real iterator, and the cores'

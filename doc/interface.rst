@@ -301,8 +301,10 @@ except that a leaf in the frozen set is 0. Its reliability is the magnitude of i
 Steps
 ~~~~~
 
-A node is Rate-0 when every leaf it covers is in the schedule mask, and Rate-1 when none of them is. A
-Rate-0 node is skipped with no cycles, and its partial sums are zero. The decoder visits the root, and a
+A node is Rate-0 when every leaf it covers is in the schedule mask, and Rate-1 when none of them is.
+This section and Attempt timing give the steps and cycles of SC-flip mode, and List attempt timing
+gives those of list mode. A Rate-0 node is skipped with no cycles, and its partial sums are zero. The
+decoder visits the root, and a
 visit of a node at stage ``s >= 1`` does, in order: if the left child is not Rate-0, an f step into it and
 a visit of it; then, if the right child is not Rate-0, a g step into it and a visit of it. The first step
 out of a node is the step into its first child that is not Rate-0, which is the f step into the left

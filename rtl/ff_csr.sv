@@ -51,6 +51,7 @@ module ff_csr
   localparam logic [11:0] AddrRetries = 12'h020;
   localparam logic [11:0] AddrDeadline = 12'h024;
   localparam logic [11:0] AddrHypCount = 12'h028;
+  localparam logic [11:0] AddrMode = 12'h02C;
   localparam logic [11:0] AddrRingBase = 12'h030;
   localparam logic [11:0] AddrRingSize = 12'h034;
   localparam logic [11:0] AddrRingRd = 12'h038;
@@ -82,6 +83,7 @@ module ff_csr
     RegRetries,
     RegDeadline,
     RegHypCount,
+    RegMode,
     RegRingBase,
     RegRingSize,
     RegRingRd,
@@ -144,6 +146,7 @@ module ff_csr
         AddrRetries:        reg_sel = RegRetries;
         AddrDeadline:       reg_sel = RegDeadline;
         AddrHypCount:       reg_sel = RegHypCount;
+        AddrMode:           reg_sel = RegMode;
         AddrRingBase:       reg_sel = HasRing ? RegRingBase : RegNone;
         AddrRingSize:       reg_sel = HasRing ? RegRingSize : RegNone;
         AddrRingRd:         reg_sel = HasRing ? RegRingRd : RegNone;
@@ -201,6 +204,7 @@ module ff_csr
       RegRetries:   read_word = 32'(working_q.retries);
       RegDeadline:  read_word = 32'(working_q.deadline);
       RegHypCount:  read_word = 32'(hyp_count_q);
+      RegMode:      read_word = 32'(working_q.mode);
       RegRingBase:  read_word = {ring_base_q, RecordBytesLog'(0)};
       RegRingSize:  read_word = 32'(ring_log_size_q);
       RegRingRd:    read_word = 32'(ring_rd_q);
@@ -249,7 +253,7 @@ module ff_csr
   assign read_access = access & ~apb_req_i.pwrite;
   assign window_read = read_access & (reg_sel == RegRecord);
 
-  assign working_reg = reg_sel inside {RegRetries, RegDeadline, RegSize, RegRnti, RegCand};
+  assign working_reg = reg_sel inside {RegRetries, RegDeadline, RegMode, RegSize, RegRnti, RegCand};
   assign pwdata_level = apb_req_i.pwdata[LevelWidth-1:0];
   assign pwdata_a = apb_req_i.pwdata[AWidth-1:0];
   assign pwdata_log_size = apb_req_i.pwdata[RingLogSizeWidth-1:0];
@@ -288,7 +292,7 @@ module ff_csr
         RegSize:
         write_error = armed_q | (apb_req_i.pwdata[31] &
                                  ((pwdata_a < AWidth'(AMin)) | (pwdata_a > AWidth'(AMax))));
-        RegDeadline, RegRnti, RegCand: write_error = armed_q;
+        RegDeadline, RegMode, RegRnti, RegCand: write_error = armed_q;
         RegRingBase: write_error = ~ring_movable;
         RegRingSize:
         write_error = ~ring_movable | (pwdata_log_size < RingLogSizeWidth'(RingLogSizeMin))
@@ -381,6 +385,7 @@ module ff_csr
       unique case (reg_sel)
         RegRetries: working_q.retries <= apb_req_i.pwdata[RetryWidth-1:0];
         RegDeadline: working_q.deadline <= apb_req_i.pwdata[CycleWidth-1:0];
+        RegMode: working_q.mode <= mode_e'(apb_req_i.pwdata[0]);
         RegSize: begin
           working_q.size[size_idx].valid <= apb_req_i.pwdata[31];
           working_q.size[size_idx].a <= pwdata_a;

@@ -13,6 +13,7 @@
 #define FF_SCF_RETRIES                    0x020u
 #define FF_SCF_DEADLINE                   0x024u
 #define FF_SCF_HYP_COUNT                  0x028u
+#define FF_SCF_MODE                       0x02Cu
 #define FF_SCF_RING_BASE                  0x030u
 #define FF_SCF_RING_SIZE                  0x034u
 #define FF_SCF_RING_RD                    0x038u
@@ -117,6 +118,12 @@
 #define FF_SCF_DEADLINE_CYCLES_MASK       0x000FFFFFu
 #define FF_SCF_HYP_COUNT_SHIFT            0u
 #define FF_SCF_HYP_COUNT_MASK             0x000001FFu
+
+/* MODE, latched per occasion like RETRIES */
+#define FF_SCF_MODE_DECODE_SHIFT          0u
+#define FF_SCF_MODE_DECODE_MASK           0x00000001u
+#define FF_SCF_MODE_DECODE_FLIP           0u
+#define FF_SCF_MODE_DECODE_LIST           1u
 
 /* RING_BASE, RING_SIZE, RING_RD and RING_WR, in ff_scf_ue2 only */
 #define FF_SCF_RING_BASE_ADDR_SHIFT       5u

@@ -16,6 +16,7 @@ module tb_regs;
   localparam logic [11:0] AddrRetries = 12'h020;
   localparam logic [11:0] AddrDeadline = 12'h024;
   localparam logic [11:0] AddrHypCount = 12'h028;
+  localparam logic [11:0] AddrMode = 12'h02C;
   localparam logic [11:0] AddrSize = 12'h040;
   localparam logic [11:0] AddrRnti = 12'h060;
   localparam logic [11:0] AddrCand = 12'h100;
@@ -129,6 +130,7 @@ module tb_regs;
   logic        [31:0] m_rnti         [ NumRnti];
   logic        [31:0] m_retries;
   logic        [31:0] m_deadline;
+  logic        [31:0] m_mode;
   logic        [31:0] m_irq_enable;
   logic        [ 6:0] m_err;
   bit                 m_quiesce;
@@ -148,6 +150,7 @@ module tb_regs;
     foreach (m_rnti[i]) m_rnti[i] = '0;
     m_retries = '0;
     m_deadline = DeadlineReset;
+    m_mode = '0;
     m_irq_enable = '0;
     m_err = '0;
     m_quiesce = 1'b0;
@@ -169,7 +172,7 @@ module tb_regs;
   endfunction
 
   function automatic bit working_set(input logic [11:0] addr);
-    return addr == AddrRetries || addr == AddrDeadline || (addr >= AddrSize && addr < AddrSize + 16)
+    return addr == AddrRetries || addr == AddrDeadline || addr == AddrMode || (addr >= AddrSize && addr < AddrSize + 16)
         || (addr >= AddrRnti && addr < AddrRnti + 32) || (addr >= AddrCand && addr < AddrCand + 256);
   endfunction
 
@@ -195,6 +198,7 @@ module tb_regs;
     if (addr == AddrIrqEnable) return m_irq_enable;
     if (addr == AddrRetries) return m_retries;
     if (addr == AddrDeadline) return m_deadline;
+    if (addr == AddrMode) return m_mode;
     if (addr == AddrHypCount) return 32'(hyp_count());
     if (addr >= AddrSize && addr < AddrSize + 16) return m_size[(addr-AddrSize)>>2];
     if (addr >= AddrRnti && addr < AddrRnti + 32) return m_rnti[(addr-AddrRnti)>>2];
@@ -335,6 +339,7 @@ module tb_regs;
     else if (addr == AddrIrqEnable) m_irq_enable = data & 32'h7;
     else if (addr == AddrRetries) m_retries = data & 32'hF;
     else if (addr == AddrDeadline) m_deadline = data & DeadlineReset;
+    else if (addr == AddrMode) m_mode = data & 32'h1;
     else if (addr >= AddrSize && addr < AddrSize + 16) m_size[(addr-AddrSize)>>2] = data & SizeMask;
     else if (addr >= AddrRnti && addr < AddrRnti + 32) m_rnti[(addr-AddrRnti)>>2] = data & RntiMask;
     else if (addr >= AddrCand && addr < AddrCand + 256)
@@ -413,6 +418,7 @@ module tb_regs;
     rd_check(AddrIrqEnable, where);
     rd_check(AddrRetries, where);
     rd_check(AddrDeadline, where);
+    rd_check(AddrMode, where);
     rd_check(AddrHypCount, where);
   endtask
 
@@ -969,6 +975,7 @@ module tb_regs;
       "wrap": test_wrap();
       "reset": test_reset();
       "random_start": test_random_start();
+      "mode": test_mode();
       default: fail($sformatf("unknown test %s", name));
     endcase
     step(10);

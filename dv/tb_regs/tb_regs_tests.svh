@@ -74,7 +74,6 @@ task automatic test_regmap();
   check_all_regs("read-only writes");
 
   unmapped = '{
-      12'h02C,
       12'h030,
       12'h034,
       12'h038,
@@ -910,4 +909,72 @@ task automatic test_random_start();
   check_all_regs("random start");
   clear_cands();
   test_window();
+endtask
+
+// MODE: reset value, the one field bit, refused writes and the latch at occasion start
+task automatic expect_mode(input logic [31:0] value, input mode_e latched, input string where);
+  logic [31:0] data;
+  logic        error;
+  rd(AddrMode, data, error);
+  if (data !== value || error) begin
+    fail($sformatf("%s: MODE 0x%08h PSLVERR %b, expected 0x%08h", where, data, error, value));
+  end
+  if (dut.u_scf.u_csr.shadow_o.mode !== latched) begin
+    fail($sformatf("%s: shadow mode %b, expected %b", where, dut.u_scf.u_csr.shadow_o.mode, latched
+         ));
+  end
+endtask
+
+task automatic test_mode();
+  logic [31:0] values[$];
+  logic        error;
+
+  expect_mode(32'h0, ModeFlip, "reset");
+
+  // bit 0 is kept, the other bits read zero
+  values = '{32'h1, 32'hFFFF_FFFE, 32'hFFFF_FFFF, 32'h8000_0000, 32'h0000_0003, 32'h0};
+  foreach (values[i]) begin
+    wr(AddrMode, values[i]);
+    expect_mode({31'b0, values[i][0]}, ModeFlip, "write");
+  end
+
+  // any strobe but 4'b1111 is refused
+  for (int strb = 0; strb < 15; strb++) begin
+    write_strb(AddrMode, 32'h1, 4'(strb), error);
+    if (!error) fail($sformatf("MODE write with strobe %b without PSLVERR", 4'(strb)));
+  end
+  expect_mode(32'h0, ModeFlip, "strobes");
+  clear_flags();
+
+  // refused while armed, latched at occasion start, free again once the occasion has started
+  setup_basic(32'hF_FFFF);
+  program_cands('{cand(3, 0, 1), cand(3, 1, 3)});
+  wr(AddrMode, 32'h1);
+  wr(AddrCtrl, 32'h1);
+  wr(AddrMode, 32'h0);
+  wr(AddrMode, 32'h1);
+  expect_mode(32'h1, ModeFlip, "armed");
+  send_occasion(beats_of(2));
+  wait_quiet();
+  expect_mode(32'h1, ModeList, "first occasion");
+  wr(AddrMode, 32'h0);
+  expect_mode(32'h0, ModeList, "after the first occasion");
+  drain_and_check("mode occasion");
+  wr(AddrCtrl, 32'h1);
+  send_occasion(beats_of(2));
+  wait_quiet();
+  expect_mode(32'h0, ModeFlip, "second occasion");
+  drain_and_check("mode occasion");
+  rd_check(AddrErr, "mode occasions");
+
+  // reset clears the register and the shadow set
+  wr(AddrMode, 32'h1);
+  wr(AddrCtrl, 32'h1);
+  send_occasion(beats_of(2));
+  wait_quiet();
+  expect_mode(32'h1, ModeList, "third occasion");
+  drain_and_check("mode occasion");
+  do_reset();
+  expect_mode(32'h0, ModeFlip, "second reset");
+  check_all_regs("second reset");
 endtask

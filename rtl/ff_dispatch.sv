@@ -21,6 +21,8 @@ module ff_dispatch
     output logic            [   NumSets-1:0]               free_o,
     output logic            [   NumSets-1:0][SeqWidth-1:0] seq_o,
     output logic                                           idle_o,
+    output logic                                           busy_o,
+    output logic            [  LenWidth-1:0]               left_o,
     output logic                                           result_o,
     output logic                                           result_done_o,
     output logic            [  SeqWidth-1:0]               result_seq_o,
@@ -166,6 +168,19 @@ module ff_dispatch
     end
   end
 
+  // cycles from now to the end of the running attempt at its full length
+  logic [LenWidth-1:0] left_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      left_q <= '0;
+    end else if (launch) begin
+      left_q <= l_full_q[take] - 1'b1;
+    end else if (left_q != '0) begin
+      left_q <= left_q - 1'b1;
+    end
+  end
+
   // hypothesis of each set and its last attempt
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -218,6 +233,8 @@ module ff_dispatch
   assign free_o     = free_q;
   assign seq_o      = seq_q;
   assign idle_o     = (&free_q) && !mark_q;
+  assign busy_o     = busy_q;
+  assign left_o     = left_q;
   assign mark_o     = mark_q;
   assign mark_seq_o = mark_seq_q;
   assign mark_hyp_o = mark_hyp_q;

@@ -75,6 +75,8 @@ module ff_hyp_sched
   logic       [      MaxCores-1:0][ NumSets-1:0]               set_held;
   logic       [      MaxCores-1:0][ NumSets-1:0][SeqWidth-1:0] set_seq;
   logic       [      MaxCores-1:0]                             core_idle;
+  logic       [      MaxCores-1:0]                             core_busy;
+  logic       [      MaxCores-1:0][LenWidth-1:0]               core_left;
   logic       [      MaxCores-1:0]                             result;
   logic       [      MaxCores-1:0]                             result_done;
   logic       [      MaxCores-1:0][SeqWidth-1:0]               result_seq;
@@ -218,17 +220,42 @@ module ff_hyp_sched
 
   localparam logic [NumLevels-1:0][PrepCountWidth-1:0] PrepCounts = prep_counts();
 
-  // the prep goes to the core with more free sets, core 0 on a tie, and into set 0 if it is free
+  function automatic logic [NumLevels-1:0][LenWidth-1:0] prep_lengths();
+    logic [NumLevels-1:0][LenWidth-1:0] lengths;
+    for (int unsigned l = 0; l < NumLevels; l++) begin
+      lengths[l] = LenWidth'(prep_cycles(LevelWidth'(l)));
+    end
+    return lengths;
+  endfunction
+
+  localparam logic [NumLevels-1:0][LenWidth-1:0] PrepLengths = prep_lengths();
+
+  // in a list occasion a core whose other set runs an attempt takes the prep only once the
+  // prep's last cycle is no earlier than that attempt's latest last cycle, so that every list
+  // attempt ends within L_full of its channel LLRs being ready
+  logic                                    list_occ;
+  logic [MaxCores-1:0]                     late_ok;
+  logic [MaxCores-1:0][FreeCountWidth-1:0] usable_count;
+
+  assign list_occ = shadow_i.mode == ModeList;
+
+  // the prep goes to the core with more usable free sets, core 0 on a tie, and into set 0 if
+  // it is free
   always_comb begin
     for (int c = 0; c < MaxCores; c++) begin
       free_count[c] = '0;
       for (int s = 0; s < NumSets; s++) begin
         free_count[c] += FreeCountWidth'(set_free[c][s]);
       end
+      late_ok[c] = core_busy[c] && (PrepLengths[iter_cand.level] >= core_left[c]);
+      usable_count[c] = free_count[c];
+      if (list_occ && free_count[c] != FreeCountWidth'(NumSets) && !late_ok[c]) begin
+        usable_count[c] = '0;
+      end
     end
-    prep_core = (NumCores > 1) && (free_count[1] > free_count[0]);
+    prep_core = (NumCores > 1) && (usable_count[1] > usable_count[0]);
     prep_set  = !set_free[prep_core][0];
-    set_ok    = |set_free;
+    set_ok    = |usable_count;
   end
 
   assign past_deadline = cycle_q > shadow_i.deadline;
@@ -367,6 +394,7 @@ module ff_hyp_sched
   assign prep_req_o.k         = prep_k;
   assign prep_req_o.a         = iter_size.a;
   assign prep_req_o.mode      = prep_mode;
+  assign prep_req_o.dec_mode  = shadow_i.mode;
 
   // record fields known at the decision
   always_comb begin
@@ -413,6 +441,8 @@ module ff_hyp_sched
           .free_o         (set_free[c]),
           .seq_o          (set_seq[c]),
           .idle_o         (core_idle[c]),
+          .busy_o         (core_busy[c]),
+          .left_o         (core_left[c]),
           .result_o       (result[c]),
           .result_done_o  (result_done[c]),
           .result_seq_o   (result_seq[c]),
@@ -433,6 +463,8 @@ module ff_hyp_sched
       assign set_held[c]         = '0;
       assign set_seq[c]          = '0;
       assign core_idle[c]        = 1'b1;
+      assign core_busy[c]        = 1'b0;
+      assign core_left[c]        = '0;
       assign result[c]           = 1'b0;
       assign result_done[c]      = 1'b0;
       assign result_seq[c]       = '0;

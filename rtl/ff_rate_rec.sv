@@ -69,7 +69,7 @@ module ff_rate_rec
   quad_count_t quad_limit;
   quad_count_t quad_start;
 
-  assign unused_fields = ^{prep_req_i.k, prep_req_i.a};
+  assign unused_fields = ^{prep_req_i.k, prep_req_i.a, prep_req_i.dec_mode};
   assign log_n = prep_req_i.log_n;
   assign base_addr = (BankAddrWidth'(prep_req_i.start_cce) << 3) +
       BankAddrWidth'(prep_req_i.start_cce);

@@ -132,6 +132,7 @@ module tb_hyp_sched #(
     int start;
     int deadline;
     int retries;
+    bit list_mode;
     int bank;
     ff_stamp_t stamp;
     hyp_t hyps[$];
@@ -161,6 +162,7 @@ module tb_hyp_sched #(
     int last_flip[MaxCores][NumSets];
     bit running[MaxCores];
     int run_set[MaxCores];
+    int run_start[MaxCores];
     int run_end[MaxCores];
     int run_attempt[MaxCores];
 
@@ -197,6 +199,8 @@ module tb_hyp_sched #(
     int seen_abort_record;
     int seen_tie;
     int seen_double_verdict;
+    int seen_late_wait;
+    int seen_late_tie;
 
     function new(int num_cores);
       cores = num_cores;
@@ -209,6 +213,8 @@ module tb_hyp_sched #(
       seen_abort_record = 0;
       seen_tie = 0;
       seen_double_verdict = 0;
+      seen_late_wait = 0;
+      seen_late_tie = 0;
       for (int c = 0; c < MaxCores; c++) begin
         running[c] = 1'b0;
         for (int s = 0; s < NumSets; s++) holds[c][s] = 1'b0;
@@ -249,6 +255,7 @@ module tb_hyp_sched #(
       start = x;
       deadline = int'(s.deadline);
       retries = int'(s.retries);
+      list_mode = s.mode == ModeList;
       stamp = occ_stamp;
       plan = p;
       expand(s, num_cce, hyps);
@@ -324,7 +331,7 @@ module tb_hyp_sched #(
       h = set_hyp[c][s];
       j = run_attempt[c];
       running[c] = 1'b0;
-      if (plan.pass[h][j] || j > retries || j > plan.list_len[h]) begin
+      if (plan.pass[h][j] || list_mode || j > retries || j > plan.list_len[h]) begin
         write(x, h, plan.pass[h][j] ? StatusFound : StatusFailed, j, plan.stop_bit[h][j],
               plan.flip_bit[h][j], occ_cycle(x - 1), 1'b1);
         ev_verdict_write[c] = h;
@@ -390,6 +397,7 @@ module tb_hyp_sched #(
         running[c] = 1'b1;
         run_set[c] = s;
         run_attempt[c] = j;
+        run_start[c] = x;
         run_end[c] = x + plan.length[h][j] - 1;
         ev_attempt[c] = 1'b1;
         ev_attempt_hyp[c] = h;
@@ -413,6 +421,15 @@ module tb_hyp_sched #(
       if (prep_hyp == hyps.size() - 1) release_bank();
     endfunction
 
+    // list occasions: a core with one free set takes the prep of h in x only when its other
+    // set runs an attempt that started before x and may last until x + P(L_h) - 1 at the latest
+    function bit late_ok(int c, int h, int x);
+      int other;
+      other = set_free(c, 0, x) ? 1 : 0;
+      if (!running[c] || run_set[c] != other || run_start[c] >= x) return 1'b0;
+      return x + prep_length(hyps[h].level) >= run_start[c] + plan.l_full[set_hyp[c][other]];
+    endfunction
+
     function void decide(int x);
       int h;
       int n;
@@ -433,6 +450,16 @@ module tb_hyp_sched #(
       for (int c = 0; c < MaxCores; c++) begin
         free_sets[c] = 0;
         if (c < cores) for (int s = 0; s < NumSets; s++) free_sets[c] += int'(set_free(c, s, x));
+      end
+      if (list_mode) begin
+        for (int c = 0; c < cores; c++) begin
+          if (free_sets[c] == 1 && !late_ok(c, h, x)) begin
+            free_sets[c] = 0;
+            seen_late_wait++;
+          end
+        end
+        if (cores == 2 && free_sets[0] == 1 && free_sets[1] == 1 && running[0] && running[1])
+          seen_late_tie++;
       end
       if (free_sets[0] + free_sets[1] == 0) return;
       allocate(x, h);
@@ -818,6 +845,7 @@ module tb_hyp_sched #(
             h.level) && prep_req.mode == mode_of(h.level, h.a + 24), $sformatf(
             "prep code parameters of hypothesis %0d", model.ev_prep_hyp));
         check(int'(prep_req.start_cce) == h.start_cce, "prep start CCE");
+        check(prep_req.dec_mode == (model.list_mode ? ModeList : ModeFlip), "prep decoding mode");
         check(int'(prep_req.bank) == model.bank, "prep bank");
         check(int'(prep_req.core) == model.ev_prep_core && int'(prep_req.set) == model.ev_prep_set,
               $sformatf(
@@ -991,7 +1019,8 @@ module tb_hyp_sched #(
           core_rsp[c].stop_bit = BitIdxWidth'(running_plan.stop_bit[h][j]);
           core_rsp[c].retry = attempt_req[c].retry;
           core_rsp[c].flip_bit = BitIdxWidth'(running_plan.flip_bit[h][j]);
-          core_rsp[c].next_flip = j <= running_plan.list_len[h] && j <= int'(shadow.retries);
+          core_rsp[c].next_flip = shadow.mode == ModeFlip && j <= running_plan.list_len[h]
+              && j <= int'(shadow.retries);
           core_rsp[c].payload = running_plan.pass[h][j] ? running_plan.payload[h] : '0;
         end
         rsp_next[c] = '0;
@@ -1983,6 +2012,116 @@ module tb_hyp_sched #(
     end
   endtask
 
+  // n hypotheses at L = 16 with A = 40 in either decoding mode
+  function automatic ff_set_t level16_set(int n, mode_e mode, int retries);
+    ff_set_t s;
+    s = empty_set();
+    s.mode = mode;
+    s.retries = RetryWidth'(retries);
+    set_size(s, 0, 1'b1, 40);
+    for (int c = 0; c < n; c++) set_cand(s, c, 16, 16 * c, 4'b0001);
+    return s;
+  endfunction
+
+  task automatic expect_prep(int o, int h, int core, int prep, int attempt);
+    check(log_prep[o][h] == prep && log_prep_core[o][h] == core, $sformatf(
+          "hypothesis %0d prep at %0d on core %0d, expected %0d on core %0d",
+          h,
+          log_prep[o][h],
+          log_prep_core[o][h],
+          prep,
+          core
+          ));
+    check(log_attempt[o][h][1] == attempt, $sformatf(
+          "hypothesis %0d attempt at %0d, expected %0d", h, log_attempt[o][h][1], attempt));
+  endtask
+
+  // one core, P = 152: the prep of h1 ends in the last cycle that h0 may run (153 + 900 - 152),
+  // and h2 waits for neither bound once h1 has ended early and both sets are free
+  task automatic test_list_late();
+    hyp_plan p;
+    int o;
+    p = new();
+    p.set_hyp(0, 900, 900, 1'b1);
+    p.set_hyp(1, 900, 300, 1'b0);
+    p.set_hyp(2, 500, 500, 1'b1);
+    p.list_len[1] = MaxRetries;
+    run_occasion(o, 48, level16_set(3, ModeList, MaxRetries), p);
+    expect_prep(o, 0, 0, 1, 153);
+    expect_prep(o, 1, 0, 153 + 900 - 152, 1053);
+    expect_prep(o, 2, 0, 1353, 1505);
+    expect_hyp(o, 1, StatusFailed, 901, 1053, 1352, 1353);
+    expect_hyp(o, 2, StatusFound, 1353, 1505, 2004, 2005);
+
+    // the same occasion in SC-flip mode keeps the early prep and retries h1
+    p.list_len[1] = 0;
+    run_occasion(o, 48, level16_set(3, ModeFlip, MaxRetries), p);
+    expect_prep(o, 0, 0, 1, 153);
+    expect_prep(o, 1, 0, 153, 1053);
+    expect_prep(o, 2, 0, 1053, 1353);
+
+    // the deadline fit of a list attempt uses its L_full: h0 fits at 153 + 900 exactly
+    p = new();
+    p.set_hyp(0, 900, 900, 1'b1);
+    p.set_hyp(1, 900, 900, 1'b1);
+    run_occasion(o, 48, level16_set(2, ModeList, 0), p);
+    begin
+      ff_set_t s;
+      s = level16_set(2, ModeList, 0);
+      s.deadline = cycle_t'(1053);
+      run_occasion(o, 48, s, p);
+      expect_hyp(o, 0, StatusFound, 1, 153, 1052, 1053);
+      expect_hyp(o, 1, StatusSkipped, 901, NoCycle, 1053, 1053);
+      s.deadline = cycle_t'(1052);
+      run_occasion(o, 48, s, p);
+      expect_hyp(o, 0, StatusSkipped, 1, NoCycle, 153, 153);
+    end
+    check(model.seen_late_wait > 0, "no prep held back by the list rule");
+  endtask
+
+  // two cores: h2 may go to either core from 901 and goes to core 0, h3 finds core 1 with both
+  // sets free while core 0 starts h2, and h4 waits for core 0's bound before core 1's
+  task automatic test_list_dual();
+    hyp_plan p;
+    int o;
+    p = new();
+    p.set_hyp(0, 900, 900, 1'b1);
+    p.set_hyp(1, 748, 748, 1'b0);
+    p.set_hyp(2, 900, 900, 1'b1);
+    p.set_hyp(3, 900, 900, 1'b0);
+    p.set_hyp(4, 500, 500, 1'b1);
+    run_occasion(o, 96, level16_set(5, ModeList, 0), p);
+    expect_prep(o, 0, 0, 1, 153);
+    expect_prep(o, 1, 1, 153, 305);
+    expect_prep(o, 2, 0, 901, 1053);
+    expect_prep(o, 3, 1, 1053, 1205);
+    expect_prep(o, 4, 0, 1053 + 900 - 152, 1953);
+    check(model.seen_late_tie > 0, "no tie of two cores under the list rule");
+  endtask
+
+  // random occasions of both modes back to back
+  task automatic test_list_random(int occasions);
+    sink_mode   = 1;
+    prep_random = 1'b1;
+    for (int i = 0; i < occasions; i++) begin
+      ff_set_t s;
+      hyp_plan p;
+      int num_cce;
+      num_cce = $urandom_range(NumCce, 1);
+      s = random_set(p, num_cce);
+      s.mode = ($urandom_range(3) == 0) ? ModeFlip : ModeList;
+      sink_percent = $urandom_range(100, 5);
+      abort_percent = ($urandom_range(3) == 0) ? $urandom_range(20, 1) : 0;
+      queue_occasion(num_cce, '{slot: 8'($urandom), symbol: 4'($urandom)});
+      arm(s, p);
+    end
+    wait_drained(4_000_000);
+    sink_mode = 0;
+    prep_random = 1'b0;
+    abort_percent = 0;
+    check(model.seen_late_wait > 0, "no prep held back by the list rule");
+  endtask
+
   initial begin
     for (int o = 0; o < LogOccasions; o++) clear_log(o);
     if (!$value$plusargs("test=%s", test_name)) test_name = "all";
@@ -2019,19 +2158,26 @@ module tb_hyp_sched #(
       if (test_name inside {"all", "abort_dispatch"}) test_abort_dispatch();
       if (test_name inside {"all", "rob_shared"}) test_rob_shared();
       if (test_name == "saturation") test_saturation();
-    end else if (test_name inside {"all", "dual"}) begin
-      test_dual();
-      test_dual_abort();
+      if (test_name inside {"all", "list_late"}) test_list_late();
+    end else begin
+      if (test_name inside {"all", "dual"}) begin
+        test_dual();
+        test_dual_abort();
+      end
+      if (test_name inside {"all", "list_dual"}) test_list_dual();
     end
 
     if (test_name inside {"all", "random"}) test_random(12);
     if (test_name inside {"all", "retry_random"}) test_random(30, 1'b1);
     if (test_name inside {"all", "reset"}) test_reset(3);
+    if (test_name inside {"all", "list_random"}) test_list_random(12);
     check(model.rob.size() == 0, "model reorder buffer not empty at the end");
     $display("seen: %0d retries, %0d cuts, %0d dispatch skips, %0d ties", model.seen_retry,
              model.seen_cut, model.seen_skip, model.seen_tie);
     $display("seen: %0d aborts with %0d held records, %0d cycles with verdicts of both cores",
              model.seen_abort, model.seen_abort_record, model.seen_double_verdict);
+    $display("seen: %0d list preps held back, %0d list ties", model.seen_late_wait,
+             model.seen_late_tie);
     $display("%0d checks, %0d errors", checks, errors);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");

@@ -41,6 +41,7 @@ module ff_frozen
   rm_mode_e mode_q;
   logic [KWidth-1:0] k_q;
   logic [AWidth-1:0] a_q;
+  mode_e dec_mode_q;
   logic derive_q;
   logic [CrcLen-1:0] crc_ones_q;
   logic joint_q;
@@ -70,6 +71,7 @@ module ff_frozen
       mode_q <= RmRepetition;
       k_q <= '0;
       a_q <= '0;
+      dec_mode_q <= ModeFlip;
     end else if (accept) begin
       core_q <= prep_req_i.core;
       set_q <= prep_req_i.set;
@@ -78,6 +80,7 @@ module ff_frozen
       mode_q <= prep_req_i.mode;
       k_q <= prep_req_i.k;
       a_q <= prep_req_i.a;
+      dec_mode_q <= prep_req_i.dec_mode;
     end
   end
 
@@ -190,6 +193,7 @@ module ff_frozen
       .start_i     (start_q),
       .abort_i     (abort_i),
       .log_n_i     (log_n_q),
+      .list_i      (dec_mode_q == ModeList),
       .word_valid_i(sched_valid),
       .word_index_i(mask_index[MaskWordWidth-1:0]),
       .word_i      (mask_word),
@@ -214,6 +218,7 @@ module ff_frozen
 
   always_comb begin
     param = '0;
+    param.dec_mode = dec_mode_q;
     param.l_full = l_full;
     param.crc_ones = crc_ones_q;
     param.a = a_q;
@@ -325,6 +330,37 @@ module ff_frozen
       info_count_q <= info_count_q + (BitIdxWidth + 1)'($countones(~setup_wr_o.data));
     end
   end
+
+  // the list length ends at the last leaf outside the schedule mask, which must be the last
+  // information or CRC bit
+  function automatic int last_clear(logic [SetupDataWidth-1:0] word);
+    for (int j = SetupDataWidth - 1; j >= 0; j--) begin
+      if (!word[j]) return j;
+    end
+    return -1;
+  endfunction
+
+  int last_info_q;
+  int last_listed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_info_q   <= -1;
+      last_listed_q <= -1;
+    end else if (accept) begin
+      last_info_q   <= -1;
+      last_listed_q <= -1;
+    end else if (setup_wr_o.valid && last_clear(setup_wr_o.data) >= 0) begin
+      if (setup_wr_o.field == SetupFrozen) begin
+        last_info_q <= MaskLanes * int'(setup_wr_o.index) + last_clear(setup_wr_o.data);
+      end else if (setup_wr_o.field == SetupSched) begin
+        last_listed_q <= MaskLanes * int'(setup_wr_o.index) + last_clear(setup_wr_o.data);
+      end
+    end
+  end
+
+  last_info_listed_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |-> last_info_q == last_listed_q);
 
   prep_only_when_idle_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) prep_req_i.valid |-> state_q == StIdle);

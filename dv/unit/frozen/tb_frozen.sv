@@ -43,6 +43,70 @@ module tb_frozen;
     end
   end
 
+  // list mode length, by the walk of the list decoder over the schedule mask: a Rate-0 child is
+  // skipped while no list leaf (leaf outside the mask) has been reached, and every other child is
+  // stepped into, at 64 elements up to and including the step into the first list leaf and at 8
+  // a path after it; every list leaf takes two selection cycles, and the attempt ends with the
+  // second selection cycle of the last information or CRC bit, then one drain cycle
+  localparam int ListSelectCycles = 2;
+  localparam int ListWideElements = 64;
+  localparam int ListPathElements = 8;
+
+  int walk_cycles;
+  bit walk_listed;
+  int walk_stop;
+
+  function automatic bit rate0_node(ff_model_code code, int stage, int index);
+    for (int i = index << stage; i < (index + 1) << stage; i++) if (!code.sched[i]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic void walk(ff_model_code code, int stage, int index, int stop);
+    if (stage == 0) begin
+      if (!code.sched[index]) begin
+        walk_cycles += ListSelectCycles;
+        walk_listed = 1'b1;
+        if (index == stop) walk_stop = walk_cycles;
+      end
+      return;
+    end
+    for (int side = 0; side < 2; side++) begin
+      int child;
+      bit zero;
+      int elements;
+      child = 2 * index + side;
+      zero  = rate0_node(code, stage - 1, child);
+      if (walk_stop >= 0) return;
+      if (zero && !walk_listed) continue;
+      elements = walk_listed ? ListPathElements : ListWideElements;
+      walk_cycles += ((1 << (stage - 1)) + elements - 1) / elements;
+      if (!zero) walk(code, stage - 1, child, stop);
+    end
+  endfunction
+
+  function automatic int list_l_full(ff_model_code code);
+    int last;
+    last = -1;
+    for (int i = 0; i < code.n; i++) if (!code.frozen[i]) last = i;
+    walk_cycles = 0;
+    walk_listed = 1'b0;
+    walk_stop   = -1;
+    walk(code, code.log_n, 0, last);
+    return walk_stop + 2;
+  endfunction
+
+  // with +list, three preps in four run in list mode
+  bit list_runs;
+  int list_cases = 0;
+
+  function automatic mode_e next_mode();
+    return (list_runs && cases % 4 != 3) ? ModeList : ModeFlip;
+  endfunction
+
+  function automatic int expected_l_full(ff_model_code code, mode_e mode);
+    return (mode == ModeList) ? list_l_full(code) : code.l_full;
+  endfunction
+
   // setup words captured from the port
   logic [SetupDataWidth-1:0] frozen_word[MaskWords];
   logic [SetupDataWidth-1:0] sched_word[MaskWords];
@@ -117,11 +181,13 @@ module tb_frozen;
     end
   end
 
-  task automatic check_case(ff_model_code code, int done_cycle);
+  task automatic check_case(ff_model_code code, int done_cycle, mode_e mode);
     int pi[$];
     int role_words;
+    int l_full_expected;
     ff_setup_param_t param;
     ff_model_roles(code.k, pi);
+    l_full_expected = expected_l_full(code, mode);
     role_words = (code.k + RolesPerWord - 1) / RolesPerWord;
 
     if (done_cycle > DoneLimit) begin
@@ -129,8 +195,9 @@ module tb_frozen;
              DoneLimit);
       errors++;
     end
-    if (l_full !== LenWidth'(code.l_full)) begin
-      $error("L=%0d A=%0d: l_full %0d, expected %0d", code.level, code.a, l_full, code.l_full);
+    if (l_full !== LenWidth'(l_full_expected)) begin
+      $error("L=%0d A=%0d %s: l_full %0d, expected %0d", code.level, code.a, mode.name(), l_full,
+             l_full_expected);
       errors++;
     end
 
@@ -180,7 +247,8 @@ module tb_frozen;
       errors++;
     end else if (param.log_n !== LogNWidth'(code.log_n) || param.k !== AWidth'(code.k) ||
                  param.a !== AWidth'(code.a) || param.crc_ones !== code.crc_ones ||
-                 param.l_full !== LenWidth'(code.l_full) || param.rsvd !== '0) begin
+                 param.l_full !== LenWidth'(l_full_expected) || param.dec_mode !== mode ||
+                 param.rsvd !== '0) begin
       $error("L=%0d A=%0d: parameter word %h (log_n %0d k %0d a %0d crc %h l_full %0d)", code.level,
              code.a, param_word, code.log_n, code.k, code.a, code.crc_ones, code.l_full);
       errors++;
@@ -192,8 +260,11 @@ module tb_frozen;
     ff_model_code code;
     int start_cycle;
     int waited;
+    mode_e mode;
     code = new(level, a);
     if (!code.valid) return;
+    mode = next_mode();
+    if (mode == ModeList) list_cases++;
     clear_capture();
     expect_core = 1'($urandom_range(1));
     expect_set  = 1'($urandom_range(1));
@@ -210,6 +281,7 @@ module tb_frozen;
     prep_req.k <= KWidth'(code.k);
     prep_req.a <= AWidth'(a);
     prep_req.mode <= code.mode;
+    prep_req.dec_mode <= mode;
     @(posedge clk);
     start_cycle = cycle;
     prep_req <= '0;
@@ -222,11 +294,11 @@ module tb_frozen;
       $error("L=%0d A=%0d: no done", level, a);
       errors++;
     end
-    check_case(code, cycle - start_cycle);
+    check_case(code, cycle - start_cycle, mode);
     last_done_offset = cycle - start_cycle;
     if (verbose) begin
-      $display("L=%0d A=%0d N=%0d mode=%s l_full=%0d done after %0d cycles", level, a, code.n,
-               code.mode.name(), l_full, cycle - start_cycle);
+      $display("L=%0d A=%0d N=%0d mode=%s %s l_full=%0d done after %0d cycles", level, a, code.n,
+               code.mode.name(), mode.name(), l_full, cycle - start_cycle);
     end
     cases++;
     repeat (gap) @(posedge clk);
@@ -245,6 +317,7 @@ module tb_frozen;
     prep_req.k <= KWidth'(code.k);
     prep_req.a <= AWidth'(a);
     prep_req.mode <= code.mode;
+    prep_req.dec_mode <= next_mode();
     capturing   = 1'b1;
     expect_core = 1'b0;
     expect_set  = 1'b0;
@@ -292,6 +365,7 @@ module tb_frozen;
     prep_req.k <= KWidth'(code.k);
     prep_req.a <= AWidth'(a);
     prep_req.mode <= code.mode;
+    prep_req.dec_mode <= next_mode();
     @(posedge clk);
     prep_req <= '0;
     repeat (cut - 1) @(posedge clk);
@@ -325,6 +399,7 @@ module tb_frozen;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     verbose = $test$plusargs("verbose");
+    list_runs = $test$plusargs("list");
     prep_req = '0;
     abort = 1'b0;
     rst_n = 1'b0;
@@ -360,7 +435,12 @@ module tb_frozen;
       abort_cases(levels[l], levels[l] == 1 ? 84 : 140, 1'b0);
     end
 
-    $display("frozen: %0d cases, %0d aborts, %0d errors", cases, aborts, errors);
+    $display("frozen: %0d cases, %0d in list mode, %0d aborts, %0d errors", cases, list_cases,
+             aborts, errors);
+    if (list_runs && list_cases == 0) begin
+      $error("no prep in list mode");
+      errors++;
+    end
     if (errors == 0) $display("TEST PASSED");
     else $error("TEST FAILED");
     $finish;

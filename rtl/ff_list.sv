@@ -1,0 +1,333 @@
+module ff_list
+  import ff_pkg::*;
+#(
+    localparam int unsigned PenaltyWidth = 10
+) (
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    input  logic                                      start_i,
+    input  logic                                      halt_i,
+    input  logic                                      penalty_valid_i,
+    input  logic [    NumSlots-1:0][PenaltyWidth-1:0] penalty_i,
+    input  logic                                      leaf_valid_i,
+    input  logic                                      leaf_split_i,
+    input  logic                                      leaf_last_i,
+    input  llr_t [    NumSlots-1:0]                   leaf_llr_i,
+    input  logic [    NumSlots-1:0][             1:0] child_fail_i,
+    output logic                                      select_o,
+    output logic [    NumSlots-1:0]                   slot_live_o,
+    output logic [    NumSlots-1:0][SlotIdxWidth-1:0] slot_parent_o,
+    output logic [    NumSlots-1:0]                   slot_bit_o,
+    output logic [    NumSlots-1:0]                   slot_flag_o,
+    output pm_t  [    NumSlots-1:0]                   slot_pm_o,
+    output logic                                      stop_o,
+    output logic                                      pass_o,
+    output logic [SlotIdxWidth-1:0]                   winner_o
+);
+
+  localparam int unsigned NumChildren = 2 * NumSlots;
+  localparam int unsigned ChildIdxWidth = $clog2(NumChildren);
+  localparam int unsigned RankWidth = ChildIdxWidth + 1;
+  localparam int unsigned NumPairs = NumSlots * (NumSlots - 1) / 2;
+  localparam int unsigned DiffWidth = PmWidth + 2;
+
+  typedef logic [MagWidth:0] penalty_t;
+  typedef logic [DiffWidth-1:0] diff_t;
+  typedef logic [RankWidth-1:0] rank_t;
+
+  // candidates are ranked by path metric, then by index 2p + d
+  function automatic rank_t count_ones(input logic [NumChildren-1:0] votes);
+    logic [NumChildren/2-1:0][1:0] sum2;
+    logic [NumChildren/4-1:0][2:0] sum4;
+    logic [NumChildren/8-1:0][3:0] sum8;
+
+    for (int i = 0; i < NumChildren / 2; i++) begin
+      sum2[i] = {1'b0, votes[2*i]} + {1'b0, votes[2*i+1]};
+    end
+    for (int i = 0; i < NumChildren / 4; i++) begin
+      sum4[i] = {1'b0, sum2[2*i]} + {1'b0, sum2[2*i+1]};
+    end
+    for (int i = 0; i < NumChildren / 8; i++) begin
+      sum8[i] = {1'b0, sum4[2*i]} + {1'b0, sum4[2*i+1]};
+    end
+    return {1'b0, sum8[0]} + {1'b0, sum8[1]};
+  endfunction
+
+  // slot state
+  logic [NumSlots-1:0] live_q;
+  logic [NumSlots-1:0] flag_q;
+  pm_t [NumSlots-1:0] pm_q;
+  logic [NumSlots-1:0][SlotIdxWidth-1:0] parent_q;
+  logic [NumSlots-1:0] bit_q;
+
+  // leaf registers, cycle c + 1
+  logic leaf_q;
+  logic split_q;
+  logic last_q;
+  llr_t [NumSlots-1:0] llr_q;
+  logic [NumSlots-1:0][1:0] fail_q;
+  diff_t [NumPairs-1:0] diff_q;
+
+  // path metric differences of every slot pair, taken in the leaf cycle so that the compare
+  // in c + 1 is a single carry chain
+  diff_t [NumPairs-1:0] diff_d;
+
+  always_comb begin
+    int pair;
+    pair = 0;
+    for (int p = 0; p < NumSlots; p++) begin
+      for (int q = p + 1; q < NumSlots; q++) begin
+        diff_d[pair] = {2'b00, pm_q[q]} - {2'b00, pm_q[p]};
+        pair++;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      leaf_q  <= 1'b0;
+      split_q <= 1'b0;
+      last_q  <= 1'b0;
+      llr_q   <= '0;
+      fail_q  <= '0;
+      diff_q  <= '0;
+    end else begin
+      leaf_q <= leaf_valid_i && !halt_i && !start_i;
+      if (leaf_valid_i) begin
+        split_q <= leaf_split_i;
+        last_q  <= leaf_last_i;
+        llr_q   <= leaf_llr_i;
+        fail_q  <= child_fail_i;
+        diff_q  <= diff_d;
+      end
+    end
+  end
+
+  // child penalties and metrics
+  penalty_t [NumSlots-1:0][1:0] penalty;
+  pm_t [NumChildren-1:0] child_pm;
+  logic [NumChildren-1:0] child_flag;
+  logic [NumChildren-1:0] child_live;
+
+  always_comb begin
+    for (int p = 0; p < NumSlots; p++) begin
+      if (llr_q[p][LlrWidth-1]) begin
+        penalty[p][0] = penalty_t'(-llr_q[p]);
+        penalty[p][1] = '0;
+      end else begin
+        penalty[p][0] = '0;
+        penalty[p][1] = penalty_t'(llr_q[p]);
+      end
+      for (int d = 0; d < 2; d++) begin
+        child_pm[2*p+d]   = pm_q[p] + pm_t'(penalty[p][d]);
+        child_flag[2*p+d] = flag_q[p] || (split_q && fail_q[p][d]);
+        child_live[2*p+d] = live_q[p];
+      end
+    end
+  end
+
+  // pairwise order: precede[x][y] when candidate x ranks ahead of candidate y
+  logic [NumChildren-1:0][NumChildren-1:0] precede;
+
+  always_comb begin
+    int pair;
+    diff_t total;
+    precede = '0;
+    pair = 0;
+    for (int p = 0; p < NumSlots; p++) begin
+      precede[2*p][2*p+1] = !llr_q[p][LlrWidth-1];
+      precede[2*p+1][2*p] = llr_q[p][LlrWidth-1];
+      for (int q = p + 1; q < NumSlots; q++) begin
+        for (int d = 0; d < 2; d++) begin
+          for (int e = 0; e < 2; e++) begin
+            total = diff_q[pair] + diff_t'(penalty[q][e]) - diff_t'(penalty[p][d]);
+            precede[2*p+d][2*q+e] = !total[DiffWidth-1];
+            precede[2*q+e][2*p+d] = total[DiffWidth-1];
+          end
+        end
+        pair++;
+      end
+    end
+  end
+
+  // rank and placement
+  rank_t [NumChildren-1:0] rank;
+  logic [NumSlots-1:0][NumChildren-1:0] place;
+
+  always_comb begin
+    for (int y = 0; y < NumChildren; y++) begin
+      logic [NumChildren-1:0] votes;
+      for (int x = 0; x < NumChildren; x++) begin
+        votes[x] = child_live[x] && precede[x][y];
+      end
+      rank[y] = count_ones(votes);
+    end
+    for (int r = 0; r < NumSlots; r++) begin
+      for (int x = 0; x < NumChildren; x++) begin
+        if (split_q) begin
+          place[r][x] = child_live[x] && (rank[x] == rank_t'(r));
+        end else begin
+          place[r][x] = child_live[x] && (x == 2 * r);
+        end
+      end
+    end
+  end
+
+  // new slot state
+  logic [NumSlots-1:0] live_d;
+  logic [NumSlots-1:0] flag_d;
+  pm_t [NumSlots-1:0] pm_d;
+  logic [NumSlots-1:0][SlotIdxWidth-1:0] parent_d;
+  logic [NumSlots-1:0] bit_d;
+
+  always_comb begin
+    for (int r = 0; r < NumSlots; r++) begin
+      live_d[r] = |place[r];
+      flag_d[r] = 1'b0;
+      pm_d[r] = '0;
+      parent_d[r] = '0;
+      bit_d[r] = 1'b0;
+      for (int x = 0; x < NumChildren; x++) begin
+        flag_d[r] = flag_d[r] | (place[r][x] & child_flag[x]);
+        pm_d[r] = pm_d[r] | ({PmWidth{place[r][x]}} & child_pm[x]);
+        parent_d[r] = parent_d[r] | ({SlotIdxWidth{place[r][x]}} & SlotIdxWidth'(x >> 1));
+        bit_d[r] = bit_d[r] | (place[r][x] & x[0]);
+      end
+    end
+  end
+
+  // stop and winner
+  logic [NumSlots-1:0] open_d;
+  logic stop_d;
+  logic pass_d;
+  logic [SlotIdxWidth-1:0] winner_d;
+
+  assign open_d = live_d & ~flag_d;
+  assign stop_d = split_q && (last_q || (open_d == '0));
+  assign pass_d = split_q && last_q && (open_d != '0);
+
+  always_comb begin
+    winner_d = '0;
+    for (int r = NumSlots - 1; r >= 0; r--) begin
+      if (open_d[r]) winner_d = SlotIdxWidth'(r);
+    end
+  end
+
+  // penalties of rate-0 steps
+  pm_t [NumSlots-1:0] pm_charged;
+
+  always_comb begin
+    for (int r = 0; r < NumSlots; r++) begin
+      pm_charged[r] = pm_q[r];
+      if (live_q[r]) pm_charged[r] = pm_q[r] + pm_t'(penalty_i[r]);
+    end
+  end
+
+  // state update at the end of c + 1
+  logic commit;
+  logic select_q;
+  logic stop_q;
+  logic pass_q;
+  logic [SlotIdxWidth-1:0] winner_q;
+
+  assign commit = leaf_q && !halt_i && !start_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= NumSlots'(1);
+      flag_q <= '0;
+      pm_q <= '0;
+      parent_q <= '0;
+      bit_q <= '0;
+    end else if (start_i) begin
+      live_q <= NumSlots'(1);
+      flag_q <= '0;
+      pm_q <= '0;
+      parent_q <= '0;
+      bit_q <= '0;
+    end else if (commit) begin
+      live_q <= live_d;
+      flag_q <= flag_d;
+      pm_q <= pm_d;
+      parent_q <= parent_d;
+      bit_q <= bit_d;
+    end else if (penalty_valid_i) begin
+      pm_q <= pm_charged;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      select_q <= 1'b0;
+      stop_q   <= 1'b0;
+      pass_q   <= 1'b0;
+      winner_q <= '0;
+    end else begin
+      select_q <= commit;
+      if (commit) begin
+        stop_q   <= stop_d;
+        pass_q   <= pass_d;
+        winner_q <= winner_d;
+      end
+    end
+  end
+
+  // a halt in the second selection cycle still drops the selection
+  assign select_o = select_q && !halt_i;
+  assign stop_o = select_o && stop_q;
+  assign pass_o = stop_o && pass_q;
+  assign winner_o = winner_q;
+  assign slot_live_o = live_q;
+  assign slot_parent_o = parent_q;
+  assign slot_bit_o = bit_q;
+  assign slot_flag_o = flag_q;
+  assign slot_pm_o = pm_q;
+
+`ifndef SYNTHESIS
+  a_live_contiguous :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) live_q[0] && $onehot(
+      {1'b0, live_q} + 1'b1
+  ));
+  a_dead_slots_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ((~live_q & (flag_q | bit_q)) == '0));
+  a_no_leaf_in_selection :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) leaf_q || select_q |-> !leaf_valid_i);
+  a_no_penalty_near_leaf :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      leaf_valid_i || leaf_q || select_q |-> !penalty_valid_i);
+  a_last_is_split :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      leaf_valid_i && leaf_last_i |-> leaf_split_i);
+  a_select_two_after_leaf :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) select_o |-> $past(leaf_valid_i, 2));
+  a_live_doubles :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      commit && split_q |-> live_d == (live_q == '1 ? live_q : {live_q[NumSlots-2:0], 1'b1} | live_q));
+  a_winner_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pass_o |-> slot_live_o[winner_o] && !slot_flag_o[winner_o]);
+
+  // every slot takes at most one candidate and every candidate goes to at most one slot
+  for (genvar r = 0; r < NumSlots; r++) begin : g_slot_checks
+    logic [NumChildren-1:0] column;
+    assign column = place[r];
+    a_slot_takes_one :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) leaf_q |-> $onehot0(column));
+    if (r + 1 < NumSlots) begin : g_sorted
+      a_kept_sorted :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          leaf_q && split_q && live_d[r+1] |-> pm_d[r] <= pm_d[r+1]);
+    end
+  end
+
+  for (genvar x = 0; x < NumChildren; x++) begin : g_cand_checks
+    logic [NumSlots-1:0] row;
+    for (genvar r = 0; r < NumSlots; r++) begin : g_row
+      assign row[r] = place[r][x];
+    end
+    a_cand_placed_once :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) leaf_q |-> $onehot0(row));
+  end
+`endif
+
+endmodule

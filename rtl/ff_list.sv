@@ -284,6 +284,14 @@ module ff_list
   assign slot_pm_o = pm_q;
 
 `ifndef SYNTHESIS
+  logic [NumSlots-1:0] live_doubled;
+
+  always_comb begin
+    for (int i = 0; i < NumSlots; i++) begin
+      live_doubled[i] = live_q[i/2];
+    end
+  end
+
   a_live_contiguous :
   assert property (@(posedge clk_i) disable iff (!rst_ni) live_q[0] && $onehot(
       {1'b0, live_q} + 1'b1
@@ -301,8 +309,7 @@ module ff_list
   a_select_two_after_leaf :
   assert property (@(posedge clk_i) disable iff (!rst_ni) select_o |-> $past(leaf_valid_i, 2));
   a_live_doubles :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      commit && split_q |-> live_d == (live_q == '1 ? live_q : {live_q[NumSlots-2:0], 1'b1} | live_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit && split_q |-> live_d == live_doubled);
   a_winner_open :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pass_o |-> slot_live_o[winner_o] && !slot_flag_o[winner_o]);

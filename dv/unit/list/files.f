@@ -1,0 +1,3 @@
+rtl/ff_pkg.sv
+rtl/ff_list.sv
+dv/unit/list/tb_list.sv

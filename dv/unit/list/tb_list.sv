@@ -1,0 +1,459 @@
+`timescale 1ns / 1ps
+
+module tb_list;
+
+  import ff_pkg::*;
+
+  localparam int unsigned WatchdogCycles = 400_000;
+  localparam int unsigned PenaltyWidth = 10;
+  localparam int unsigned Attempts = 400;
+  localparam int PenaltyMax = 8 * LlrMax;
+  // keeps every path metric below the 16-bit range that the decoding rule guarantees
+  localparam int PmBudget = 60_000;
+  // path metrics must reach well into the upper half of the range
+  localparam int PeakTarget = 45_000;
+
+  logic clk;
+  logic rst_n;
+  logic start;
+  logic halt;
+  logic penalty_valid;
+  logic [NumSlots-1:0][PenaltyWidth-1:0] penalty;
+  logic leaf_valid;
+  logic leaf_split;
+  logic leaf_last;
+  llr_t [NumSlots-1:0] leaf_llr;
+  logic [NumSlots-1:0][1:0] child_fail;
+  logic select;
+  logic [NumSlots-1:0] slot_live;
+  logic [NumSlots-1:0][SlotIdxWidth-1:0] slot_parent;
+  logic [NumSlots-1:0] slot_bit;
+  logic [NumSlots-1:0] slot_flag;
+  pm_t [NumSlots-1:0] slot_pm;
+  logic stop;
+  logic pass;
+  logic [SlotIdxWidth-1:0] winner;
+
+  ff_list u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .start_i        (start),
+      .halt_i         (halt),
+      .penalty_valid_i(penalty_valid),
+      .penalty_i      (penalty),
+      .leaf_valid_i   (leaf_valid),
+      .leaf_split_i   (leaf_split),
+      .leaf_last_i    (leaf_last),
+      .leaf_llr_i     (leaf_llr),
+      .child_fail_i   (child_fail),
+      .select_o       (select),
+      .slot_live_o    (slot_live),
+      .slot_parent_o  (slot_parent),
+      .slot_bit_o     (slot_bit),
+      .slot_flag_o    (slot_flag),
+      .slot_pm_o      (slot_pm),
+      .stop_o         (stop),
+      .pass_o         (pass),
+      .winner_o       (winner)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  int cycle = 0;
+  int errors = 0;
+  int seed = 1;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) $fatal(1, "watchdog: no finish after %0d cycles", cycle);
+  end
+
+  // reference: the decoding rule of the list mode, one leaf at a time
+  typedef struct {
+    int count;
+    int pm[NumSlots];
+    bit flag[NumSlots];
+  } paths_t;
+
+  typedef struct {
+    int cycle;
+    bit [NumSlots-1:0] live;
+    int parent[NumSlots];
+    bit decided[NumSlots];
+    bit flag[NumSlots];
+    int pm[NumSlots];
+    bit stop;
+    bit pass;
+    int winner;
+  } outcome_t;
+
+  paths_t paths;
+
+  function automatic int leaf_penalty(int decided, int llr);
+    int hard;
+    hard = llr < 0 ? 1 : 0;
+    if (decided == hard) return 0;
+    return llr < 0 ? -llr : llr;
+  endfunction
+
+  // candidates are taken smallest first by (metric, index), one at a time
+  function automatic outcome_t model_leaf(bit split, bit last, int llr[NumSlots],
+                                          bit [1:0] fail[NumSlots]);
+    outcome_t out;
+    int cand_pm[2*NumSlots];
+    bit cand_flag[2*NumSlots];
+    bit taken[2*NumSlots];
+    int kept;
+
+    out.live   = '0;
+    out.stop   = 1'b0;
+    out.pass   = 1'b0;
+    out.winner = 0;
+    for (int r = 0; r < NumSlots; r++) begin
+      out.parent[r] = 0;
+      out.decided[r] = 0;
+      out.flag[r] = 0;
+      out.pm[r] = 0;
+    end
+
+    if (!split) begin
+      for (int p = 0; p < paths.count; p++) begin
+        paths.pm[p] += leaf_penalty(0, llr[p]);
+        out.live[p] = 1'b1;
+        out.parent[p] = p;
+        out.flag[p] = paths.flag[p];
+        out.pm[p] = paths.pm[p];
+      end
+      return out;
+    end
+
+    for (int c = 0; c < 2 * paths.count; c++) begin
+      cand_pm[c] = paths.pm[c/2] + leaf_penalty(c % 2, llr[c/2]);
+      cand_flag[c] = paths.flag[c/2] | fail[c/2][c%2];
+      taken[c] = 1'b0;
+    end
+    kept = 2 * paths.count < NumSlots ? 2 * paths.count : NumSlots;
+    for (int r = 0; r < kept; r++) begin
+      int best;
+      best = -1;
+      for (int c = 0; c < 2 * paths.count; c++) begin
+        if (!taken[c] && (best < 0 || cand_pm[c] < cand_pm[best])) best = c;
+      end
+      taken[best] = 1'b1;
+      out.live[r] = 1'b1;
+      out.parent[r] = best / 2;
+      out.decided[r] = best % 2;
+      out.flag[r] = cand_flag[best];
+      out.pm[r] = cand_pm[best];
+    end
+
+    paths.count = kept;
+    for (int r = 0; r < NumSlots; r++) begin
+      paths.pm[r]   = out.pm[r];
+      paths.flag[r] = out.flag[r];
+    end
+
+    // stop and winner
+    out.stop   = last;
+    out.winner = -1;
+    for (int r = kept - 1; r >= 0; r--) begin
+      if (!out.flag[r]) out.winner = r;
+    end
+    if (out.winner < 0) out.stop = 1'b1;
+    out.pass = last && out.winner >= 0;
+    if (out.winner < 0) out.winner = 0;
+    return out;
+  endfunction
+
+  function automatic void model_start();
+    paths.count = 1;
+    for (int r = 0; r < NumSlots; r++) begin
+      paths.pm[r]   = 0;
+      paths.flag[r] = 1'b0;
+    end
+  endfunction
+
+  // expected selections, checked in the cycle they are due
+  outcome_t due[$];
+  int selections;
+  int checked_stops;
+  int peak_pm;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (due.size() > 0 && due[0].cycle == cycle) begin
+        outcome_t want;
+        want = due.pop_front();
+        check_select(want);
+      end else if (select !== 1'b0 || stop !== 1'b0 || pass !== 1'b0) begin
+        $error("cycle %0d: select %b stop %b pass %b with no selection due", cycle, select, stop,
+               pass);
+        errors++;
+      end
+    end
+  end
+
+  function automatic void check_select(outcome_t want);
+    bit bad;
+    bad = select !== 1'b1 || slot_live !== want.live || stop !== want.stop ||
+        pass !== want.pass || (want.pass && winner !== SlotIdxWidth'(want.winner));
+    for (int r = 0; r < NumSlots; r++) begin
+      if (slot_parent[r] !== SlotIdxWidth'(want.parent[r]) || slot_bit[r] !== want.decided[r] ||
+          slot_flag[r] !== want.flag[r] || slot_pm[r] !== pm_t'(want.pm[r])) begin
+        bad = 1'b1;
+      end
+    end
+    selections++;
+    if (want.stop) checked_stops++;
+    for (int r = 0; r < NumSlots; r++) begin
+      if (want.pm[r] > peak_pm) peak_pm = want.pm[r];
+    end
+    if (bad) begin
+      errors++;
+      $error("cycle %0d: selection live %b stop %b pass %b winner %0d, expected %b %b %b %0d",
+             cycle, slot_live, stop, pass, winner, want.live, want.stop, want.pass, want.winner);
+      for (int r = 0; r < NumSlots; r++) begin
+        $display("  slot %0d: parent %0d bit %0d flag %0d pm %0d, expected %0d %0d %0d %0d", r,
+                 slot_parent[r], slot_bit[r], slot_flag[r], slot_pm[r], want.parent[r],
+                 want.decided[r], want.flag[r], want.pm[r]);
+      end
+    end
+  endfunction
+
+  // stimulus
+  typedef enum int {
+    StyleRandom,
+    StyleTies,
+    StyleFlagged,
+    StyleFrozen,
+    StyleHeavy
+  } style_e;
+
+  int counts_at_split[NumSlots+1];
+  int tie_selections;
+  int end_ties;
+  int all_flagged_stops;
+  int passes;
+  int failed_last;
+  int frozen_leaves;
+  int penalty_before_leaf;
+  int halts[3];
+  int dead_slot_garbage;
+
+  task automatic idle_inputs();
+    start = 1'b0;
+    halt = 1'b0;
+    penalty_valid = 1'b0;
+    penalty = '0;
+    leaf_valid = 1'b0;
+    leaf_split = 1'b0;
+    leaf_last = 1'b0;
+    leaf_llr = '0;
+    child_fail = '0;
+  endtask
+
+  task automatic next_cycle();
+    @(posedge clk);
+    #0.1;
+    idle_inputs();
+  endtask
+
+  function automatic int draw_llr(style_e style);
+    case (style)
+      StyleTies:  return int'($urandom_range(4)) - 2;
+      StyleHeavy: return int'($urandom_range(2 * LlrMax)) - LlrMax;
+      default: begin
+        if ($urandom_range(7) == 0) return int'($urandom_range(6)) - 3;
+        return int'($urandom_range(2 * LlrMax)) - LlrMax;
+      end
+    endcase
+  endfunction
+
+  function automatic int path_peak();
+    int peak;
+    peak = 0;
+    for (int p = 0; p < paths.count; p++) begin
+      if (paths.pm[p] > peak) peak = paths.pm[p];
+    end
+    return peak;
+  endfunction
+
+  // one rate-0 step cycle
+  task automatic send_penalty(style_e style);
+    int amount[NumSlots];
+    int most;
+    most = style == StyleHeavy ? PenaltyMax : (style == StyleTies ? 2 : 64);
+    if (path_peak() + most + LlrMax > PmBudget) most = 0;
+    penalty_valid = 1'b1;
+    for (int p = 0; p < NumSlots; p++) begin
+      amount[p] = $urandom_range(most);
+      if (style == StyleTies && $urandom_range(1)) amount[p] = 1;
+      if (p < paths.count) begin
+        penalty[p] = PenaltyWidth'(amount[p]);
+        paths.pm[p] += amount[p];
+      end else begin
+        penalty[p] = PenaltyWidth'($urandom_range(PenaltyMax));
+        dead_slot_garbage++;
+      end
+    end
+  endtask
+
+  // one leaf and its two selection cycles; returns 1 when the attempt ended at it
+  task automatic send_leaf(style_e style, bit split, bit last, int fail_percent, int halt_at,
+                           output bit ended);
+    int llr[NumSlots];
+    bit [1:0] fail[NumSlots];
+    outcome_t want;
+    int tied;
+
+    for (int p = 0; p < NumSlots; p++) begin
+      llr[p]  = draw_llr(style);
+      fail[p] = '0;
+      for (int d = 0; d < 2; d++) fail[p][d] = $urandom_range(99) < fail_percent;
+      leaf_llr[p]   = llr_t'(llr[p]);
+      child_fail[p] = fail[p];
+    end
+    leaf_valid = 1'b1;
+    leaf_split = split;
+    leaf_last = last;
+
+    // ties among the candidates that compete for a slot
+    tied = 0;
+    if (split) begin
+      counts_at_split[paths.count]++;
+      for (int x = 0; x < 2 * paths.count; x++) begin
+        for (int y = x + 1; y < 2 * paths.count; y++) begin
+          if (paths.pm[x/2] + leaf_penalty(
+                  x % 2, llr[x/2]
+              ) == paths.pm[y/2] + leaf_penalty(
+                  y % 2, llr[y/2]
+              ))
+            tied = 1;
+        end
+      end
+    end else begin
+      frozen_leaves++;
+    end
+
+    want = model_leaf(split, last, llr, fail);
+    want.cycle = cycle + 2;
+    if (halt_at == 0) halt = 1'b1;
+    if (halt_at < 0) due.push_back(want);
+    next_cycle();
+    if (halt_at == 1) halt = 1'b1;
+    next_cycle();
+    if (halt_at == 2) halt = 1'b1;
+    next_cycle();
+
+    ended = halt_at >= 0 || want.stop;
+    if (halt_at >= 0) begin
+      halts[halt_at]++;
+      return;
+    end
+    if (tied) tie_selections++;
+    if (want.stop && want.pass) passes++;
+    if (want.stop && !want.pass && !last) all_flagged_stops++;
+    if (want.stop && !want.pass && last) failed_last++;
+    if (last && want.pass) begin
+      for (int r = 0; r < paths.count; r++) begin
+        if (r != want.winner && !want.flag[r] && want.pm[r] == want.pm[want.winner]) end_ties++;
+      end
+    end
+  endtask
+
+  task automatic attempt(style_e style, int splits, int halt_split);
+    bit ended;
+    int fail_percent;
+    model_start();
+    start = 1'b1;
+    next_cycle();
+    repeat ($urandom_range(3)) next_cycle();
+    for (int k = 0; k < splits; k++) begin
+      // frozen leaves and rate-0 steps before the split
+      while ($urandom_range(
+          99
+      ) < (style == StyleFrozen ? 60 : 20)) begin
+        repeat ($urandom_range(
+            2
+        )) begin
+          send_penalty(style);
+          next_cycle();
+        end
+        send_leaf(style, 1'b0, 1'b0, 0, -1, ended);
+        if (ended) return;
+      end
+      repeat ($urandom_range(3)) next_cycle();
+      repeat ($urandom_range(
+          style == StyleHeavy ? 12 : 3
+      )) begin
+        send_penalty(style);
+        next_cycle();
+      end
+      if ($urandom_range(1)) begin
+        send_penalty(style);
+        penalty_before_leaf++;
+        next_cycle();
+      end
+      fail_percent = k + 24 >= splits ? 40 : 0;
+      if (style == StyleFlagged) fail_percent = k + 3 >= splits ? 95 : 50;
+      if (style == StyleTies) fail_percent = k + 4 >= splits ? 15 : 0;
+      send_leaf(style, 1'b1, k == splits - 1, fail_percent, k == halt_split ? int'($urandom_range(2
+                )) : -1, ended);
+      if (ended) return;
+    end
+  endtask
+
+  // every input style, every halt phase and every final live count is asked for at least once
+  initial begin
+    style_e style;
+    int splits;
+    int halt_split;
+
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    idle_inputs();
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    #0.1;
+    rst_n = 1'b1;
+    next_cycle();
+
+    for (int n = 0; n < Attempts; n++) begin
+      style = style_e'(n % 5);
+      splits = n < 20 ? n % 5 + 1 : $urandom_range(1, 40);
+      halt_split = -1;
+      if (n >= 20 && n < 26) halt_split = 0;
+      else if ($urandom_range(15) == 0) halt_split = $urandom_range(splits - 1);
+      attempt(style, splits, halt_split);
+      repeat ($urandom_range(2)) next_cycle();
+    end
+    repeat (4) next_cycle();
+
+    if (due.size() != 0) begin
+      $error("%0d selections never checked", due.size());
+      errors++;
+    end
+    $display(
+        "selections %0d, stops %0d, passes %0d, all-flagged stops %0d, failed at the last bit %0d",
+        selections, checked_stops, passes, all_flagged_stops, failed_last);
+    $display("splits at live count 1 %0d, 2 %0d, 4 %0d, 8 %0d, tied selections %0d, end ties %0d",
+             counts_at_split[1], counts_at_split[2], counts_at_split[4], counts_at_split[8],
+             tie_selections, end_ties);
+    $display("frozen leaves %0d, penalty right before a leaf %0d, halts in c %0d, c+1 %0d, c+2 %0d",
+             frozen_leaves, penalty_before_leaf, halts[0], halts[1], halts[2]);
+    $display("largest path metric %0d", peak_pm);
+    if (counts_at_split[1] == 0 || counts_at_split[2] == 0 || counts_at_split[4] == 0 ||
+        counts_at_split[8] == 0 || tie_selections == 0 || end_ties == 0 || passes == 0 ||
+        all_flagged_stops == 0 || failed_last == 0 || frozen_leaves == 0 ||
+        penalty_before_leaf == 0 || halts[0] == 0 || halts[1] == 0 || halts[2] == 0 ||
+        dead_slot_garbage == 0 || peak_pm < PeakTarget) begin
+      $error("a case of the test plan was not reached");
+      errors++;
+    end
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -68,6 +68,30 @@ module ff_list
   logic [NumSlots-1:0][1:0] fail_q;
   diff_t [NumPairs-1:0] diff_q;
 
+  // penalties of rate-0 steps
+  // a penalty is captured as it arrives and added a cycle later, because it comes from an adder
+  // tree at the end of its step; a leaf in that next cycle sees it through pm_charged
+  logic penalty_valid_q;
+  logic [NumSlots-1:0][PenaltyWidth-1:0] penalty_q;
+  pm_t [NumSlots-1:0] pm_charged;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      penalty_valid_q <= 1'b0;
+      penalty_q <= '0;
+    end else begin
+      penalty_valid_q <= penalty_valid_i && !start_i;
+      if (penalty_valid_i) penalty_q <= penalty_i;
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < NumSlots; r++) begin
+      pm_charged[r] = pm_q[r];
+      if (penalty_valid_q && live_q[r]) pm_charged[r] = pm_q[r] + pm_t'(penalty_q[r]);
+    end
+  end
+
   // path metric differences of every slot pair, taken in the leaf cycle so that the compare
   // in c + 1 is a single carry chain
   diff_t [NumPairs-1:0] diff_d;
@@ -77,7 +101,7 @@ module ff_list
     pair = 0;
     for (int p = 0; p < NumSlots; p++) begin
       for (int q = p + 1; q < NumSlots; q++) begin
-        diff_d[pair] = {2'b00, pm_q[q]} - {2'b00, pm_q[p]};
+        diff_d[pair] = {2'b00, pm_charged[q]} - {2'b00, pm_charged[p]};
         pair++;
       end
     end
@@ -213,16 +237,6 @@ module ff_list
     end
   end
 
-  // penalties of rate-0 steps
-  pm_t [NumSlots-1:0] pm_charged;
-
-  always_comb begin
-    for (int r = 0; r < NumSlots; r++) begin
-      pm_charged[r] = pm_q[r];
-      if (live_q[r]) pm_charged[r] = pm_q[r] + pm_t'(penalty_i[r]);
-    end
-  end
-
   // state update at the end of c + 1
   logic commit;
   logic select_q;
@@ -251,7 +265,7 @@ module ff_list
       pm_q <= pm_d;
       parent_q <= parent_d;
       bit_q <= bit_d;
-    end else if (penalty_valid_i) begin
+    end else if (penalty_valid_q) begin
       pm_q <= pm_charged;
     end
   end
@@ -303,6 +317,8 @@ module ff_list
   a_no_penalty_near_leaf :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       leaf_valid_i || leaf_q || select_q |-> !penalty_valid_i);
+  a_no_penalty_at_commit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit |-> !penalty_valid_q);
   a_last_is_split :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       leaf_valid_i && leaf_last_i |-> leaf_split_i);

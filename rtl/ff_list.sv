@@ -35,7 +35,7 @@ module ff_list
   typedef logic [DiffWidth-1:0] diff_t;
   typedef logic [RankWidth-1:0] rank_t;
 
-  // candidates are ranked by path metric, then by index 2p + d
+  // population count as an adder tree
   function automatic rank_t count_ones(input logic [NumChildren-1:0] votes);
     logic [NumChildren/2-1:0][1:0] sum2;
     logic [NumChildren/4-1:0][2:0] sum4;
@@ -69,8 +69,8 @@ module ff_list
   diff_t [NumPairs-1:0] diff_q;
 
   // penalties of rate-0 steps
-  // a penalty is captured as it arrives and added a cycle later, because it comes from an adder
-  // tree at the end of its step; a leaf in that next cycle sees it through pm_charged
+  // A penalty is registered as it arrives and added a cycle later, which keeps the adder off the
+  // late penalty sum. A leaf in that next cycle sees it through pm_charged.
   logic penalty_valid_q;
   logic [NumSlots-1:0][PenaltyWidth-1:0] penalty_q;
   pm_t [NumSlots-1:0] pm_charged;
@@ -150,7 +150,8 @@ module ff_list
     end
   end
 
-  // pairwise order: precede[x][y] when candidate x ranks ahead of candidate y
+  // pairwise order of candidates 2p + d, by path metric and then by index
+  // precede[x][y] is set when candidate x ranks ahead of candidate y
   logic [NumChildren-1:0][NumChildren-1:0] precede;
 
   always_comb begin
@@ -343,6 +344,7 @@ module ff_list
     end
   end
 
+  // live candidates have distinct ranks, which makes the ranks a permutation of 0 to 2n - 1
   for (genvar x = 0; x < NumChildren; x++) begin : g_cand_checks
     logic [NumSlots-1:0] row;
     for (genvar r = 0; r < NumSlots; r++) begin : g_row
@@ -350,6 +352,11 @@ module ff_list
     end
     a_cand_placed_once :
     assert property (@(posedge clk_i) disable iff (!rst_ni) leaf_q |-> $onehot0(row));
+    for (genvar y = x + 1; y < NumChildren; y++) begin : g_pair
+      a_ranks_distinct :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          leaf_q && split_q && child_live[x] && child_live[y] |-> rank[x] != rank[y]);
+    end
   end
 `endif
 

@@ -126,7 +126,6 @@ module ff_list_crc
       ListCrcPrime: state_d = ListCrcFill;
       ListCrcFill: state_d = ListCrcRun;
       ListCrcRun: ;
-      default: state_d = ListCrcIdle;
     endcase
     if (halt_i) state_d = ListCrcIdle;
     if (start_i) state_d = ListCrcPrime;

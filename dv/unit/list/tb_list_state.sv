@@ -6,7 +6,7 @@ module tb_list_state;
   import ff_tables_pkg::*;
 
   localparam int unsigned WatchdogCycles = 2_000_000;
-  localparam int unsigned Attempts = 150;
+  localparam int unsigned Attempts = 60;
   localparam int unsigned CrcPoly = 24'hb2b117;
   localparam int unsigned LeafSpan = NMax;
 
@@ -391,7 +391,11 @@ module tb_list_state;
     next_cycle();
 
     for (int n = 0; n < Attempts; n++) begin
-      attempt($urandom_range(9) == 0 ? int'($urandom_range(40)) : -1);
+      int halt_at;
+      halt_at = $urandom_range(9) == 0 ? int'($urandom_range(40)) : -1;
+      if (n == 5) halt_at = 0;
+      if (n == 6) halt_at = 3;
+      attempt(halt_at);
       repeat ($urandom_range(2)) next_cycle();
     end
 

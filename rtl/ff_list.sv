@@ -69,8 +69,8 @@ module ff_list
   diff_t [NumPairs-1:0] diff_q;
 
   // penalties of rate-0 steps
-  // A penalty is registered as it arrives and added a cycle later, which keeps the adder off the
-  // late penalty sum. A leaf in that next cycle sees it through pm_charged.
+  // a penalty is registered as it arrives and added a cycle later, which keeps the adder off the
+  // late penalty sum, and a leaf in the next cycle sees it through pm_charged
   logic penalty_valid_q;
   logic [NumSlots-1:0][PenaltyWidth-1:0] penalty_q;
   pm_t [NumSlots-1:0] pm_charged;

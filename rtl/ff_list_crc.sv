@@ -122,10 +122,10 @@ module ff_list_crc
   always_comb begin
     state_d = state_q;
     unique case (state_q)
-      ListCrcIdle: ;
+      ListCrcIdle:  ;
       ListCrcPrime: state_d = ListCrcFill;
-      ListCrcFill: state_d = ListCrcRun;
-      ListCrcRun: ;
+      ListCrcFill:  state_d = ListCrcRun;
+      ListCrcRun:   ;
     endcase
     if (halt_i) state_d = ListCrcIdle;
     if (start_i) state_d = ListCrcPrime;
@@ -140,8 +140,8 @@ module ff_list_crc
   end
 
   // role prefetch
-  // the role table and the column table take a cycle each; the pipe fills in the prime and fill
-  // cycles and then moves on at each selection, so the next split finds its role three cycles on
+  // the role and column tables take a cycle each, so the pipe fills in the prime and fill cycles
+  // and then moves on at each selection, which has the next split's role ready in c + 3
   logic [RoleWidth-1:0] role_fetch;
   logic advance;
 

@@ -52,6 +52,8 @@ module ff_list_sums
   end
 
   // generator rows of the leaf
+  // a bit in the right half of a node also lands in the node's left sums, which are not read
+  // again before the traversal leaves the node
   logic [HalfMax-1:0] row;
 
   always_comb begin

@@ -1,3 +1,4 @@
 rtl/ff_pkg.sv
 rtl/ff_list.sv
+dv/unit/list/list_ref_pkg.sv
 dv/unit/list/tb_list.sv

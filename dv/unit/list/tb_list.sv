@@ -3,6 +3,7 @@
 module tb_list;
 
   import ff_pkg::*;
+  import list_ref_pkg::*;
 
   localparam int unsigned WatchdogCycles = 400_000;
   localparam int unsigned PenaltyWidth = 10;
@@ -69,110 +70,8 @@ module tb_list;
     if (cycle > WatchdogCycles) $fatal(1, "watchdog: no finish after %0d cycles", cycle);
   end
 
-  // reference: the decoding rule of the list mode, one leaf at a time
-  typedef struct {
-    int count;
-    int pm[NumSlots];
-    bit flag[NumSlots];
-  } paths_t;
-
-  typedef struct {
-    int cycle;
-    bit [NumSlots-1:0] live;
-    int parent[NumSlots];
-    bit decided[NumSlots];
-    bit flag[NumSlots];
-    int pm[NumSlots];
-    bit stop;
-    bit pass;
-    int winner;
-  } outcome_t;
-
-  paths_t paths;
-
-  function automatic int leaf_penalty(int decided, int llr);
-    int hard;
-    hard = llr < 0 ? 1 : 0;
-    if (decided == hard) return 0;
-    return llr < 0 ? -llr : llr;
-  endfunction
-
-  // candidates are taken smallest first by (metric, index), one at a time
-  function automatic outcome_t model_leaf(bit split, bit last, int llr[NumSlots],
-                                          bit [1:0] fail[NumSlots]);
-    outcome_t out;
-    int cand_pm[2*NumSlots];
-    bit cand_flag[2*NumSlots];
-    bit taken[2*NumSlots];
-    int kept;
-
-    out.live   = '0;
-    out.stop   = 1'b0;
-    out.pass   = 1'b0;
-    out.winner = 0;
-    for (int r = 0; r < NumSlots; r++) begin
-      out.parent[r] = 0;
-      out.decided[r] = 0;
-      out.flag[r] = 0;
-      out.pm[r] = 0;
-    end
-
-    if (!split) begin
-      for (int p = 0; p < paths.count; p++) begin
-        paths.pm[p] += leaf_penalty(0, llr[p]);
-        out.live[p] = 1'b1;
-        out.parent[p] = p;
-        out.flag[p] = paths.flag[p];
-        out.pm[p] = paths.pm[p];
-      end
-      return out;
-    end
-
-    for (int c = 0; c < 2 * paths.count; c++) begin
-      cand_pm[c] = paths.pm[c/2] + leaf_penalty(c % 2, llr[c/2]);
-      cand_flag[c] = paths.flag[c/2] | fail[c/2][c%2];
-      taken[c] = 1'b0;
-    end
-    kept = 2 * paths.count < NumSlots ? 2 * paths.count : NumSlots;
-    for (int r = 0; r < kept; r++) begin
-      int best;
-      best = -1;
-      for (int c = 0; c < 2 * paths.count; c++) begin
-        if (!taken[c] && (best < 0 || cand_pm[c] < cand_pm[best])) best = c;
-      end
-      taken[best] = 1'b1;
-      out.live[r] = 1'b1;
-      out.parent[r] = best / 2;
-      out.decided[r] = best % 2;
-      out.flag[r] = cand_flag[best];
-      out.pm[r] = cand_pm[best];
-    end
-
-    paths.count = kept;
-    for (int r = 0; r < NumSlots; r++) begin
-      paths.pm[r]   = out.pm[r];
-      paths.flag[r] = out.flag[r];
-    end
-
-    // stop and winner
-    out.stop   = last;
-    out.winner = -1;
-    for (int r = kept - 1; r >= 0; r--) begin
-      if (!out.flag[r]) out.winner = r;
-    end
-    if (out.winner < 0) out.stop = 1'b1;
-    out.pass = last && out.winner >= 0;
-    if (out.winner < 0) out.winner = 0;
-    return out;
-  endfunction
-
-  function automatic void model_start();
-    paths.count = 1;
-    for (int r = 0; r < NumSlots; r++) begin
-      paths.pm[r]   = 0;
-      paths.flag[r] = 1'b0;
-    end
-  endfunction
+  // reference path metrics
+  metrics_t paths;
 
   // expected selections, checked in the cycle they are due
   outcome_t due[$];
@@ -336,7 +235,7 @@ module tb_list;
       frozen_leaves++;
     end
 
-    want = model_leaf(split, last, llr, fail);
+    want = select_leaf(paths, split, last, llr, fail);
     want.cycle = cycle + 2;
     if (halt_at == 0) halt = 1'b1;
     if (halt_at < 0) due.push_back(want);
@@ -365,7 +264,7 @@ module tb_list;
   task automatic attempt(style_e style, int splits, int halt_split);
     bit ended;
     int fail_percent;
-    model_start();
+    start_metrics(paths);
     start = 1'b1;
     next_cycle();
     repeat ($urandom_range(3)) next_cycle();

@@ -4,10 +4,10 @@ module tb_list_state;
 
   import ff_pkg::*;
   import ff_tables_pkg::*;
+  import list_ref_pkg::*;
 
   localparam int unsigned WatchdogCycles = 2_000_000;
   localparam int unsigned Attempts = 60;
-  localparam int unsigned CrcPoly = 24'hb2b117;
   localparam int unsigned LeafSpan = NMax;
 
   logic clk;
@@ -83,83 +83,13 @@ module tb_list_state;
   end
 
   // reference paths: every decided bit of every slot
-  typedef struct {
-    bit payload[AMax];
-    bit [NumRnti-1:0] mask;
-    bit leaf_bit[NMax];
-    bit leaf_decided[NMax];
-  } path_t;
-
   path_t paths[NumSlots];
   int count;
   int attempt_a;
   int attempt_k;
   int role_of[KMax];
   bit [NumRnti-1:0] enabled;
-  logic [RntiWidth-1:0] rnti_value[NumRnti];
-
-  // parity bits p_0..p_23 of the 24 leading ones and the payload, undecided bits taken as 0
-  function automatic bit [CrcLen-1:0] parity_of(path_t path);
-    bit [CrcLen-1:0] remainder;
-    bit [CrcLen-1:0] parity;
-    remainder = '0;
-    for (int m = 0; m < CrcLen + attempt_a; m++) begin
-      bit message;
-      bit feedback;
-      message   = m < CrcLen ? 1'b1 : path.payload[m-CrcLen];
-      feedback  = remainder[CrcLen-1] ^ message;
-      remainder = remainder << 1;
-      if (feedback) remainder = remainder ^ CrcLen'(CrcPoly);
-    end
-    for (int i = 0; i < CrcLen; i++) parity[i] = remainder[CrcLen-1-i];
-    return parity;
-  endfunction
-
-  function automatic bit [NumRnti-1:0] mask_after(path_t path, int crc_bit, bit decided);
-    bit [ CrcLen-1:0] parity;
-    bit [NumRnti-1:0] mask;
-    parity = parity_of(path);
-    mask   = path.mask;
-    if (crc_bit < CrcPlainBits) return mask;
-    for (int r = 0; r < NumRnti; r++) begin
-      if (rnti_value[r][15-(crc_bit-CrcPlainBits)] != (parity[crc_bit] ^ decided)) mask[r] = 1'b0;
-    end
-    return mask;
-  endfunction
-
-  function automatic bit child_fails(path_t path, int role, bit decided);
-    bit [CrcLen-1:0] parity;
-    int crc_bit;
-    if (role < attempt_a) return 1'b0;
-    crc_bit = role - attempt_a;
-    parity  = parity_of(path);
-    if (crc_bit < CrcPlainBits) return parity[crc_bit] != decided;
-    return mask_after(path, crc_bit, decided) == '0;
-  endfunction
-
-  // partial sums of stage s: every decided leaf j in the stage-s node of the newest leaf adds its
-  // bit to entry e when the low s - 1 bits of j cover e, worked out as a fold of the node onto
-  // its low bits followed by a sum over supersets
-  function automatic bit [NMax-2:0] sums_of(path_t path, int newest);
-    bit [NMax-2:0] sums;
-    bit folded[NMax/2];
-    sums = '0;
-    for (int s = 1; s <= LogNMax; s++) begin
-      int half;
-      half = 1 << (s - 1);
-      for (int m = 0; m < half; m++) folded[m] = 1'b0;
-      for (int j = (newest >> s) << s; j <= newest; j++) begin
-        if (path.leaf_decided[j] && path.leaf_bit[j]) folded[j%half] ^= 1'b1;
-      end
-      for (int b = 0; b < s - 1; b++) begin
-        for (int m = 0; m < half; m++) begin
-          if (((m >> b) & 1) == 0) folded[m] ^= folded[m|(1<<b)];
-        end
-      end
-      for (int m = 0; m < half; m++) sums[half-1+m] = folded[m];
-    end
-    return sums;
-  endfunction
+  rnti_values_t rnti_value;
 
   // stimulus
   int splits_checked;
@@ -229,14 +159,7 @@ module tb_list_state;
       rnti[r] = '{enable: enabled[r], rnti: rnti_value[r]};
     end
     count = 1;
-    for (int r = 0; r < NumSlots; r++) begin
-      paths[r].mask = enabled;
-      for (int j = 0; j < AMax; j++) paths[r].payload[j] = 1'b0;
-      for (int j = 0; j < NMax; j++) begin
-        paths[r].leaf_bit[j] = 1'b0;
-        paths[r].leaf_decided[j] = 1'b0;
-      end
-    end
+    for (int r = 0; r < NumSlots; r++) start_path(paths[r], enabled);
   endtask
 
   task automatic check_split(int order_idx);
@@ -249,7 +172,7 @@ module tb_list_state;
     for (int p = 0; p < count; p++) begin
       for (int d = 0; d < 2; d++) begin
         bit want;
-        want = child_fails(paths[p], role, d[0]);
+        want = child_fails(paths[p], attempt_a, rnti_value, role, d[0]);
         if (want && role >= attempt_a + CrcPlainBits) mask_fails++;
         else if (want) plain_fails++;
         if (child_fail[p][d] !== want) begin
@@ -274,12 +197,7 @@ module tb_list_state;
       decided = is_split ? 1'($urandom) : 1'b0;
       slot_parent[r] = SlotIdxWidth'(parent);
       slot_bit[r] = decided;
-      next[r] = paths[parent];
-      if (is_split && role < attempt_a) next[r].payload[role] = decided;
-      if (is_split && role >= attempt_a)
-        next[r].mask = mask_after(paths[parent], role - attempt_a, decided);
-      next[r].leaf_bit[index] = decided;
-      next[r].leaf_decided[index] = 1'b1;
+      next[r] = child_path(paths[parent], attempt_a, rnti_value, is_split, role, index, decided);
     end
     for (int r = 0; r < new_count; r++) paths[r] = next[r];
     if (is_split) winner_slot = $urandom_range(new_count - 1);
@@ -291,7 +209,7 @@ module tb_list_state;
     int lowest;
     for (int r = 0; r < count; r++) begin
       bit [NMax-2:0] want;
-      want = sums_of(paths[r], index);
+      want = partial_sums(paths[r], index);
       if (beta[r] !== want) begin
         $error("cycle %0d: leaf %0d slot %0d partial sums differ in %0d entries", cycle, index, r,
                $countones(beta[r] ^ want));
@@ -307,10 +225,7 @@ module tb_list_state;
         break;
       end
     end
-    lowest = -1;
-    for (int r = NumRnti - 1; r >= 0; r--) begin
-      if (paths[winner_slot].mask[r]) lowest = r;
-    end
+    lowest = lowest_rnti(paths[winner_slot]);
     if (lowest >= 0 && rnti_idx !== RntiIdxWidth'(lowest)) begin
       $error("cycle %0d: winner %0d rnti %0d, expected %0d", cycle, winner_slot, rnti_idx, lowest);
       errors++;

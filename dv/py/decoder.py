@@ -300,3 +300,302 @@ def attempt_length(code, stop_bit, pairs=True):
 
 def full_length(code, pairs=True):
     return attempt_length(code, code.info[-1], pairs)
+
+
+NUM_SLOTS = 8
+SELECT_CYCLES = 2
+SLOT_PE = NUM_PE // NUM_SLOTS
+PM_MAX = (1 << 16) - 1
+
+
+class _ListStop(Exception):
+    pass
+
+
+def _gather(values, parent):
+    # row copy of slot parent[b, r] of block b into slot r, for any trailing shape
+    batch, live = values.shape[:2]
+    rows = (np.arange(batch)[:, None] * live + parent).ravel()
+    return values.reshape(batch * live, *values.shape[2:])[rows].reshape(batch, parent.shape[1], *values.shape[2:])
+
+
+class _ListTree:
+    def __init__(self, code, fixed):
+        self.code = code
+        self.fixed = fixed
+        self.log_n = code.n.bit_length() - 1
+        self.rate0 = [np.asarray(code.schedule, dtype=bool)]
+        for _ in range(self.log_n):
+            below = self.rate0[-1]
+            self.rate0.append(below[0::2] & below[1::2])
+        self.first_leaf = int(np.flatnonzero(~code.schedule)[0])
+        self.last_leaf = int(code.info[-1])
+        self.position = np.full(code.n, -1)
+        self.position[code.info] = np.arange(code.k)
+        self.columns = np.asarray(nr_polar.crc_columns(), dtype=np.int64)
+
+    def decode(self, alpha, rntis, enabled, trace=False):
+        code = self.code
+        batch = alpha.shape[0]
+        rntis = np.broadcast_to(np.asarray(rntis, dtype=np.int64), (batch, len(enabled)))
+        self.rnti_bits = [(rntis >> (nr_polar.RNTI_BITS - 1 - j)) & 1 for j in range(nr_polar.RNTI_BITS)]
+
+        # every per-slot array has the live slots on axis 1
+        dtype = np.int16 if self.fixed else np.float64
+        self.alpha = [None] * (self.log_n + 1)
+        self.alpha[self.log_n] = alpha.astype(dtype)[:, None, :]
+        self.left = [None] * (self.log_n + 1)
+        self.pm = np.zeros((batch, 1), dtype=np.int64 if self.fixed else np.float64)
+        self.flag = np.zeros((batch, 1), dtype=bool)
+        self.syndrome = np.full((batch, 1), nr_polar.crc_ones(code.a), dtype=np.int64)
+        self.mask = np.tile(np.asarray(enabled, dtype=bool), (batch, 1, 1))
+        self.bits = np.zeros((batch, 1, code.k), dtype=np.uint8)
+        self.reached = False
+
+        self.done = np.zeros(batch, dtype=bool)
+        self.stop_bit = np.full(batch, self.last_leaf)
+        self.passed = np.zeros(batch, dtype=bool)
+        self.rnti_index = np.zeros(batch, dtype=int)
+        self.info_bits = np.zeros((batch, code.k), dtype=np.uint8)
+        self.trace = [] if trace else None
+
+        try:
+            self._visit(self.log_n, 0)
+        except _ListStop:
+            pass
+        if not self.done.all():
+            raise RuntimeError("list decoding ended before the last information or CRC bit")
+        return self
+
+    def _step(self, stage, side):
+        parent = self.alpha[stage]
+        half = parent.shape[2] // 2
+        a = parent[:, :, :half]
+        b = parent[:, :, half:]
+        if side == 0:
+            magnitude = np.minimum(np.abs(a), np.abs(b))
+            return np.where((a < 0) ^ (b < 0), -magnitude, magnitude)
+        right = np.where(self.left[stage] == 1, b - a, b + a)
+        if self.fixed:
+            np.clip(right, -LLR_MAX, LLR_MAX, out=right)
+        return right
+
+    def _visit(self, stage, index):
+        for side in (0, 1):
+            child = 2 * index + side
+            rate0 = self.rate0[stage - 1][child]
+            if rate0 and not self.reached:
+                beta = np.zeros((self.pm.shape[0], self.pm.shape[1], 1 << (stage - 1)), dtype=np.uint8)
+            else:
+                llr = self._step(stage, side)
+                if rate0:
+                    self.pm += np.maximum(-llr, 0).sum(axis=2, dtype=self.pm.dtype)
+                    beta = np.zeros(llr.shape, dtype=np.uint8)
+                elif stage == 1:
+                    self.reached = True
+                    beta = self._leaf(child, llr[:, :, 0])
+                else:
+                    self.alpha[stage - 1] = llr
+                    beta = self._visit(stage - 1, child)
+            if side == 0:
+                self.left[stage] = beta
+        right = beta
+        return np.concatenate([self.left[stage] ^ right, right], axis=2)
+
+    def _leaf(self, leaf, llr):
+        batch, live = llr.shape
+        if self.code.frozen[leaf]:
+            self.pm += np.maximum(-llr, 0)
+            parent = np.broadcast_to(np.arange(live), (batch, live))
+            bit = np.zeros((batch, live), dtype=np.uint8)
+            self._record(leaf, parent, bit)
+            return bit[:, :, None]
+
+        code = self.code
+        position = self.position[leaf]
+        role = int(code.roles[position])
+        bit = np.array([0, 1], dtype=np.int64)
+
+        # both children of every live slot, candidate 2p + d
+        pm = self.pm[:, :, None] + np.stack([np.maximum(-llr, 0), np.maximum(llr, 0)], axis=2)
+        syndrome = np.repeat(self.syndrome[:, :, None], 2, axis=2)
+        mask = np.repeat(self.mask[:, :, None, :], 2, axis=2)
+        if role < code.a:
+            fail = np.zeros((batch, live, 2), dtype=bool)
+            syndrome ^= bit * self.columns[code.a + 23 - role]
+        else:
+            crc = role - code.a
+            parity = ((syndrome >> crc) & 1) ^ bit
+            if crc < nr_polar.CRC_PLAIN:
+                fail = parity == 1
+            else:
+                rnti_bit = self.rnti_bits[crc - nr_polar.CRC_PLAIN]
+                mask &= rnti_bit[:, None, None, :] == parity[:, :, :, None]
+                fail = ~mask.any(axis=3)
+        flag = self.flag[:, :, None] | fail
+
+        # rank by path metric, ties in candidate order, and rank r to slot r
+        kept = min(NUM_SLOTS, 2 * live)
+        pm = pm.reshape(batch, 2 * live)
+        order = np.argsort(pm, axis=1, kind="stable")[:, :kept]
+        parent = order // 2
+        child_bit = (order % 2).astype(np.uint8)
+        self.pm = np.take_along_axis(pm, order, axis=1)
+        self.flag = np.take_along_axis(flag.reshape(batch, 2 * live), order, axis=1)
+        self.syndrome = np.take_along_axis(syndrome.reshape(batch, 2 * live), order, axis=1)
+        self.mask = _gather(mask.reshape(batch, 2 * live, -1), order)
+        self.bits = _gather(self.bits, parent)
+        self.bits[:, :, position] = child_bit
+        # stage LLRs and left partial sums follow their path; stale entries are rewritten before use
+        for memory, top in ((self.alpha, self.log_n), (self.left, self.log_n + 1)):
+            for stage in range(1, top):
+                if memory[stage] is not None and memory[stage].shape[1] == live:
+                    memory[stage] = _gather(memory[stage], parent)
+        self._record(leaf, parent, child_bit)
+
+        # all kept paths flagged, or the last information or CRC bit
+        live_rows = ~self.done
+        failed = live_rows & self.flag.all(axis=1)
+        self.stop_bit[failed] = leaf
+        self.done |= failed
+        if leaf == self.last_leaf:
+            rows = np.flatnonzero(~self.done)
+            winner = np.argmin(self.flag[rows], axis=1)
+            self.passed[rows] = True
+            self.stop_bit[rows] = leaf
+            self.rnti_index[rows] = np.argmax(self.mask[rows, winner], axis=1)
+            self.info_bits[rows] = self.bits[rows, winner]
+            self.done[:] = True
+        if self.done.all():
+            raise _ListStop
+        return child_bit[:, :, None]
+
+    def _record(self, leaf, parent, bit):
+        if self.trace is None:
+            return
+        self.trace.append({
+            "bit": leaf,
+            "rows": np.flatnonzero(~self.done),
+            "parent": parent.copy(),
+            "bit_value": bit.copy(),
+            "pm": self.pm.copy(),
+            "flag": self.flag.copy(),
+        })
+
+
+@functools.lru_cache(maxsize=None)
+def _list_tree(a, level, fixed):
+    return _ListTree(nr_polar.dci_code(a, level), fixed)
+
+
+def _list_selections(tree, row):
+    selections = []
+    for entry in tree.trace:
+        if not np.isin(row, entry["rows"]):
+            break
+        pm = entry["pm"][row]
+        selections.append({
+            "bit": entry["bit"],
+            "parent": entry["parent"][row].tolist(),
+            "bit_value": entry["bit_value"][row].tolist(),
+            "pm": (pm.astype(int) if tree.fixed else pm).tolist(),
+            "flag": entry["flag"][row].astype(int).tolist(),
+        })
+    return selections
+
+
+def scl(code, alpha, rntis, enabled, fixed, trace=False):
+    # CA-SCL with eight paths by the list-mode rules, one attempt a block
+    tree = _list_tree(code.a, code.level, fixed)
+    tree.decode(alpha, rntis, enabled, trace)
+    result = {
+        "found": tree.passed.copy(),
+        "rnti_index": np.where(tree.passed, tree.rnti_index, 0),
+        "attempts": np.ones(alpha.shape[0], dtype=int),
+        "stop_bit": tree.stop_bit.copy(),
+        "flip_bit": np.zeros(alpha.shape[0], dtype=int),
+        "info_bits": tree.info_bits.copy(),
+    }
+    result["payload"] = code.payload_from_bits(result["info_bits"])
+    result["payload"][~result["found"]] = 0
+    if trace:
+        result["selections"] = [_list_selections(tree, row) for row in range(alpha.shape[0])]
+    tree.trace = None
+    return result
+
+
+def list_steps(schedule):
+    # every step in visit order under the list-mode walk, with its cycles; a list leaf's step is
+    # followed by its selection cycles
+    n = len(schedule)
+    log_n = n.bit_length() - 1
+    rate0 = [np.asarray(schedule, dtype=bool)]
+    for _ in range(log_n):
+        rate0.append(rate0[-1][0::2] & rate0[-1][1::2])
+
+    steps = []
+    reached = False
+
+    def visit(stage, index):
+        nonlocal reached
+        for side in (0, 1):
+            child_stage = stage - 1
+            child = 2 * index + side
+            skip = rate0[child_stage][child]
+            if skip and not reached:
+                continue
+            width = NUM_PE if not reached else SLOT_PE
+            leaf = child_stage == 0 and not skip
+            reached |= leaf
+            steps.append({
+                "stage": child_stage,
+                "index": child,
+                "cycles": -(-(1 << child_stage) // width),
+                "rate0": bool(skip),
+                "select": SELECT_CYCLES if leaf else 0,
+            })
+            if not skip and child_stage > 0:
+                visit(child_stage, child)
+
+    visit(log_n, 0)
+    return steps
+
+
+def list_schedule_cycles(schedule):
+    # q of every list leaf, from the first step cycle to its second selection cycle
+    cycles = np.full(len(schedule), -1)
+    elapsed = 0
+    for step in list_steps(schedule):
+        elapsed += step["cycles"] + step["select"]
+        if step["select"]:
+            cycles[step["index"]] = elapsed
+    return cycles
+
+
+@functools.lru_cache(maxsize=None)
+def list_cycles(n, k):
+    code = _code_of(n, k)
+    cycles = list_schedule_cycles(code.schedule)
+    cycles.flags.writeable = False
+    return cycles
+
+
+@functools.lru_cache(maxsize=None)
+def _code_of(n, k):
+    # the schedule mask depends on N and K only, so any valid level with this N stands for all of them
+    for level in nr_polar.LEVELS:
+        code = nr_polar.dci_code(k - nr_polar.CRC_LEN, level)
+        if code.valid and code.n == n:
+            return code
+    raise ValueError(f"no code with N = {n} and K = {k}")
+
+
+def list_length(code, stop_bit):
+    q = list_cycles(code.n, code.k)[stop_bit]
+    if np.any(q < 0):
+        raise ValueError("a list attempt stops only at a leaf outside the schedule mask")
+    return SETUP_CYCLES + q + DRAIN_CYCLES
+
+
+def list_full_length(code):
+    return list_length(code, int(np.flatnonzero(~code.schedule)[-1]))

@@ -73,5 +73,64 @@ class LengthRuleTest(unittest.TestCase):
         self.assertEqual(previous_step_cycles(np.zeros(512, dtype=bool)).max(), 1032)
 
 
+class ListLengthTest(unittest.TestCase):
+    def test_list_length_follows_schedule_mask(self):
+        # each code's own walk against the one shared by every code of its N and K
+        shared = {}
+        for a in A_RANGE:
+            for level in nr_polar.LEVELS:
+                code = nr_polar.dci_code(a, level)
+                if not code.valid:
+                    continue
+                own = decoder.list_schedule_cycles(code.schedule)
+                leaves = np.flatnonzero(~code.schedule)
+                self.assertTrue((own[leaves] > 0).all())
+                self.assertTrue((own[code.schedule] == -1).all())
+                self.assertTrue((np.diff(own[leaves]) >= 1 + decoder.SELECT_CYCLES).all())
+                self.assertFalse(code.schedule[code.info].any(), f"A = {a}, L = {level}")
+                key = (code.n, code.k)
+                if key in shared:
+                    self.assertEqual(own.tolist(), shared[key].tolist(), f"A = {a}, L = {level}")
+                shared[key] = own
+                for stop_bit in code.info:
+                    self.assertEqual(decoder.list_length(code, stop_bit), own[stop_bit] + 2)
+                self.assertEqual(decoder.list_full_length(code), decoder.list_length(code, code.info[-1]))
+                self.assertGreater(decoder.list_full_length(code), decoder.full_length(code))
+
+    def test_levels_4_and_8_agree_at_512(self):
+        compared = 0
+        for a in A_RANGE:
+            four = nr_polar.dci_code(a, 4)
+            eight = nr_polar.dci_code(a, 8)
+            self.assertEqual((four.n, eight.n), (512, 512))
+            self.assertEqual(four.schedule.tolist(), eight.schedule.tolist())
+            leaves = np.flatnonzero(~four.schedule)
+            for stop_bit in leaves:
+                self.assertEqual(decoder.list_length(four, stop_bit), decoder.list_length(eight, stop_bit))
+                compared += 1
+            self.assertEqual(decoder.list_full_length(four), decoder.list_full_length(eight))
+            # a leaf of one level's information set may be frozen at the other
+            self.assertTrue(set(four.info) | set(eight.info) <= set(leaves))
+        self.assertGreater(compared, len(A_RANGE) * 36)
+
+    def test_list_walk_on_worked_examples(self):
+        # one live leaf at 511: steps into stages 8 and 7 take 4 and 2 cycles, stages 6 to 0 one each
+        mask = np.ones(512, dtype=bool)
+        mask[511] = False
+        self.assertEqual(decoder.list_schedule_cycles(mask)[511], 4 + 2 + 7 + 2)
+
+        # leaves 0 and 511: after leaf 0 every step runs 8 LLRs a cycle and the Rate-0 nodes are entered
+        mask[0] = False
+        cycles = decoder.list_schedule_cycles(mask)
+        self.assertEqual(cycles[0], 4 + 2 + 7 + 2)
+        climb = 1 + 1 + 1 + 1 + 2 + 4 + 8 + 16
+        descend = 32 + (16 + 16) + (8 + 8) + (4 + 4) + (2 + 2) + 4 * (1 + 1)
+        self.assertEqual(cycles[511], 15 + climb + descend + 2)
+
+        # full list lengths at the smallest and largest K of N = 512
+        self.assertEqual(decoder.list_full_length(nr_polar.dci_code(12, 8)), 325)
+        self.assertEqual(decoder.list_full_length(nr_polar.dci_code(140, 16)), 955)
+
+
 if __name__ == "__main__":
     unittest.main()

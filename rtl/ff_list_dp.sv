@@ -1,0 +1,447 @@
+module ff_list_dp
+  import ff_pkg::*;
+  import ff_tables_pkg::*;
+#(
+    localparam int unsigned PenaltyWidth = 10
+) (
+    input  logic                                                              clk_i,
+    input  logic                                                              rst_ni,
+    input  logic                                                              start_i,
+    input  logic                                                              next_valid_i,
+    input  logic                                                              next_first_i,
+    input  logic                                                              next_set_i,
+    input  logic                                                              next_wide_i,
+    input  logic                                                              next_root_i,
+    input  logic [                    LogNMax:1]                              next_src_i,
+    input  logic [$clog2(NMax/2/SlotPe)-1:0]                                  next_chunk_i,
+    input  logic                                                              next_g_i,
+    input  logic                                                              next_beta_zero_i,
+    input  logic                                                              next_rate0_i,
+    input  logic                                                              next_leaf_i,
+    input  logic [              BitIdxWidth-1:0]                              next_leaf_index_i,
+    input  llr_t [                  NumSets-1:0][       NMax-1:0]             chan_i,
+    input  logic                                                              set_i,
+    input  logic [              LogNMax:LogNMin]                              log_n_onehot_i,
+    input  logic [                  NumSets-1:0][LogNMax:LogNMin]             set_log_n_onehot_i,
+    input  logic [                 NumSlots-1:0][       NMax-2:0]             beta_i,
+    input  logic                                                              select_i,
+    input  logic [                 NumSlots-1:0][SlotIdxWidth-1:0]            slot_parent_i,
+    output logic                                                              leaf_valid_o,
+    output logic [              BitIdxWidth-1:0]                              leaf_index_o,
+    output llr_t [                 NumSlots-1:0]                              leaf_llr_o,
+    output logic                                                              penalty_valid_o,
+    output logic [                 NumSlots-1:0][            PenaltyWidth-1:0] penalty_o
+);
+
+  localparam int unsigned WideChunks = NMax / 2 / NumPe;
+  localparam int unsigned NarrowChunks = NMax / 2 / SlotPe;
+  localparam int unsigned ChunkWidth = $clog2(NarrowChunks);
+  localparam int unsigned WideStage = $clog2(NumPe);
+  localparam int unsigned NarrowStage = $clog2(SlotPe);
+  localparam int unsigned AlphaEntries = NMax - 2;
+  localparam int unsigned StoredStages = LogNMax - 1;
+  localparam int unsigned SubBlocks = 32;
+
+  typedef logic [SlotIdxWidth-1:0] slot_t;
+  typedef logic [PenaltyWidth-1:0] penalty_t;
+
+  // stage s holds 2^s llrs from entry 2^s - 2
+  function automatic int unsigned alpha_offset(input int unsigned stage);
+    return (1 << stage) - 2;
+  endfunction
+
+  function automatic int unsigned beta_offset(input int unsigned stage);
+    return (1 << (stage - 1)) - 1;
+  endfunction
+
+  // chunks of a step out of stage s, 64 or 8 llrs a cycle
+  function automatic int unsigned wide_chunks(input int unsigned stage);
+    return stage - 1 > WideStage ? 1 << (stage - 1 - WideStage) : 1;
+  endfunction
+
+  function automatic int unsigned narrow_chunks(input int unsigned stage);
+    return stage - 1 > NarrowStage ? 1 << (stage - 1 - NarrowStage) : 1;
+  endfunction
+
+  // llrs per chunk of a step out of stage s
+  function automatic int unsigned wide_lanes(input int unsigned stage);
+    return stage - 1 > WideStage ? NumPe : 1 << (stage - 1);
+  endfunction
+
+  function automatic int unsigned narrow_lanes(input int unsigned stage);
+    return stage - 1 > NarrowStage ? SlotPe : 1 << (stage - 1);
+  endfunction
+
+  // rate-matching index n of codeword bit m, the inverse of the sub-block interleaver
+  function automatic int unsigned chan_index(input int unsigned m, input int unsigned log_n);
+    int unsigned block_len;
+    int unsigned block;
+    int unsigned index;
+    block_len = 1 << (log_n - 5);
+    block = m >> (log_n - 5);
+    index = 0;
+    for (int unsigned i = 0; i < SubBlocks; i++) begin
+      if (int'(FF_SUBBLOCK_PATTERN[i]) == block) begin
+        index = i * block_len + (m & (block_len - 1));
+      end
+    end
+    return index;
+  endfunction
+
+  // step controls, decoded a cycle ahead
+  logic step_valid_q;
+  logic step_g_q;
+  logic step_rate0_q;
+  logic step_leaf_q;
+  logic [BitIdxWidth-1:0] step_leaf_index_q;
+  logic [LogNMax:1] step_src_q;
+  logic [StoredStages:1][NarrowChunks-1:0] read_narrow_q;
+  logic [StoredStages:1][WideChunks-1:0] read_wide_q;
+  logic [LogNMax:1][NarrowChunks-1:0] read_beta_q;
+  logic [StoredStages:1][NarrowChunks-1:0] write_narrow_q;
+  logic [StoredStages:1][WideChunks-1:0] write_wide_q;
+  logic [StoredStages:1] write_stage_q;
+  logic [NarrowChunks-1:0] next_chunk;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NarrowChunks; c++) begin
+      next_chunk[c] = next_chunk_i == ChunkWidth'(c);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_valid_q <= 1'b0;
+      step_g_q <= 1'b0;
+      step_rate0_q <= 1'b0;
+      step_leaf_q <= 1'b0;
+      step_leaf_index_q <= '0;
+      step_src_q <= '0;
+      read_narrow_q <= '0;
+      read_wide_q <= '0;
+      read_beta_q <= '0;
+      write_narrow_q <= '0;
+      write_wide_q <= '0;
+      write_stage_q <= '0;
+    end else begin
+      step_valid_q <= next_valid_i;
+      step_g_q <= next_g_i;
+      step_rate0_q <= next_valid_i && next_rate0_i;
+      step_leaf_q <= next_valid_i && next_leaf_i;
+      step_leaf_index_q <= next_leaf_index_i;
+      step_src_q <= next_src_i;
+      for (int unsigned s = 1; s <= StoredStages; s++) begin
+        for (int unsigned c = 0; c < NarrowChunks; c++) begin
+          read_narrow_q[s][c] <= !next_root_i && !next_wide_i && next_src_i[s] && next_chunk[c];
+          write_narrow_q[s][c] <= next_valid_i && !next_wide_i && next_src_i[s+1] &&
+              next_chunk[c];
+        end
+        for (int unsigned c = 0; c < WideChunks; c++) begin
+          read_wide_q[s][c] <= !next_root_i && next_wide_i && next_src_i[s] && next_chunk[c];
+          write_wide_q[s][c] <= next_valid_i && next_wide_i && next_src_i[s+1] && next_chunk[c];
+        end
+        write_stage_q[s] <= next_valid_i && next_src_i[s+1];
+      end
+      for (int unsigned s = 1; s <= LogNMax; s++) begin
+        for (int unsigned c = 0; c < NarrowChunks; c++) begin
+          read_beta_q[s][c] <= !next_beta_zero_i && !next_wide_i && next_src_i[s] &&
+              next_chunk[c];
+        end
+      end
+    end
+  end
+
+  // root operands of the first step, chunk 0 of both sets, so the set chosen late in the start
+  // cycle only drives the select at the registers
+  llr_t [NumSets-1:0][NumPe-1:0] first_a;
+  llr_t [NumSets-1:0][NumPe-1:0] first_b;
+
+  always_comb begin
+    for (int unsigned k = 0; k < NumSets; k++) begin
+      for (int unsigned p = 0; p < NumPe; p++) begin
+        first_a[k][p] = '0;
+        first_b[k][p] = '0;
+        for (int unsigned n = LogNMin; n <= LogNMax; n++) begin
+          first_a[k][p] |= {LlrWidth{set_log_n_onehot_i[k][n]}} & chan_i[k][chan_index(p, n)];
+          first_b[k][p] |= {LlrWidth{set_log_n_onehot_i[k][n]}} & chan_i[k][chan_index(
+              (1<<(n-1))+p, n
+          )];
+        end
+      end
+    end
+  end
+
+  // later root operands, read a cycle ahead from the attempt's set; a narrow step gives every
+  // slot the same eight llrs
+  llr_t [NMax-1:0] chan;
+  llr_t [NumPe-1:0] wide_a;
+  llr_t [NumPe-1:0] wide_b;
+  llr_t [SlotPe-1:0] narrow_a;
+  llr_t [SlotPe-1:0] narrow_b;
+  llr_t [NumPe-1:0] root_a_q;
+  llr_t [NumPe-1:0] root_b_q;
+
+  assign chan = chan_i[set_i];
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumPe; p++) begin
+      wide_a[p] = '0;
+      wide_b[p] = '0;
+      for (int unsigned n = LogNMin; n <= LogNMax; n++) begin
+        for (int unsigned c = 0; c < (1 << (n - 1)) / NumPe; c++) begin
+          wide_a[p] |= {LlrWidth{log_n_onehot_i[n] && next_chunk[c]}} &
+              chan[chan_index(c * NumPe + p, n)];
+          wide_b[p] |= {LlrWidth{log_n_onehot_i[n] && next_chunk[c]}} &
+              chan[chan_index((1 << (n - 1)) + c * NumPe + p, n)];
+        end
+      end
+    end
+    for (int unsigned e = 0; e < SlotPe; e++) begin
+      narrow_a[e] = '0;
+      narrow_b[e] = '0;
+      for (int unsigned n = LogNMin; n <= LogNMax; n++) begin
+        for (int unsigned c = 0; c < (1 << (n - 1)) / SlotPe; c++) begin
+          narrow_a[e] |= {LlrWidth{log_n_onehot_i[n] && next_chunk[c]}} &
+              chan[chan_index(c * SlotPe + e, n)];
+          narrow_b[e] |= {LlrWidth{log_n_onehot_i[n] && next_chunk[c]}} &
+              chan[chan_index((1 << (n - 1)) + c * SlotPe + e, n)];
+        end
+      end
+    end
+  end
+
+  // cleared when the next step reads a stage slice, so no select gates them in the step cycle
+  always_ff @(posedge clk_i) begin
+    for (int unsigned p = 0; p < NumPe; p++) begin
+      if (next_first_i) begin
+        root_a_q[p] <= first_a[next_set_i][p];
+        root_b_q[p] <= first_b[next_set_i][p];
+      end else if (!next_root_i) begin
+        root_a_q[p] <= '0;
+        root_b_q[p] <= '0;
+      end else if (next_wide_i) begin
+        root_a_q[p] <= wide_a[p];
+        root_b_q[p] <= wide_b[p];
+      end else begin
+        root_a_q[p] <= narrow_a[p%SlotPe];
+        root_b_q[p] <= narrow_b[p%SlotPe];
+      end
+    end
+  end
+
+  // stage slices and the pointer table: slot q writes only slice q, and reads stage s from the
+  // slice that its own stage-s pointer names
+  llr_t [NumSlots-1:0][AlphaEntries-1:0] slice_q;
+  slot_t [NumSlots-1:0][StoredStages:1] pointer_q;
+
+  // narrow operands: (stage, chunk) picked inside each slice, then each slot picks its slice
+  llr_t [NumSlots-1:0][SlotPe-1:0] slice_a;
+  llr_t [NumSlots-1:0][SlotPe-1:0] slice_b;
+
+  always_comb begin
+    for (int unsigned k = 0; k < NumSlots; k++) begin
+      for (int unsigned e = 0; e < SlotPe; e++) begin
+        slice_a[k][e] = '0;
+        slice_b[k][e] = '0;
+        for (int unsigned s = 1; s <= StoredStages; s++) begin
+          if (e < narrow_lanes(s)) begin
+            for (int unsigned c = 0; c < narrow_chunks(s); c++) begin
+              slice_a[k][e] |= {LlrWidth{read_narrow_q[s][c]}} &
+                  slice_q[k][alpha_offset(s)+c*SlotPe+e];
+              slice_b[k][e] |= {LlrWidth{read_narrow_q[s][c]}} &
+                  slice_q[k][alpha_offset(s)+(1<<(s-1))+c*SlotPe+e];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  slot_t [NumSlots-1:0] source_slice;
+  logic [NumSlots-1:0][NumSlots-1:0] source_hot;
+  llr_t [NumSlots-1:0][SlotPe-1:0] slot_a;
+  llr_t [NumSlots-1:0][SlotPe-1:0] slot_b;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumSlots; p++) begin
+      source_slice[p] = '0;
+      for (int unsigned s = 1; s <= StoredStages; s++) begin
+        source_slice[p] |= {SlotIdxWidth{step_src_q[s]}} & pointer_q[p][s];
+      end
+      for (int unsigned k = 0; k < NumSlots; k++) begin
+        source_hot[p][k] = source_slice[p] == slot_t'(k);
+      end
+      for (int unsigned e = 0; e < SlotPe; e++) begin
+        slot_a[p][e] = '0;
+        slot_b[p][e] = '0;
+        for (int unsigned k = 0; k < NumSlots; k++) begin
+          slot_a[p][e] |= {LlrWidth{source_hot[p][k]}} & slice_a[k][e];
+          slot_b[p][e] |= {LlrWidth{source_hot[p][k]}} & slice_b[k][e];
+        end
+      end
+    end
+  end
+
+  // wide operands, slot 0 alone in slice 0
+  llr_t [NumPe-1:0] lone_a;
+  llr_t [NumPe-1:0] lone_b;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NumPe; i++) begin
+      lone_a[i] = '0;
+      lone_b[i] = '0;
+      for (int unsigned s = 1; s <= StoredStages; s++) begin
+        if (i < wide_lanes(s)) begin
+          for (int unsigned c = 0; c < wide_chunks(s); c++) begin
+            lone_a[i] |= {LlrWidth{read_wide_q[s][c]}} & slice_q[0][alpha_offset(s)+c*NumPe+i];
+            lone_b[i] |= {LlrWidth{read_wide_q[s][c]}} &
+                slice_q[0][alpha_offset(s)+(1<<(s-1))+c*NumPe+i];
+          end
+        end
+      end
+    end
+  end
+
+  // partial sums, per slot in narrow steps; a wide step never reads any, since no leaf is
+  // decided before its last one
+  logic [NumSlots-1:0][SlotPe-1:0] slot_beta;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumSlots; p++) begin
+      for (int unsigned e = 0; e < SlotPe; e++) begin
+        slot_beta[p][e] = 1'b0;
+        for (int unsigned s = 1; s <= LogNMax; s++) begin
+          if (e < narrow_lanes(s)) begin
+            for (int unsigned c = 0; c < narrow_chunks(s); c++) begin
+              slot_beta[p][e] |= read_beta_q[s][c] && beta_i[p][beta_offset(s)+c*SlotPe+e];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // elements, group p on slot p
+  llr_t [NumPe-1:0] pe_out;
+
+  for (genvar p = 0; p < NumSlots; p++) begin : g_group
+    for (genvar e = 0; e < SlotPe; e++) begin : g_pe
+      llr_t a;
+      llr_t b;
+
+      assign a = root_a_q[p*SlotPe+e] | lone_a[p*SlotPe+e] | slot_a[p][e];
+      assign b = root_b_q[p*SlotPe+e] | lone_b[p*SlotPe+e] | slot_b[p][e];
+
+      ff_sc_pe u_pe (
+          .g_i   (step_g_q),
+          .beta_i(slot_beta[p][e]),
+          .a_i   (a),
+          .b_i   (b),
+          .llr_o (pe_out[p*SlotPe+e])
+      );
+    end
+  end
+
+  // slice writes
+  always_ff @(posedge clk_i) begin
+    for (int unsigned x = 1; x <= StoredStages; x++) begin
+      for (int unsigned c = 0; c < narrow_chunks(x + 1); c++) begin
+        if (write_narrow_q[x][c]) begin
+          for (int unsigned q = 0; q < NumSlots; q++) begin
+            for (int unsigned e = 0; e < narrow_lanes(x + 1); e++) begin
+              slice_q[q][alpha_offset(x)+c*SlotPe+e] <= pe_out[q*SlotPe+e];
+            end
+          end
+        end
+      end
+      for (int unsigned c = 0; c < wide_chunks(x + 1); c++) begin
+        if (write_wide_q[x][c]) begin
+          for (int unsigned i = 0; i < wide_lanes(x + 1); i++) begin
+            slice_q[0][alpha_offset(x)+c*NumPe+i] <= pe_out[i];
+          end
+        end
+      end
+    end
+  end
+
+  // a slot points each stage it writes at its own slice, and takes its parent's row at selection
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned q = 0; q < NumSlots; q++) begin
+        pointer_q[q] <= {StoredStages{slot_t'(q)}};
+      end
+    end else if (start_i) begin
+      for (int unsigned q = 0; q < NumSlots; q++) begin
+        pointer_q[q] <= {StoredStages{slot_t'(q)}};
+      end
+    end else if (select_i) begin
+      for (int unsigned r = 0; r < NumSlots; r++) begin
+        pointer_q[r] <= pointer_q[slot_parent_i[r]];
+      end
+    end else begin
+      for (int unsigned x = 1; x <= StoredStages; x++) begin
+        if (write_stage_q[x]) begin
+          for (int unsigned q = 0; q < NumSlots; q++) begin
+            pointer_q[q][x] <= slot_t'(q);
+          end
+        end
+      end
+    end
+  end
+
+  // leaf llr and rate-0 penalties, each from element 0 of a group and the group's eight
+  always_comb begin
+    for (int unsigned p = 0; p < NumSlots; p++) begin
+      leaf_llr_o[p] = pe_out[p*SlotPe];
+      penalty_o[p]  = '0;
+      for (int unsigned e = 0; e < SlotPe; e++) begin
+        llr_t value;
+        value = pe_out[p*SlotPe+e];
+        if (value[LlrWidth-1]) begin
+          penalty_o[p] += penalty_t'(mag_t'(-value));
+        end
+      end
+    end
+  end
+
+  assign leaf_valid_o = step_leaf_q;
+  assign leaf_index_o = step_leaf_index_q;
+  assign penalty_valid_o = step_rate0_q;
+
+`ifndef SYNTHESIS
+  a_src_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) next_valid_i |-> $onehot(next_src_i));
+  a_length_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      next_valid_i && next_root_i |-> $onehot(log_n_onehot_i) || next_first_i);
+  a_no_step_at_selection :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) select_i |-> !step_valid_q);
+  a_wide_writes_slice_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      write_wide_q != '0 |-> write_narrow_q == '0 && !step_rate0_q);
+  a_one_stage_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(write_stage_q));
+  for (genvar x = 1; x <= StoredStages; x++) begin : g_check_stage
+    a_own_slice_written :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        write_stage_q[x] && !start_i |=> pointer_q[NumSlots-1][x] == slot_t'(NumSlots - 1));
+  end
+
+  for (genvar r = 0; r < NumSlots; r++) begin : g_check_slot
+    slot_t [StoredStages:1] parent_row;
+
+    assign parent_row = pointer_q[slot_parent_i[r]];
+
+    a_row_copied :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        select_i && !start_i |=> pointer_q[r] == $past(parent_row));
+  end
+
+  a_leaf_in_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) step_leaf_q |-> step_valid_q);
+  a_leaf_llr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      leaf_valid_o |-> leaf_llr_o[0] != llr_t'(8'h80));
+`endif
+
+endmodule

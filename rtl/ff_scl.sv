@@ -1,0 +1,279 @@
+module ff_scl
+  import ff_pkg::*;
+(
+    input  logic                                                 clk_i,
+    input  logic                                                 rst_ni,
+    input  logic                                                 start_i,
+    input  logic                                                 start_set_i,
+    input  logic                                                 abort_i,
+    input  llr_t            [     NumSets-1:0][    NMax-1:0]     chan_i,
+    input  logic            [     NumSets-1:0][    NMax-1:0]     frozen_i,
+    input  logic            [     NumSets-1:0][    NMax-1:0]     sched_i,
+    input  logic            [     NumSets-1:0][    KMax-1:0][RoleWidth-1:0] roles_i,
+    input  ff_setup_param_t [     NumSets-1:0]                   param_i,
+    input  ff_rnti_t        [     NumRnti-1:0]                   rnti_i,
+    output logic                                                 stop_o,
+    output logic                                                 pass_o,
+    output logic            [ BitIdxWidth-1:0]                   stop_bit_o,
+    output logic            [RntiIdxWidth-1:0]                   rnti_idx_o,
+    output logic            [        AMax-1:0]                   payload_o,
+    output logic                                                 select_o,
+    output logic            [ BitIdxWidth-1:0]                   select_bit_o,
+    output logic            [    NumSlots-1:0]                   slot_live_o,
+    output logic            [    NumSlots-1:0][SlotIdxWidth-1:0] slot_parent_o,
+    output logic            [    NumSlots-1:0]                   slot_bit_o,
+    output logic            [    NumSlots-1:0]                   slot_flag_o,
+    output pm_t             [    NumSlots-1:0]                   slot_pm_o
+);
+
+  localparam int unsigned ChunkWidth = $clog2(NMax / 2 / SlotPe);
+  localparam int unsigned PenaltyWidth = 10;
+
+  // running set
+  logic set_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      set_q <= 1'b0;
+    end else if (start_i) begin
+      set_q <= start_set_i;
+    end
+  end
+
+  logic [NumSets-1:0][LogNWidth-1:0] set_log_n;
+  logic [NumSets-1:0][LogNMax:LogNMin] set_log_n_onehot;
+  logic [LogNMax:LogNMin] log_n_onehot;
+
+  always_comb begin
+    for (int unsigned k = 0; k < NumSets; k++) begin
+      set_log_n[k] = param_i[k].log_n;
+      for (int unsigned n = LogNMin; n <= LogNMax; n++) begin
+        set_log_n_onehot[k][n] = param_i[k].log_n == LogNWidth'(n);
+      end
+    end
+  end
+
+  assign log_n_onehot = set_log_n_onehot[set_q];
+
+  // walk
+  logic list_stop;
+  logic next_valid;
+  logic next_wide;
+  logic next_root;
+  logic [LogNMax:1] next_src;
+  logic [ChunkWidth-1:0] next_chunk;
+  logic next_g;
+  logic next_beta_zero;
+  logic next_rate0;
+  logic next_leaf;
+  logic next_split;
+  logic [BitIdxWidth-1:0] next_leaf_index;
+  logic walk_busy;
+
+  ff_list_ctrl u_ctrl (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .start_i          (start_i),
+      .set_i            (start_set_i),
+      .sched_i          (sched_i),
+      .log_n_i          (set_log_n),
+      .frozen_i         (frozen_i[set_q]),
+      .halt_i           (abort_i),
+      .stop_i           (list_stop),
+      .next_valid_o     (next_valid),
+      .next_wide_o      (next_wide),
+      .next_root_o      (next_root),
+      .next_src_o       (next_src),
+      .next_chunk_o     (next_chunk),
+      .next_g_o         (next_g),
+      .next_beta_zero_o (next_beta_zero),
+      .next_rate0_o     (next_rate0),
+      .next_leaf_o      (next_leaf),
+      .next_split_o     (next_split),
+      .next_leaf_index_o(next_leaf_index),
+      .busy_o           (walk_busy)
+  );
+
+  // the leaf's role travels beside the datapath's step register
+  logic leaf_split_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      leaf_split_q <= 1'b0;
+    end else begin
+      leaf_split_q <= next_valid && next_leaf && next_split;
+    end
+  end
+
+  // datapath
+  logic [NumSlots-1:0][NMax-2:0] beta;
+  logic list_select;
+  logic [NumSlots-1:0][SlotIdxWidth-1:0] list_parent;
+  logic leaf_valid;
+  logic [BitIdxWidth-1:0] leaf_index;
+  llr_t [NumSlots-1:0] leaf_llr;
+  logic penalty_valid;
+  logic [NumSlots-1:0][PenaltyWidth-1:0] penalty;
+
+  ff_list_dp u_dp (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .start_i           (start_i),
+      .next_valid_i      (next_valid),
+      .next_first_i      (start_i),
+      .next_set_i        (start_set_i),
+      .next_wide_i       (next_wide),
+      .next_root_i       (next_root),
+      .next_src_i        (next_src),
+      .next_chunk_i      (next_chunk),
+      .next_g_i          (next_g),
+      .next_beta_zero_i  (next_beta_zero),
+      .next_rate0_i      (next_rate0),
+      .next_leaf_i       (next_leaf),
+      .next_leaf_index_i (next_leaf_index),
+      .chan_i            (chan_i),
+      .set_i             (set_q),
+      .log_n_onehot_i    (log_n_onehot),
+      .set_log_n_onehot_i(set_log_n_onehot),
+      .beta_i            (beta),
+      .select_i          (list_select),
+      .slot_parent_i     (list_parent),
+      .leaf_valid_o      (leaf_valid),
+      .leaf_index_o      (leaf_index),
+      .leaf_llr_o        (leaf_llr),
+      .penalty_valid_o   (penalty_valid),
+      .penalty_o         (penalty)
+  );
+
+  // path metrics, selection and the per-slot crc state
+  logic [NumSlots-1:0][1:0] child_fail;
+  logic leaf_last;
+  logic [NumSlots-1:0] list_live;
+  logic [NumSlots-1:0] list_bit;
+  logic [NumSlots-1:0] list_flag;
+  pm_t [NumSlots-1:0] list_pm;
+  logic list_pass;
+  logic [SlotIdxWidth-1:0] list_winner;
+  logic split_valid;
+
+  assign split_valid = leaf_valid && leaf_split_q;
+
+  ff_list u_list (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (start_i),
+      .halt_i         (abort_i),
+      .penalty_valid_i(penalty_valid),
+      .penalty_i      (penalty),
+      .leaf_valid_i   (leaf_valid),
+      .leaf_split_i   (leaf_split_q),
+      .leaf_last_i    (leaf_last),
+      .leaf_llr_i     (leaf_llr),
+      .child_fail_i   (child_fail),
+      .select_o       (list_select),
+      .slot_live_o    (list_live),
+      .slot_parent_o  (list_parent),
+      .slot_bit_o     (list_bit),
+      .slot_flag_o    (list_flag),
+      .slot_pm_o      (list_pm),
+      .stop_o         (list_stop),
+      .pass_o         (list_pass),
+      .winner_o       (list_winner)
+  );
+
+  // leaf index and split flag of c, held for c + 2
+  logic [1:0] split_pipe_q;
+  logic [1:0][BitIdxWidth-1:0] index_pipe_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      split_pipe_q <= '0;
+      index_pipe_q <= '0;
+    end else begin
+      split_pipe_q <= {split_pipe_q[0], split_valid};
+      index_pipe_q <= {index_pipe_q[0], leaf_index};
+    end
+  end
+
+  ff_list_crc u_crc (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (start_i),
+      .halt_i       (abort_i),
+      .k_i          (KWidth'(param_i[set_q].k)),
+      .a_i          (param_i[set_q].a),
+      .crc_ones_i   (param_i[set_q].crc_ones),
+      .roles_i      (roles_i[set_q]),
+      .rnti_i       (rnti_i),
+      .split_i      (split_valid),
+      .child_fail_o (child_fail),
+      .last_o       (leaf_last),
+      .select_i     (list_select && split_pipe_q[1]),
+      .slot_parent_i(list_parent),
+      .slot_bit_i   (list_bit),
+      .winner_i     (list_winner),
+      .rnti_idx_o   (rnti_idx_o),
+      .payload_o    (payload_o)
+  );
+
+  ff_list_sums u_sums (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (start_i),
+      .leaf_valid_i (leaf_valid),
+      .leaf_index_i (leaf_index),
+      .select_i     (list_select),
+      .slot_parent_i(list_parent),
+      .slot_bit_i   (list_bit),
+      .beta_o       (beta)
+  );
+
+  // verdict at the end of the second selection cycle, shown in the attempt's last cycle
+  logic stop_q;
+  logic pass_q;
+  logic [BitIdxWidth-1:0] stop_bit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stop_q <= 1'b0;
+      pass_q <= 1'b0;
+      stop_bit_q <= '0;
+    end else begin
+      stop_q <= list_stop && !start_i;
+      if (list_stop) begin
+        pass_q <= list_pass;
+        stop_bit_q <= index_pipe_q[1];
+      end
+    end
+  end
+
+  assign stop_o = stop_q;
+  assign pass_o = pass_q;
+  assign stop_bit_o = stop_bit_q;
+
+  // observation of each selection
+  assign select_o = list_select;
+  assign select_bit_o = index_pipe_q[1];
+  assign slot_live_o = list_live;
+  assign slot_parent_o = list_parent;
+  assign slot_bit_o = list_bit;
+  assign slot_flag_o = list_flag;
+  assign slot_pm_o = list_pm;
+
+`ifndef SYNTHESIS
+  a_select_after_leaf :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      leaf_valid && !abort_i |=> !leaf_valid ##1 !leaf_valid && (list_select || abort_i || $past(
+      abort_i
+  )));
+  a_stop_at_split :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) list_stop |-> split_pipe_q[1]);
+  a_no_step_at_stop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) list_stop |-> !next_valid);
+  a_walk_runs_to_stop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) list_stop |-> walk_busy);
+  a_rate0_not_leaf :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) penalty_valid |-> !leaf_valid);
+`endif
+
+endmodule

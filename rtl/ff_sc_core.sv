@@ -75,8 +75,12 @@ module ff_sc_core
   // attempt control
   attempt_state_e state_q, state_d;
   logic start;
+  logic start_flip;
+  logic start_list;
   logic finish;
   logic crc_stop;
+  logic list_stop;
+  logic list_q;
 
   logic set_q;
   logic [SeqWidth-1:0] seq_q;
@@ -88,10 +92,12 @@ module ff_sc_core
   logic halt;
 
   // an abort ends the attempt without a verdict, even in what would have been its last cycle
-  assign start   = attempt_req_i.valid;
+  assign start = attempt_req_i.valid;
+  assign start_list = start && (param[attempt_req_i.set].dec_mode == ModeList);
+  assign start_flip = start && !start_list;
   assign running = state_q != AttemptIdle;
-  assign finish  = (state_q == AttemptRun) && crc_stop && !abort_i;
-  assign halt    = finish || abort_i;
+  assign finish = (state_q == AttemptRun) && (list_q ? list_stop : crc_stop) && !abort_i;
+  assign halt = finish || abort_i;
 
   always_comb begin
     state_d = state_q;
@@ -112,9 +118,11 @@ module ff_sc_core
       hyp_q   <= '0;
       retry_q <= '0;
       log_n_q <= LogNWidth'(LogNMax);
+      list_q  <= 1'b0;
     end else begin
       state_q <= state_d;
       if (start) begin
+        list_q  <= start_list;
         set_q   <= attempt_req_i.set;
         seq_q   <= attempt_req_i.seq;
         hyp_q   <= attempt_req_i.hyp;
@@ -161,7 +169,7 @@ module ff_sc_core
   ff_sc_ctrl u_ctrl (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .start_i          (start),
+      .start_i          (start_flip),
       .set_i            (attempt_req_i.set),
       .sched_i          (sched),
       .log_n_i          (set_log_n),
@@ -225,7 +233,7 @@ module ff_sc_core
   ff_psum u_psum (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .start_i     (start),
+      .start_i     (start_flip),
       .decide_i    (decide),
       .index_i     (leaf_index),
       .hard_i      (leaf_llr[LlrWidth-1]),
@@ -274,7 +282,7 @@ module ff_sc_core
   ff_crc u_crc (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .start_i    (start),
+      .start_i    (start_flip),
       .k_i        (KWidth'(param[set_q].k)),
       .a_i        (param[set_q].a),
       .crc_ones_i (param[set_q].crc_ones),
@@ -309,7 +317,7 @@ module ff_sc_core
     ff_flip u_flip (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
-        .clear_i       ((state_q == AttemptFirst) && (set_q == 1'(s)) && (retry_q == '0)),
+        .clear_i       ((state_q == AttemptFirst) && !list_q && (set_q == 1'(s)) && (retry_q == '0)),
         .depth_i       (retries_i),
         .insert_i      (info_valid_q && (set_q == 1'(s)) && (retry_q == '0)),
         .index_i       (info_index_q),
@@ -342,35 +350,100 @@ module ff_sc_core
   assign next_flip = (flip_select_valid || (info_valid_q && (retry_q == '0))) &&
       (retry_q < retries_i);
 
-  // response in the attempt's last cycle, where the stop bit is the newest information decision
+  // list engine
+  logic list_pass;
+  logic [BitIdxWidth-1:0] list_stop_bit;
+  logic [RntiIdxWidth-1:0] list_rnti_idx;
+  logic [AMax-1:0] list_payload;
+  logic list_select;
+  logic [BitIdxWidth-1:0] list_select_bit;
+  logic [NumSlots-1:0] list_live;
+  logic [NumSlots-1:0][SlotIdxWidth-1:0] list_parent;
+  logic [NumSlots-1:0] list_bit;
+  logic [NumSlots-1:0] list_flag;
+  pm_t [NumSlots-1:0] list_pm;
+
+  ff_scl u_scl (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (start_list),
+      .start_set_i  (attempt_req_i.set),
+      .abort_i      (abort_i),
+      .chan_i       (chan),
+      .frozen_i     (frozen),
+      .sched_i      (sched),
+      .roles_i      (roles),
+      .param_i      (param),
+      .rnti_i       (rnti_i),
+      .stop_o       (list_stop),
+      .pass_o       (list_pass),
+      .stop_bit_o   (list_stop_bit),
+      .rnti_idx_o   (list_rnti_idx),
+      .payload_o    (list_payload),
+      .select_o     (list_select),
+      .select_bit_o (list_select_bit),
+      .slot_live_o  (list_live),
+      .slot_parent_o(list_parent),
+      .slot_bit_o   (list_bit),
+      .slot_flag_o  (list_flag),
+      .slot_pm_o    (list_pm)
+  );
+
+  // response in the attempt's last cycle, where the stop bit is the newest information decision;
+  // a list attempt has no retry and no flip
   always_comb begin
     attempt_rsp_o = '0;
     attempt_rsp_o.valid = finish;
     attempt_rsp_o.seq = seq_q;
-    attempt_rsp_o.pass = crc_pass;
-    attempt_rsp_o.rnti_idx = crc_pass ? crc_rnti_idx : '0;
-    attempt_rsp_o.stop_bit = info_index_q;
     attempt_rsp_o.retry = retry_q;
-    attempt_rsp_o.flip_bit = flip_en_q ? flip_index_q : '0;
-    attempt_rsp_o.next_flip = next_flip;
-    attempt_rsp_o.payload = crc_pass ? crc_payload : '0;
+    if (list_q) begin
+      attempt_rsp_o.pass = list_pass;
+      attempt_rsp_o.rnti_idx = list_pass ? list_rnti_idx : '0;
+      attempt_rsp_o.stop_bit = list_stop_bit;
+      attempt_rsp_o.payload = list_pass ? list_payload : '0;
+    end else begin
+      attempt_rsp_o.pass = crc_pass;
+      attempt_rsp_o.rnti_idx = crc_pass ? crc_rnti_idx : '0;
+      attempt_rsp_o.stop_bit = info_index_q;
+      attempt_rsp_o.flip_bit = flip_en_q ? flip_index_q : '0;
+      attempt_rsp_o.next_flip = next_flip;
+      attempt_rsp_o.payload = crc_pass ? crc_payload : '0;
+    end
   end
 
   // observation
+  logic list_shown;
+
+  assign list_shown = list_select && !abort_i;
+
   always_comb begin
     mon_o = '0;
     mon_o.attempt_start = start;
     mon_o.hyp = start ? attempt_req_i.hyp : hyp_q;
     mon_o.retry = start ? attempt_req_i.retry : retry_q;
-    mon_o.decision = decide;
-    mon_o.bit_index = leaf_index;
-    mon_o.bit_value = leaf_bit;
-    mon_o.bit_info = !leaf_frozen;
-    mon_o.magnitude = leaf_magnitude;
     mon_o.attempt_stop = finish;
-    mon_o.pass = crc_pass;
-    mon_o.stop_bit = info_index_q;
     mon_o.attempt_abort = abort_i && running;
+    if (list_q) begin
+      mon_o.bit_index = list_select_bit;
+      mon_o.pass = list_pass;
+      mon_o.stop_bit = list_stop_bit;
+      mon_o.list_select = list_shown;
+      if (list_shown) begin
+        mon_o.slot_live = list_live;
+        mon_o.slot_parent = list_parent;
+        mon_o.slot_bit = list_bit;
+        mon_o.slot_flag = list_flag;
+        mon_o.slot_pm = list_pm;
+      end
+    end else begin
+      mon_o.decision = decide;
+      mon_o.bit_index = leaf_index;
+      mon_o.bit_value = leaf_bit;
+      mon_o.bit_info = !leaf_frozen;
+      mon_o.magnitude = leaf_magnitude;
+      mon_o.pass = crc_pass;
+      mon_o.stop_bit = info_index_q;
+    end
   end
 
 `ifndef SYNTHESIS
@@ -384,12 +457,17 @@ module ff_sc_core
       attempt_rsp_o.valid |-> state_q == AttemptRun);
   a_walk_covers_stop :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q == AttemptRun && !walk_busy && !next_valid |-> ##[0:1] crc_stop);
+      state_q == AttemptRun && !list_q && !walk_busy && !next_valid |-> ##[0:1] crc_stop);
   a_start_set_written :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       start && chan_wr_q.valid |-> chan_wr_q.set != attempt_req_i.set);
   a_stop_bit_last :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) attempt_rsp_o.valid |-> info_valid_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      attempt_rsp_o.valid && !list_q |-> info_valid_q);
+  a_list_quiet_flip :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) list_q && running |-> !leaf_valid && !walk_busy);
+  a_flip_quiet_list :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !list_q |-> !list_select && !list_stop);
   a_no_decision_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == AttemptFirst |-> !leaf_valid);
   a_start_set_setup :

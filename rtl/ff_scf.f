@@ -22,6 +22,12 @@ rtl/ff_chan_set.sv
 rtl/ff_sc_pe.sv
 rtl/ff_sc_dp.sv
 rtl/ff_sc_ctrl.sv
+rtl/ff_list.sv
+rtl/ff_list_crc.sv
+rtl/ff_list_sums.sv
+rtl/ff_list_ctrl.sv
+rtl/ff_list_dp.sv
+rtl/ff_scl.sv
 rtl/ff_sc_core.sv
 rtl/ff_dup.sv
 rtl/ff_rec_fifo.sv

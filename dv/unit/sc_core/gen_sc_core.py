@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Input LLRs of the core unit test, coded DCIs over QPSK in AWGN and noise alone, each with the
-attempts that the Python fixed-point SC-flip decoder makes on it."""
+attempts that the Python fixed-point SC-flip decoder makes on it, or in list mode its one list
+attempt with every selection."""
 import argparse
 import pathlib
 import sys
@@ -52,6 +53,23 @@ FLIP_TRIES = 20
 LEVELS = (1, 2, 4, 8, 16)
 KINDS = ("dci", "stranger", "noise")
 
+# list mode cases, same columns; kind list_win is a DCI that SC-flip with T = 0 misses and the list
+# decoder finds
+LIST_CASES = [
+    (1, 12, "dci", 4.0),
+    (1, 40, "dci", 2.0),
+    (2, 40, "noise", 0.0),
+    (2, 64, "dci", 1.0),
+    (4, 64, "dci", -1.0),
+    (4, 140, "dci", 1.0),
+    (8, 40, "noise", 0.0),
+    (8, 64, "stranger", 2.0),
+    (16, 140, "dci", 6.0),
+    (16, 20, "noise", 0.0),
+    (2, 40, "list_win", 1.0),
+    (8, 64, "list_win", -4.0),
+]
+
 
 def random_cases(rng, count):
     cases = []
@@ -82,6 +100,49 @@ def flip_case(code, rntis, enabled, target, esn0, rng, retries, deep):
     raise RuntimeError(f"no retry win for L {code.level} A {code.a}")
 
 
+def list_win_case(code, rntis, enabled, target, esn0, rng):
+    """Searches noisy codewords for one that the list decoder finds and SC with T = 0 misses."""
+    for _ in range(FLIP_TRIES):
+        payload = rng.integers(0, 2, (FLIP_BATCH, code.a)).astype(np.uint8)
+        bits = np.stack([code.encode(p, rntis[target]) for p in payload])
+        llr = channel.quantize(channel.transmit(bits, esn0, rng))
+        alpha = decoder.rate_recover(code, llr, True)
+        flip = decoder.sc_flip(code, alpha, rntis, enabled, 0, True)
+        listed = decoder.scl(code, alpha, rntis, enabled, True)
+        wins = np.flatnonzero(listed["found"] & ~flip["found"])
+        if wins.size:
+            return llr[wins[0]]
+    raise RuntimeError(f"no list win for L {code.level} A {code.a}")
+
+
+def list_lines(code, llr, rntis, enabled):
+    """The list attempt: pass, stop bit, RNTI index, payload, length, full length and the number
+    of selections, then one line a selection with its bit, its cycle offset from the start and
+    parent, bit, path metric and flag of every live slot."""
+    alpha = decoder.rate_recover(code, llr, True)
+    result = decoder.scl(code, alpha, rntis, enabled, True, trace=True)
+    passed = bool(result["found"][0])
+    stop = int(result["stop_bit"][0])
+    payload = 0
+    if passed:
+        for j, bit in enumerate(result["payload"][0]):
+            payload |= int(bit) << j
+    cycles = decoder.list_cycles(code.n, code.k)
+    selections = result["selections"][0]
+    lines = [
+        f"list {int(passed)} {stop} {int(result['rnti_index'][0])} {payload:x} "
+        f"{decoder.list_length(code, stop)} {decoder.list_full_length(code)} {len(selections)}"
+    ]
+    for entry in selections:
+        slots = " ".join(
+            f"{parent} {bit} {pm} {flag}"
+            for parent, bit, pm, flag in zip(entry["parent"], entry["bit_value"], entry["pm"],
+                                             entry["flag"]))
+        lines.append(f"select {entry['bit']} {int(cycles[entry['bit']])} {len(entry['parent'])} "
+                     f"{slots}")
+    return lines
+
+
 def attempt_lines(code, llr, rntis, enabled, retries):
     """One line for each attempt of the hypothesis: flipped bit, pass, stop bit, RNTI index,
     payload and the decisions up to the stop bit."""
@@ -106,12 +167,22 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--random", type=int, default=0, help="random cases after the fixed ones")
     parser.add_argument("--retries", type=int, default=nr_polar.MAX_RETRIES, help="T")
+    parser.add_argument("--list", type=int, default=-1,
+                        help="list mode: the fixed list cases and this many random ones, "
+                        "interleaved with the SC-flip cases")
     parser.add_argument("--out", default="sc_core_vectors.txt")
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
 
     lines = [f"retries {args.retries}"]
-    for level, a, kind, esn0 in CASES + random_cases(rng, args.random):
+    cases = [(*case, False) for case in CASES + random_cases(rng, args.random)]
+    if args.list >= 0:
+        listed = [(*case, True) for case in LIST_CASES + random_cases(rng, args.list)]
+        mixed = []
+        for i in range(max(len(cases), len(listed))):
+            mixed.extend(group[i] for group in (listed, cases) if i < len(group))
+        cases = mixed
+    for level, a, kind, esn0, list_mode in cases:
         code = nr_polar.dci_code(a, level)
         rntis = [int(value) for value in rng.integers(0, 1 << 16, NUM_RNTI)]
         enabled = [bool(on) for on in rng.integers(0, 2, NUM_RNTI)]
@@ -119,6 +190,8 @@ def main():
         enabled[target] = True
         if kind == "noise":
             quantized = channel.quantize(channel.noise_only((code.e,), esn0, rng))
+        elif kind == "list_win":
+            quantized = list_win_case(code, rntis, enabled, target, esn0, rng)
         elif kind in ("flip", "deep"):
             quantized = flip_case(code, rntis, enabled, target, esn0, rng, args.retries,
                                   kind == "deep")
@@ -130,9 +203,12 @@ def main():
                 rntis = [value if value != rnti else value ^ 1 for value in rntis]
             quantized = channel.quantize(channel.transmit(code.encode(payload, rnti), esn0, rng))
         table = " ".join(f"{int(on)} {value:04x}" for on, value in zip(enabled, rntis))
-        lines.append(f"case {level} {a} {table}")
+        lines.append(f"case {level} {a} {int(list_mode)} {table}")
         lines.append(" ".join(str(int(v)) for v in quantized))
-        lines.extend(attempt_lines(code, quantized, rntis, enabled, args.retries))
+        if list_mode:
+            lines.extend(list_lines(code, quantized, rntis, enabled))
+        else:
+            lines.extend(attempt_lines(code, quantized, rntis, enabled, args.retries))
     lines.append("end")
     pathlib.Path(args.out).write_text("\n".join(lines) + "\n")
 

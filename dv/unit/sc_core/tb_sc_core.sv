@@ -67,6 +67,24 @@ module tb_sc_core;
   int py_dec_info[$];
   int py_dec_mag[$];
 
+  // list cases: the generator's one attempt and every selection, slots of selection i at 8 i + r
+  bit case_list[$];
+  bit list_pass[$];
+  int list_stop[$];
+  int list_rnti[$];
+  logic [AMax-1:0] list_payload[$];
+  int list_length[$];
+  int list_full[$];
+  int sel_base[$];
+  int sel_count[$];
+  int sel_bit[$];
+  int sel_offset[$];
+  int sel_live[$];
+  int sel_parent[$];
+  int sel_value[$];
+  int sel_pm[$];
+  int sel_flag[$];
+
   // attempts of each case from the reference model, first attempt then retry j in order
   ff_model_attempt model_att[$];
   int model_base[$];
@@ -87,8 +105,9 @@ module tb_sc_core;
       end else if (word == "case") begin
         int level;
         int a;
+        int list_mode;
         ff_rnti_t [NumRnti-1:0] table_entries;
-        count = $fscanf(fd, "%d %d", level, a);
+        count = $fscanf(fd, "%d %d %d", level, a, list_mode);
         for (int r = 0; r < NumRnti; r++) begin
           int enable;
           int value;
@@ -98,6 +117,15 @@ module tb_sc_core;
         end
         case_level.push_back(level);
         case_a.push_back(a);
+        case_list.push_back(list_mode[0]);
+        list_pass.push_back(1'b0);
+        list_stop.push_back(0);
+        list_rnti.push_back(0);
+        list_payload.push_back('0);
+        list_length.push_back(0);
+        list_full.push_back(0);
+        sel_base.push_back(sel_bit.size());
+        sel_count.push_back(0);
         case_rnti.push_back(table_entries);
         case_base.push_back(llr_flat.size());
         py_base.push_back(py_flip.size());
@@ -134,6 +162,38 @@ module tb_sc_core;
           py_dec_mag.push_back(magnitude);
         end
         py_count[py_count.size()-1]++;
+      end else if (word == "list") begin
+        int c;
+        int pass;
+        logic [AMax-1:0] payload;
+        c = case_list.size() - 1;
+        count = $fscanf(fd, "%d %d %d %h %d %d %d", pass, list_stop[c], list_rnti[c], payload,
+                        list_length[c], list_full[c], sel_count[c]);
+        list_pass[c] = pass[0];
+        list_payload[c] = payload;
+      end else if (word == "select") begin
+        int index;
+        int offset;
+        int live;
+        count = $fscanf(fd, "%d %d %d", index, offset, live);
+        sel_bit.push_back(index);
+        sel_offset.push_back(offset);
+        sel_live.push_back(live);
+        for (int r = 0; r < NumSlots; r++) begin
+          int parent;
+          int value;
+          int pm;
+          int flag;
+          parent = 0;
+          value = 0;
+          pm = 0;
+          flag = 0;
+          if (r < live) count = $fscanf(fd, "%d %d %d %d", parent, value, pm, flag);
+          sel_parent.push_back(parent);
+          sel_value.push_back(value);
+          sel_pm.push_back(pm);
+          sel_flag.push_back(flag);
+        end
       end else begin
         $fatal(1, "unknown word %s in %s", word, path);
       end
@@ -153,6 +213,17 @@ module tb_sc_core;
     for (int i = 0; i < code.e; i++) e_llrs.push_back(llr_flat[case_base[c]+i]);
     ff_model_rate_recover(code, e_llrs, y);
     case_code.push_back(code);
+
+    // a list case has one attempt, which the generator's list decoder predicts alone
+    if (case_list[c]) begin
+      model_base.push_back(model_att.size());
+      model_count.push_back(1);
+      if (sel_bit.size() < sel_base[c] + sel_count[c] || list_length[c] < 4) begin
+        $error("case %0d: list attempt incomplete in the vectors", c);
+        errors++;
+      end
+      return;
+    end
 
     model_base.push_back(model_att.size());
     first = ff_model_decode(code, y, case_rnti[c], -1, retries_t);
@@ -300,7 +371,8 @@ module tb_sc_core;
     param.k = AWidth'(code.k);
     param.a = AWidth'(code.a);
     param.crc_ones = code.crc_ones;
-    param.l_full = LenWidth'(code.l_full);
+    param.l_full = LenWidth'(case_list[c] ? list_full[c] : code.l_full);
+    param.dec_mode = case_list[c] ? ModeList : ModeFlip;
     setup_write(set, SetupParam, 0, SetupDataWidth'(param));
   endtask
 
@@ -493,6 +565,26 @@ module tb_sc_core;
     for (int j = 0; j < chain_length(c_case); j++) run_attempt(c_case, 1'b0, j);
   endtask
 
+  // an abort of a list attempt on set 0, at its first step cycle, its last cycle, the second
+  // selection cycle of one of its leaves or any other cycle, followed at once by the attempt of
+  // other_case on set 1 and then by the list attempt again in full
+  task automatic abort_list(input int l_case, input int other_case, input int cut);
+    int length;
+    int offset;
+    load_set(l_case, 1'b0);
+    load_set(other_case, 1'b1);
+    length = list_length[l_case];
+    case (cut)
+      0: offset = 1;
+      1: offset = length - 1;
+      2: offset = sel_offset[sel_base[l_case]+$urandom_range(0, sel_count[l_case]-1)];
+      default: offset = $urandom_range(2, length - 2);
+    endcase
+    run_attempt(l_case, 1'b0, 0, offset);
+    run_attempt(other_case, 1'b1, 0, -1, 1'b1);
+    run_attempt(l_case, 1'b0, 0);
+  endtask
+
   // monitor and scoreboard
   bit active;
   int current_retry;
@@ -505,6 +597,9 @@ module tb_sc_core;
   int passes;
   int early_stops;
   int checked_decisions;
+  int next_select;
+  int checked_selections;
+  int list_attempts;
 
   always @(negedge clk) begin
     if (rst_n) begin
@@ -520,13 +615,141 @@ module tb_sc_core;
         active = 1'b1;
         start_cycle = cycle;
         next_decision = 0;
+        next_select = 0;
         if (mon.hyp != HypWidth'(current) || mon.retry != RetryWidth'(current_retry)) begin
           $error("case %0d: attempt start shows hyp %0d retry %0d", current, mon.hyp, mon.retry);
           errors++;
         end
       end
 
-      if (active) begin
+      if (active && case_list[current]) begin
+        int last_offset;
+        offset = cycle - start_cycle;
+        last_offset = list_length[current] - 1;
+
+        if (current_abort > 0 && offset == current_abort && current_abort <= last_offset) begin
+          if (!mon.attempt_abort || attempt_rsp.valid || mon.attempt_stop || mon.list_select) begin
+            $error("case %0d: list abort at offset %0d shows abort %0d rsp %0d stop %0d select %0d",
+                   current, offset, mon.attempt_abort, attempt_rsp.valid, mon.attempt_stop,
+                   mon.list_select);
+            errors++;
+          end
+          $display("case %0d: list attempt aborted at offset %0d of %0d", current, offset,
+                   list_length[current]);
+          aborts_done++;
+          active = 1'b0;
+          finished++;
+        end else begin
+          if (mon.attempt_abort || mon.decision) begin
+            $error("case %0d: list attempt shows abort %0d or decision %0d at offset %0d", current,
+                   mon.attempt_abort, mon.decision, offset);
+            errors++;
+          end
+
+          if (mon.list_select) begin
+            if (next_select >= sel_count[current]) begin
+              $error("case %0d: extra selection of bit %0d at offset %0d", current, mon.bit_index,
+                     offset);
+              errors++;
+            end else begin
+              int e;
+              bit slots_ok;
+              e = sel_base[current] + next_select;
+              slots_ok = 1'b1;
+              for (int r = 0; r < NumSlots; r++) begin
+                int k;
+                k = NumSlots * e + r;
+                if (mon.slot_live[r] != (r < sel_live[e]) ||
+                    mon.slot_parent[r] != SlotIdxWidth'(sel_parent[k]) ||
+                    mon.slot_bit[r] != sel_value[k][0] || mon.slot_pm[r] != pm_t'(sel_pm[k]) ||
+                    mon.slot_flag[r] != sel_flag[k][0]) begin
+                  slots_ok = 1'b0;
+                end
+              end
+              if (offset != sel_offset[e] || mon.bit_index != BitIdxWidth'(sel_bit[e]) ||
+                  !slots_ok) begin
+                $error("case %0d: selection %0d of bit %0d at offset %0d, generator bit %0d at offset %0d%s",
+                       current, next_select, mon.bit_index, offset, sel_bit[e], sel_offset[e],
+                       slots_ok ? "" : ", slots differ");
+                for (int r = 0; r < NumSlots; r++) begin
+                  int k;
+                  k = NumSlots * e + r;
+                  $display("  slot %0d: live %0d parent %0d bit %0d pm %0d flag %0d, generator %0d %0d %0d %0d %0d",
+                           r, mon.slot_live[r], mon.slot_parent[r], mon.slot_bit[r],
+                           mon.slot_pm[r], mon.slot_flag[r], r < sel_live[e], sel_parent[k],
+                           sel_value[k], sel_pm[k], sel_flag[k]);
+                end
+                errors++;
+              end
+              checked_selections++;
+            end
+            next_select++;
+          end else if (next_select < sel_count[current] &&
+                       offset == sel_offset[sel_base[current]+next_select]) begin
+            $error("case %0d: selection of bit %0d missing at offset %0d", current,
+                   sel_bit[sel_base[current]+next_select], offset);
+            errors++;
+            next_select++;
+          end else if (mon.slot_live != '0 || mon.slot_pm != '0) begin
+            $error("case %0d: slot fields shown without a selection at offset %0d", current,
+                   offset);
+            errors++;
+          end
+
+          if (attempt_rsp.valid || mon.attempt_stop) begin
+            logic [AMax-1:0] payload;
+            payload = list_pass[current] ? list_payload[current] : '0;
+            if (!attempt_rsp.valid || !mon.attempt_stop || offset != last_offset) begin
+              $error("case %0d: list stop at offset %0d (rsp %0d mon %0d), generator last offset %0d",
+                     current, offset, attempt_rsp.valid, mon.attempt_stop, last_offset);
+              errors++;
+            end
+            if (attempt_rsp.pass != list_pass[current] ||
+                attempt_rsp.stop_bit != BitIdxWidth'(list_stop[current]) ||
+                attempt_rsp.rnti_idx != RntiIdxWidth'(list_pass[current] ? list_rnti[current] : 0) ||
+                attempt_rsp.payload != payload || attempt_rsp.seq != SeqWidth'(current) ||
+                attempt_rsp.retry != '0 || attempt_rsp.flip_bit != '0 || attempt_rsp.next_flip) begin
+              $error(
+                  "case %0d: list response pass %0d stop %0d rnti %0d retry %0d flip %0d next %0d, generator pass %0d stop %0d rnti %0d%s",
+                  current, attempt_rsp.pass, attempt_rsp.stop_bit, attempt_rsp.rnti_idx,
+                  attempt_rsp.retry, attempt_rsp.flip_bit, attempt_rsp.next_flip,
+                  list_pass[current], list_stop[current], list_rnti[current],
+                  attempt_rsp.payload != payload ? ", payload differs" : "");
+              errors++;
+            end
+            if (mon.pass != list_pass[current] ||
+                mon.stop_bit != BitIdxWidth'(list_stop[current])) begin
+              $error("case %0d: monitor pass %0d stop %0d", current, mon.pass, mon.stop_bit);
+              errors++;
+            end
+            if (next_select != sel_count[current]) begin
+              $error("case %0d: %0d of %0d selections seen", current, next_select,
+                     sel_count[current]);
+              errors++;
+            end
+            if (current_abort > 0 && current_abort <= last_offset) begin
+              $error("case %0d: verdict although an abort was due at offset %0d", current,
+                     current_abort);
+              errors++;
+            end
+            $display("case %0d: list L %0d A %0d N %0d %s at bit %0d, %0d cycles (full %0d)%s",
+                     current, case_level[current], case_a[current], case_code[current].n,
+                     list_pass[current] ? "pass" : "fail", list_stop[current],
+                     list_length[current], list_full[current],
+                     list_pass[current] ? $sformatf(", rnti %0d", list_rnti[current]) : "");
+            if (list_pass[current]) passes++;
+            if (list_length[current] < list_full[current]) early_stops++;
+            list_attempts++;
+            active = 1'b0;
+            finished++;
+          end else if (offset >= last_offset) begin
+            $error("case %0d: no list stop by offset %0d", current, offset);
+            errors++;
+            active = 1'b0;
+            finished++;
+          end
+        end
+      end else if (active) begin
         ff_model_attempt at;
         ff_model_attempt first;
         int stop_offset;
@@ -661,8 +884,8 @@ module tb_sc_core;
             finished++;
           end
         end
-      end else if (mon.decision || attempt_rsp.valid || mon.attempt_abort) begin
-        $error("decision, response or abort outside an attempt");
+      end else if (mon.decision || attempt_rsp.valid || mon.attempt_abort || mon.list_select) begin
+        $error("decision, selection, response or abort outside an attempt");
         errors++;
       end
     end
@@ -680,6 +903,8 @@ module tb_sc_core;
     passes = 0;
     early_stops = 0;
     checked_decisions = 0;
+    checked_selections = 0;
+    list_attempts = 0;
     retries_done = 0;
     aborts_done = 0;
     rst_n = 1'b0;
@@ -716,15 +941,27 @@ module tb_sc_core;
 
     // aborts, on hypotheses with retries where there are enough
     for (int c = 0; c < num_cases; c++) begin
-      if (chain_length(c) > 2) listed.push_back(c);
+      if (!case_list[c] && chain_length(c) > 2) listed.push_back(c);
     end
     for (int c = 0; c < num_cases && listed.size() < 6; c++) begin
-      if (chain_length(c) <= 2) listed.push_back(c);
+      if (!case_list[c] && chain_length(c) <= 2) listed.push_back(c);
     end
     for (int i = 0; i + 1 < listed.size(); i += 2) begin
       abort_pair(listed[i], listed[i+1], i / 2);
     end
     abort_prep(listed[0], listed[1], listed[2]);
+
+    // aborts of list attempts, each followed by an attempt of the other mode where there is one
+    begin
+      int list_cases[$];
+      for (int c = 0; c < num_cases; c++) begin
+        if (case_list[c]) list_cases.push_back(c);
+      end
+      for (int i = 0; i < list_cases.size() && i < 8; i++) begin
+        abort_list(list_cases[i], (i % 2 == 0 && listed.size() > 0) ? listed[i%listed.size()] :
+                   list_cases[(i+1)%list_cases.size()], i % 4);
+      end
+    end
 
     // reset in mid-attempt, then the same set again from idle
     load_set(0, 1'b0);
@@ -758,6 +995,13 @@ module tb_sc_core;
     $display(
         "%0d attempts (%0d retries, %0d aborted), %0d decisions checked, %0d passes, %0d early stops",
         finished, retries_done, aborts_done, checked_decisions, passes, early_stops);
+    if (case_list.sum() with (int'(item)) > 0) begin
+      $display("%0d list attempts, %0d selections checked", list_attempts, checked_selections);
+      if (list_attempts == 0 || checked_selections == 0) begin
+        $error("list cases given but no list attempt or selection checked");
+        errors++;
+      end
+    end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;

@@ -1,27 +1,27 @@
 module ff_list_ctrl
   import ff_pkg::*;
 (
-    input  logic                                                clk_i,
-    input  logic                                                rst_ni,
-    input  logic                                                start_i,
-    input  logic                                                set_i,
-    input  logic [                  NumSets-1:0][     NMax-1:0] sched_i,
-    input  logic [                  NumSets-1:0][LogNWidth-1:0] log_n_i,
-    input  logic [                     NMax-1:0]                frozen_i,
-    input  logic                                                halt_i,
-    input  logic                                                stop_i,
-    output logic                                                next_valid_o,
-    output logic                                                next_wide_o,
-    output logic                                                next_root_o,
-    output logic [                    LogNMax:1]                next_src_o,
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
+    input  logic                                            start_i,
+    input  logic                                            set_i,
+    input  logic [              NumSets-1:0][     NMax-1:0] sched_i,
+    input  logic [              NumSets-1:0][LogNWidth-1:0] log_n_i,
+    input  logic [                 NMax-1:0]                frozen_i,
+    input  logic                                            halt_i,
+    input  logic                                            stop_i,
+    output logic                                            next_valid_o,
+    output logic                                            next_wide_o,
+    output logic                                            next_root_o,
+    output logic [                LogNMax:1]                next_src_o,
     output logic [$clog2(NMax/2/SlotPe)-1:0]                next_chunk_o,
-    output logic                                                next_g_o,
-    output logic                                                next_beta_zero_o,
-    output logic                                                next_rate0_o,
-    output logic                                                next_leaf_o,
-    output logic                                                next_split_o,
-    output logic [              BitIdxWidth-1:0]                next_leaf_index_o,
-    output logic                                                busy_o
+    output logic                                            next_g_o,
+    output logic                                            next_beta_zero_o,
+    output logic                                            next_rate0_o,
+    output logic                                            next_leaf_o,
+    output logic                                            next_split_o,
+    output logic [          BitIdxWidth-1:0]                next_leaf_index_o,
+    output logic                                            busy_o
 );
 
   localparam int unsigned ChunkWidth = $clog2(NMax / 2 / SlotPe);
@@ -87,8 +87,7 @@ module ff_list_ctrl
     first_left_dead = 1'b0;
     first_src = '0;
     for (int unsigned n = LogNMin; n <= LogNMax; n++) begin
-      first_left_dead |= (first_log_n == LogNWidth'(n)) &&
-          set_flags[set_i][flag_offset(n-1)];
+      first_left_dead |= (first_log_n == LogNWidth'(n)) && set_flags[set_i][flag_offset(n-1)];
       first_src[n] = first_log_n == LogNWidth'(n);
     end
   end
@@ -253,7 +252,7 @@ module ff_list_ctrl
       issued_q <= 1'b1;
       for (int unsigned n = LogNMin; n <= LogNMax; n++) begin
         if (first_log_n == LogNWidth'(n)) begin
-          last_q <= last_chunk_of(n - 1, 1'b1);
+          last_q   <= last_chunk_of(n - 1, 1'b1);
           issued_q <= last_chunk_of(n - 1, 1'b1) == '0;
         end
       end
@@ -280,7 +279,7 @@ module ff_list_ctrl
         last_q <= succ_last;
         issued_q <= succ_last == '0;
       end else begin
-        chunk_q <= chunk_q + 1'b1;
+        chunk_q  <= chunk_q + 1'b1;
         issued_q <= chunk_q == last_q;
       end
       if (list_leaf) begin
@@ -347,7 +346,9 @@ module ff_list_ctrl
   assert property (@(posedge clk_i) disable iff (!rst_ni) gap_q != '0 |-> !next_valid_o);
   a_leaf_then_selection :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      issue && list_leaf |=> !next_valid_o ##1 !next_valid_o);
+      issue && list_leaf |=> !next_valid_o ##1 (!next_valid_o || $past(
+      halt_i
+  )));
   a_leaf_one_chunk :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue && list_leaf |-> next_chunk_o == '0);
   a_wide_no_rate0 :

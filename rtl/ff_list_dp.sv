@@ -4,33 +4,33 @@ module ff_list_dp
 #(
     localparam int unsigned PenaltyWidth = 10
 ) (
-    input  logic                                                              clk_i,
-    input  logic                                                              rst_ni,
-    input  logic                                                              start_i,
-    input  logic                                                              next_valid_i,
-    input  logic                                                              next_first_i,
-    input  logic                                                              next_set_i,
-    input  logic                                                              next_wide_i,
-    input  logic                                                              next_root_i,
-    input  logic [                    LogNMax:1]                              next_src_i,
-    input  logic [$clog2(NMax/2/SlotPe)-1:0]                                  next_chunk_i,
-    input  logic                                                              next_g_i,
-    input  logic                                                              next_beta_zero_i,
-    input  logic                                                              next_rate0_i,
-    input  logic                                                              next_leaf_i,
-    input  logic [              BitIdxWidth-1:0]                              next_leaf_index_i,
-    input  llr_t [                  NumSets-1:0][       NMax-1:0]             chan_i,
-    input  logic                                                              set_i,
-    input  logic [              LogNMax:LogNMin]                              log_n_onehot_i,
-    input  logic [                  NumSets-1:0][LogNMax:LogNMin]             set_log_n_onehot_i,
-    input  logic [                 NumSlots-1:0][       NMax-2:0]             beta_i,
-    input  logic                                                              select_i,
-    input  logic [                 NumSlots-1:0][SlotIdxWidth-1:0]            slot_parent_i,
-    output logic                                                              leaf_valid_o,
-    output logic [              BitIdxWidth-1:0]                              leaf_index_o,
-    output llr_t [                 NumSlots-1:0]                              leaf_llr_o,
-    output logic                                                              penalty_valid_o,
-    output logic [                 NumSlots-1:0][            PenaltyWidth-1:0] penalty_o
+    input  logic                                               clk_i,
+    input  logic                                               rst_ni,
+    input  logic                                               start_i,
+    input  logic                                               next_valid_i,
+    input  logic                                               next_first_i,
+    input  logic                                               next_set_i,
+    input  logic                                               next_wide_i,
+    input  logic                                               next_root_i,
+    input  logic [                LogNMax:1]                   next_src_i,
+    input  logic [$clog2(NMax/2/SlotPe)-1:0]                   next_chunk_i,
+    input  logic                                               next_g_i,
+    input  logic                                               next_beta_zero_i,
+    input  logic                                               next_rate0_i,
+    input  logic                                               next_leaf_i,
+    input  logic [          BitIdxWidth-1:0]                   next_leaf_index_i,
+    input  llr_t [              NumSets-1:0][        NMax-1:0] chan_i,
+    input  logic                                               set_i,
+    input  logic [          LogNMax:LogNMin]                   log_n_onehot_i,
+    input  logic [              NumSets-1:0][ LogNMax:LogNMin] set_log_n_onehot_i,
+    input  logic [             NumSlots-1:0][        NMax-2:0] beta_i,
+    input  logic                                               select_i,
+    input  logic [             NumSlots-1:0][SlotIdxWidth-1:0] slot_parent_i,
+    output logic                                               leaf_valid_o,
+    output logic [          BitIdxWidth-1:0]                   leaf_index_o,
+    output llr_t [             NumSlots-1:0]                   leaf_llr_o,
+    output logic                                               penalty_valid_o,
+    output logic [             NumSlots-1:0][PenaltyWidth-1:0] penalty_o
 );
 
   localparam int unsigned WideChunks = NMax / 2 / NumPe;
@@ -132,20 +132,18 @@ module ff_list_dp
       step_src_q <= next_src_i;
       for (int unsigned s = 1; s <= StoredStages; s++) begin
         for (int unsigned c = 0; c < NarrowChunks; c++) begin
-          read_narrow_q[s][c] <= !next_root_i && !next_wide_i && next_src_i[s] && next_chunk[c];
-          write_narrow_q[s][c] <= next_valid_i && !next_wide_i && next_src_i[s+1] &&
-              next_chunk[c];
+          read_narrow_q[s][c]  <= !next_root_i && !next_wide_i && next_src_i[s] && next_chunk[c];
+          write_narrow_q[s][c] <= next_valid_i && !next_wide_i && next_src_i[s+1] && next_chunk[c];
         end
         for (int unsigned c = 0; c < WideChunks; c++) begin
-          read_wide_q[s][c] <= !next_root_i && next_wide_i && next_src_i[s] && next_chunk[c];
+          read_wide_q[s][c]  <= !next_root_i && next_wide_i && next_src_i[s] && next_chunk[c];
           write_wide_q[s][c] <= next_valid_i && next_wide_i && next_src_i[s+1] && next_chunk[c];
         end
         write_stage_q[s] <= next_valid_i && next_src_i[s+1];
       end
       for (int unsigned s = 1; s <= LogNMax; s++) begin
         for (int unsigned c = 0; c < NarrowChunks; c++) begin
-          read_beta_q[s][c] <= !next_beta_zero_i && !next_wide_i && next_src_i[s] &&
-              next_chunk[c];
+          read_beta_q[s][c] <= !next_beta_zero_i && !next_wide_i && next_src_i[s] && next_chunk[c];
         end
       end
     end
@@ -173,13 +171,13 @@ module ff_list_dp
 
   // later root operands, read a cycle ahead from the attempt's set; a narrow step gives every
   // slot the same eight llrs
-  llr_t [NMax-1:0] chan;
-  llr_t [NumPe-1:0] wide_a;
-  llr_t [NumPe-1:0] wide_b;
+  llr_t [  NMax-1:0] chan;
+  llr_t [ NumPe-1:0] wide_a;
+  llr_t [ NumPe-1:0] wide_b;
   llr_t [SlotPe-1:0] narrow_a;
   llr_t [SlotPe-1:0] narrow_b;
-  llr_t [NumPe-1:0] root_a_q;
-  llr_t [NumPe-1:0] root_b_q;
+  llr_t [ NumPe-1:0] root_a_q;
+  llr_t [ NumPe-1:0] root_b_q;
 
   assign chan = chan_i[set_i];
 
@@ -189,10 +187,12 @@ module ff_list_dp
       wide_b[p] = '0;
       for (int unsigned n = LogNMin; n <= LogNMax; n++) begin
         for (int unsigned c = 0; c < (1 << (n - 1)) / NumPe; c++) begin
-          wide_a[p] |= {LlrWidth{log_n_onehot_i[n] && next_chunk[c]}} &
-              chan[chan_index(c * NumPe + p, n)];
-          wide_b[p] |= {LlrWidth{log_n_onehot_i[n] && next_chunk[c]}} &
-              chan[chan_index((1 << (n - 1)) + c * NumPe + p, n)];
+          wide_a[p] |= {LlrWidth{log_n_onehot_i[n] && next_chunk[c]}} & chan[chan_index(
+              c*NumPe+p, n
+          )];
+          wide_b[p] |= {LlrWidth{log_n_onehot_i[n] && next_chunk[c]}} & chan[chan_index(
+              (1<<(n-1))+c*NumPe+p, n
+          )];
         end
       end
     end
@@ -201,10 +201,12 @@ module ff_list_dp
       narrow_b[e] = '0;
       for (int unsigned n = LogNMin; n <= LogNMax; n++) begin
         for (int unsigned c = 0; c < (1 << (n - 1)) / SlotPe; c++) begin
-          narrow_a[e] |= {LlrWidth{log_n_onehot_i[n] && next_chunk[c]}} &
-              chan[chan_index(c * SlotPe + e, n)];
-          narrow_b[e] |= {LlrWidth{log_n_onehot_i[n] && next_chunk[c]}} &
-              chan[chan_index((1 << (n - 1)) + c * SlotPe + e, n)];
+          narrow_a[e] |= {LlrWidth{log_n_onehot_i[n] && next_chunk[c]}} & chan[chan_index(
+              c*SlotPe+e, n
+          )];
+          narrow_b[e] |= {LlrWidth{log_n_onehot_i[n] && next_chunk[c]}} & chan[chan_index(
+              (1<<(n-1))+c*SlotPe+e, n
+          )];
         end
       end
     end
@@ -246,10 +248,12 @@ module ff_list_dp
         for (int unsigned s = 1; s <= StoredStages; s++) begin
           if (e < narrow_lanes(s)) begin
             for (int unsigned c = 0; c < narrow_chunks(s); c++) begin
-              slice_a[k][e] |= {LlrWidth{read_narrow_q[s][c]}} &
-                  slice_q[k][alpha_offset(s)+c*SlotPe+e];
-              slice_b[k][e] |= {LlrWidth{read_narrow_q[s][c]}} &
-                  slice_q[k][alpha_offset(s)+(1<<(s-1))+c*SlotPe+e];
+              slice_a[k][e] |= {LlrWidth{read_narrow_q[s][c]}} & slice_q[k][alpha_offset(
+                  s
+              )+c*SlotPe+e];
+              slice_b[k][e] |= {LlrWidth{read_narrow_q[s][c]}} & slice_q[k][alpha_offset(
+                  s
+              )+(1<<(s-1))+c*SlotPe+e];
             end
           end
         end
@@ -294,8 +298,9 @@ module ff_list_dp
         if (i < wide_lanes(s)) begin
           for (int unsigned c = 0; c < wide_chunks(s); c++) begin
             lone_a[i] |= {LlrWidth{read_wide_q[s][c]}} & slice_q[0][alpha_offset(s)+c*NumPe+i];
-            lone_b[i] |= {LlrWidth{read_wide_q[s][c]}} &
-                slice_q[0][alpha_offset(s)+(1<<(s-1))+c*NumPe+i];
+            lone_b[i] |= {LlrWidth{read_wide_q[s][c]}} & slice_q[0][alpha_offset(
+                s
+            )+(1<<(s-1))+c*NumPe+i];
           end
         end
       end
@@ -412,8 +417,9 @@ module ff_list_dp
   a_src_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) next_valid_i |-> $onehot(next_src_i));
   a_length_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      next_valid_i && next_root_i |-> $onehot(log_n_onehot_i) || next_first_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) next_valid_i && next_root_i |-> $onehot(
+      log_n_onehot_i
+  ) || next_first_i);
   a_no_step_at_selection :
   assert property (@(posedge clk_i) disable iff (!rst_ni) select_i |-> !step_valid_q);
   a_wide_writes_slice_zero :
@@ -434,7 +440,9 @@ module ff_list_dp
 
     a_row_copied :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        select_i && !start_i |=> pointer_q[r] == $past(parent_row));
+        select_i && !start_i |=> pointer_q[r] == $past(
+        parent_row
+    ));
   end
 
   a_leaf_in_step :

@@ -305,6 +305,9 @@ module ff_sc_core
   logic [NumSets-1:0][BitIdxWidth-1:0] set_select_index;
   logic flip_select_valid;
   logic [BitIdxWidth-1:0] flip_select_index;
+  logic flip_first;
+
+  assign flip_first = (state_q == AttemptFirst) && !list_q;
 
   always_comb begin
     unique case (state_q)
@@ -317,7 +320,7 @@ module ff_sc_core
     ff_flip u_flip (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
-        .clear_i       ((state_q == AttemptFirst) && !list_q && (set_q == 1'(s)) && (retry_q == '0)),
+        .clear_i       (flip_first && (set_q == 1'(s)) && (retry_q == '0)),
         .depth_i       (retries_i),
         .insert_i      (info_valid_q && (set_q == 1'(s)) && (retry_q == '0)),
         .index_i       (info_index_q),
@@ -395,7 +398,6 @@ module ff_sc_core
     attempt_rsp_o = '0;
     attempt_rsp_o.valid = finish;
     attempt_rsp_o.seq = seq_q;
-    attempt_rsp_o.retry = retry_q;
     if (list_q) begin
       attempt_rsp_o.pass = list_pass;
       attempt_rsp_o.rnti_idx = list_pass ? list_rnti_idx : '0;
@@ -405,6 +407,7 @@ module ff_sc_core
       attempt_rsp_o.pass = crc_pass;
       attempt_rsp_o.rnti_idx = crc_pass ? crc_rnti_idx : '0;
       attempt_rsp_o.stop_bit = info_index_q;
+      attempt_rsp_o.retry = retry_q;
       attempt_rsp_o.flip_bit = flip_en_q ? flip_index_q : '0;
       attempt_rsp_o.next_flip = next_flip;
       attempt_rsp_o.payload = crc_pass ? crc_payload : '0;
@@ -466,6 +469,8 @@ module ff_sc_core
       attempt_rsp_o.valid && !list_q |-> info_valid_q);
   a_list_quiet_flip :
   assert property (@(posedge clk_i) disable iff (!rst_ni) list_q && running |-> !leaf_valid && !walk_busy);
+  a_list_one_attempt :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_list |-> attempt_req_i.retry == '0);
   a_flip_quiet_list :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !list_q |-> !list_select && !list_stop);
   a_no_decision_first :

@@ -167,8 +167,17 @@ module tb_sc_core;
         int pass;
         logic [AMax-1:0] payload;
         c = case_list.size() - 1;
-        count = $fscanf(fd, "%d %d %d %h %d %d %d", pass, list_stop[c], list_rnti[c], payload,
-                        list_length[c], list_full[c], sel_count[c]);
+        count = $fscanf(
+            fd,
+            "%d %d %d %h %d %d %d",
+            pass,
+            list_stop[c],
+            list_rnti[c],
+            payload,
+            list_length[c],
+            list_full[c],
+            sel_count[c]
+        );
         list_pass[c] = pass[0];
         list_payload[c] = payload;
       end else if (word == "select") begin
@@ -668,16 +677,18 @@ module tb_sc_core;
               end
               if (offset != sel_offset[e] || mon.bit_index != BitIdxWidth'(sel_bit[e]) ||
                   !slots_ok) begin
-                $error("case %0d: selection %0d of bit %0d at offset %0d, generator bit %0d at offset %0d%s",
-                       current, next_select, mon.bit_index, offset, sel_bit[e], sel_offset[e],
-                       slots_ok ? "" : ", slots differ");
+                $error(
+                    "case %0d: selection %0d of bit %0d at offset %0d, generator bit %0d at offset %0d%s",
+                    current, next_select, mon.bit_index, offset, sel_bit[e], sel_offset[e],
+                    slots_ok ? "" : ", slots differ");
                 for (int r = 0; r < NumSlots; r++) begin
                   int k;
                   k = NumSlots * e + r;
-                  $display("  slot %0d: live %0d parent %0d bit %0d pm %0d flag %0d, generator %0d %0d %0d %0d %0d",
-                           r, mon.slot_live[r], mon.slot_parent[r], mon.slot_bit[r],
-                           mon.slot_pm[r], mon.slot_flag[r], r < sel_live[e], sel_parent[k],
-                           sel_value[k], sel_pm[k], sel_flag[k]);
+                  $display(
+                      "  slot %0d: live %0d parent %0d bit %0d pm %0d flag %0d, generator %0d %0d %0d %0d %0d",
+                      r, mon.slot_live[r], mon.slot_parent[r], mon.slot_bit[r], mon.slot_pm[r],
+                      mon.slot_flag[r], r < sel_live[e], sel_parent[k], sel_value[k], sel_pm[k],
+                      sel_flag[k]);
                 end
                 errors++;
               end
@@ -700,8 +711,9 @@ module tb_sc_core;
             logic [AMax-1:0] payload;
             payload = list_pass[current] ? list_payload[current] : '0;
             if (!attempt_rsp.valid || !mon.attempt_stop || offset != last_offset) begin
-              $error("case %0d: list stop at offset %0d (rsp %0d mon %0d), generator last offset %0d",
-                     current, offset, attempt_rsp.valid, mon.attempt_stop, last_offset);
+              $error(
+                  "case %0d: list stop at offset %0d (rsp %0d mon %0d), generator last offset %0d",
+                  current, offset, attempt_rsp.valid, mon.attempt_stop, last_offset);
               errors++;
             end
             if (attempt_rsp.pass != list_pass[current] ||
@@ -735,8 +747,8 @@ module tb_sc_core;
             $display("case %0d: list L %0d A %0d N %0d %s at bit %0d, %0d cycles (full %0d)%s",
                      current, case_level[current], case_a[current], case_code[current].n,
                      list_pass[current] ? "pass" : "fail", list_stop[current],
-                     list_length[current], list_full[current],
-                     list_pass[current] ? $sformatf(", rnti %0d", list_rnti[current]) : "");
+                     list_length[current], list_full[current], list_pass[current] ? $sformatf
+                     (", rnti %0d", list_rnti[current]) : "");
             if (list_pass[current]) passes++;
             if (list_length[current] < list_full[current]) early_stops++;
             list_attempts++;
@@ -958,8 +970,10 @@ module tb_sc_core;
         if (case_list[c]) list_cases.push_back(c);
       end
       for (int i = 0; i < list_cases.size() && i < 8; i++) begin
-        abort_list(list_cases[i], (i % 2 == 0 && listed.size() > 0) ? listed[i%listed.size()] :
-                   list_cases[(i+1)%list_cases.size()], i % 4);
+        abort_list(list_cases[i],
+                   (i % 2 == 0 && listed.size() > 0) ? listed[i%listed.size()] :
+                   list_cases[(i+1)%list_cases.size()],
+                   i % 4);
       end
     end
 

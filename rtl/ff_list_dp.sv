@@ -94,7 +94,6 @@ module ff_list_dp
   logic step_rate0_q;
   logic step_leaf_q;
   logic [BitIdxWidth-1:0] step_leaf_index_q;
-  logic [LogNMax:1] step_src_q;
   logic [StoredStages:1][NarrowChunks-1:0] read_narrow_q;
   logic [StoredStages:1][WideChunks-1:0] read_wide_q;
   logic [LogNMax:1][NarrowChunks-1:0] read_beta_q;
@@ -116,7 +115,6 @@ module ff_list_dp
       step_rate0_q <= 1'b0;
       step_leaf_q <= 1'b0;
       step_leaf_index_q <= '0;
-      step_src_q <= '0;
       read_narrow_q <= '0;
       read_wide_q <= '0;
       read_beta_q <= '0;
@@ -129,7 +127,6 @@ module ff_list_dp
       step_rate0_q <= next_valid_i && next_rate0_i;
       step_leaf_q <= next_valid_i && next_leaf_i;
       step_leaf_index_q <= next_leaf_index_i;
-      step_src_q <= next_src_i;
       for (int unsigned s = 1; s <= StoredStages; s++) begin
         for (int unsigned c = 0; c < NarrowChunks; c++) begin
           read_narrow_q[s][c]  <= !next_root_i && !next_wide_i && next_src_i[s] && next_chunk[c];
@@ -261,8 +258,10 @@ module ff_list_dp
     end
   end
 
+  // each slot's source slice, decoded a cycle ahead from the pointer table as it will be
+  slot_t [NumSlots-1:0][StoredStages:1] pointer_d;
   slot_t [NumSlots-1:0] source_slice;
-  logic [NumSlots-1:0][NumSlots-1:0] source_hot;
+  logic [NumSlots-1:0][NumSlots-1:0] source_hot_q;
   llr_t [NumSlots-1:0][SlotPe-1:0] slot_a;
   llr_t [NumSlots-1:0][SlotPe-1:0] slot_b;
 
@@ -270,17 +269,31 @@ module ff_list_dp
     for (int unsigned p = 0; p < NumSlots; p++) begin
       source_slice[p] = '0;
       for (int unsigned s = 1; s <= StoredStages; s++) begin
-        source_slice[p] |= {SlotIdxWidth{step_src_q[s]}} & pointer_q[p][s];
+        source_slice[p] |= {SlotIdxWidth{next_src_i[s]}} & pointer_d[p][s];
       end
-      for (int unsigned k = 0; k < NumSlots; k++) begin
-        source_hot[p][k] = source_slice[p] == slot_t'(k);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      source_hot_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NumSlots; p++) begin
+        for (int unsigned k = 0; k < NumSlots; k++) begin
+          source_hot_q[p][k] <= source_slice[p] == slot_t'(k);
+        end
       end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumSlots; p++) begin
       for (int unsigned e = 0; e < SlotPe; e++) begin
         slot_a[p][e] = '0;
         slot_b[p][e] = '0;
         for (int unsigned k = 0; k < NumSlots; k++) begin
-          slot_a[p][e] |= {LlrWidth{source_hot[p][k]}} & slice_a[k][e];
-          slot_b[p][e] |= {LlrWidth{source_hot[p][k]}} & slice_b[k][e];
+          slot_a[p][e] |= {LlrWidth{source_hot_q[p][k]}} & slice_a[k][e];
+          slot_b[p][e] |= {LlrWidth{source_hot_q[p][k]}} & slice_b[k][e];
         end
       end
     end
@@ -370,27 +383,34 @@ module ff_list_dp
   end
 
   // a slot points each stage it writes at its own slice, and takes its parent's row at selection
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_comb begin
+    pointer_d = pointer_q;
+    if (start_i) begin
       for (int unsigned q = 0; q < NumSlots; q++) begin
-        pointer_q[q] <= {StoredStages{slot_t'(q)}};
-      end
-    end else if (start_i) begin
-      for (int unsigned q = 0; q < NumSlots; q++) begin
-        pointer_q[q] <= {StoredStages{slot_t'(q)}};
+        pointer_d[q] = {StoredStages{slot_t'(q)}};
       end
     end else if (select_i) begin
       for (int unsigned r = 0; r < NumSlots; r++) begin
-        pointer_q[r] <= pointer_q[slot_parent_i[r]];
+        pointer_d[r] = pointer_q[slot_parent_i[r]];
       end
     end else begin
       for (int unsigned x = 1; x <= StoredStages; x++) begin
         if (write_stage_q[x]) begin
           for (int unsigned q = 0; q < NumSlots; q++) begin
-            pointer_q[q][x] <= slot_t'(q);
+            pointer_d[q][x] = slot_t'(q);
           end
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned q = 0; q < NumSlots; q++) begin
+        pointer_q[q] <= {StoredStages{slot_t'(q)}};
+      end
+    end else begin
+      pointer_q <= pointer_d;
     end
   end
 
@@ -433,10 +453,28 @@ module ff_list_dp
         write_stage_q[x] && !start_i |=> pointer_q[NumSlots-1][x] == slot_t'(NumSlots - 1));
   end
 
+  logic [LogNMax:1] check_src_q;
+
+  always_ff @(posedge clk_i) begin
+    check_src_q <= next_src_i;
+  end
+
   for (genvar r = 0; r < NumSlots; r++) begin : g_check_slot
     slot_t [StoredStages:1] parent_row;
+    slot_t read_slice;
 
     assign parent_row = pointer_q[slot_parent_i[r]];
+
+    always_comb begin
+      read_slice = '0;
+      for (int unsigned s = 1; s <= StoredStages; s++) begin
+        read_slice |= {SlotIdxWidth{check_src_q[s]}} & pointer_q[r][s];
+      end
+    end
+
+    a_read_own_pointer :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        read_narrow_q != '0 |-> source_hot_q[r] == NumSlots'(1) << read_slice);
 
     a_row_copied :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

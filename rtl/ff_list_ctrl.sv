@@ -92,7 +92,7 @@ module ff_list_ctrl
     end
   end
 
-  // the current step: its target node, how far its chunks went, and the walk mode
+  // current step, its chunk count and the walk mode
   logic run_q;
   logic wide_q;
   stage_hot_t stage_q;
@@ -211,8 +211,8 @@ module ff_list_ctrl
     succ_split = !frozen_pair[succ_pos[0]];
   end
 
-  // issue: the current step's next chunk, or the successor's first one; a list leaf holds the
-  // walk for the two selection cycles
+  // issue the current step's next chunk or the successor's first one, and hold the walk for the
+  // two selection cycles after a list leaf
   logic issue;
   logic take_succ;
   logic list_leaf;

@@ -166,8 +166,8 @@ module ff_list_dp
     end
   end
 
-  // later root operands, read a cycle ahead from the attempt's set; a narrow step gives every
-  // slot the same eight llrs
+  // later root operands, read a cycle ahead from the attempt's set. A narrow step gives every
+  // slot the same eight llrs.
   llr_t [  NMax-1:0] chan;
   llr_t [ NumPe-1:0] wide_a;
   llr_t [ NumPe-1:0] wide_b;
@@ -228,8 +228,9 @@ module ff_list_dp
     end
   end
 
-  // stage slices and the pointer table: slot q writes only slice q, and reads stage s from the
-  // slice that its own stage-s pointer names
+  // stage slices and the pointer table
+  // slot q writes only slice q and reads stage s from the slice that its stage-s pointer names,
+  // so no llr is ever copied
   llr_t [NumSlots-1:0][AlphaEntries-1:0] slice_q;
   slot_t [NumSlots-1:0][StoredStages:1] pointer_q;
 
@@ -320,8 +321,8 @@ module ff_list_dp
     end
   end
 
-  // partial sums, per slot in narrow steps; a wide step never reads any, since no leaf is
-  // decided before its last one
+  // partial sums per slot
+  // a wide step reads none, because no leaf is decided before the step into the first list leaf
   logic [NumSlots-1:0][SlotPe-1:0] slot_beta;
 
   always_comb begin

@@ -392,8 +392,7 @@ module ff_sc_core
       .slot_pm_o    (list_pm)
   );
 
-  // response in the attempt's last cycle, where the stop bit is the newest information decision;
-  // a list attempt has no retry and no flip
+  // response in the attempt's last cycle, where the stop bit is the newest information decision
   always_comb begin
     attempt_rsp_o = '0;
     attempt_rsp_o.valid = finish;

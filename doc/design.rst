@@ -521,13 +521,15 @@ dropped prep is read. An assertion requires that no channel or setup write arriv
 List engine
 -----------
 
-List mode is decoded by a second engine in the core, ``ff_scl``, and the SC-flip units (``ff_sc_ctrl``,
-``ff_sc_dp``, ``ff_psum``, ``ff_crc`` and ``ff_flip``) are left as they are. The two engines share the
-core's two input sets, their setup words (frozen mask, schedule mask, roles and parameter word) and the
-attempt control with its start request, abort and response. ``ff_sc_core`` reads the mode of the
-requested set from ``dec_mode`` of its parameter word, gives the start to that engine alone and takes
-the response and the monitor fields from it. Since a core never holds sets of two modes, the mode of an
-attempt is known from the set alone and no register of either engine is shared.
+List mode is decoded by a second engine in the core, ``ff_scl``. The SC-flip units (``ff_sc_ctrl``,
+``ff_sc_dp``, ``ff_psum``, ``ff_crc`` and ``ff_flip``) keep their code, and the core starts them only
+for sets in SC-flip mode. The two engines share the core's two input sets, their setup words (frozen
+mask, schedule mask, roles and parameter word) and the attempt control with its start request, abort
+and response. ``ff_sc_core`` reads the mode of the requested set from ``dec_mode`` of its parameter
+word in the start cycle, gives the start to that engine alone and registers the mode, which then
+selects the engine whose stop ends the attempt and whose verdict and monitor fields leave the core. No
+register of either engine is shared, and assertions require the SC-flip walk to stay idle during a
+list attempt and the list engine to stay quiet during an SC-flip attempt.
 
 ``ff_scl`` holds five units.
 
@@ -573,19 +575,27 @@ Up to and including the step into b0 all 64 elements work on slot 0, so those st
 SC-flip steps without pairs. From the next step each group of eight elements works on its own slot, and
 a step into stage s takes ``ceil(2^s / 8)`` cycles whether the slot is live or not, because the number
 of live slots depends on the frozen set of the hypothesis and the length must not. For the same reason
-the step into a Rate-0 node after b0 is computed and not skipped. Its LLRs are not stored, and each
-group sums ``max(0, -alpha_i)`` over its eight outputs into ``penalty_i`` of ``ff_list`` (10 bits a
-slot). A stage-0 step gives each slot one leaf LLR, which goes to ``ff_list`` as ``leaf_llr_i``
-without being stored.
+the step into a Rate-0 node after b0 is computed and not skipped. It writes its stage like any other step, and
+each group sums ``max(0, -alpha_i)`` over its eight outputs into ``penalty_i`` of ``ff_list`` (10 bits
+a slot). A stage-0 step gives each slot one leaf LLR, from element 0 of its group, which goes to
+``ff_list`` as ``leaf_llr_i`` without being stored. Wide steps read and write slice 0 alone.
+
+The step controls are decoded a cycle ahead into one-hot stage and chunk selects, as in ``ff_sc_dp``.
+An operand is read in two levels: each slice picks the stage and chunk, and each slot then picks one
+of the eight slices by its pointer. The root operands are read from the channel set a cycle ahead, and
+those of the first step from both sets in the start cycle, so the set chosen late in that cycle only
+drives the select at the operand registers.
 
 Walk
 ~~~~
 
 ``ff_list_ctrl`` registers the Rate-0 flags of every node from the schedule mask of the attempt's set at
-start, as ``ff_sc_ctrl`` does, and needs no Rate-1 flags, since list mode has no pairs. Its state is the
-node last landed in, a chunk count for steps wider than the elements, a flag that b0 has been decided,
-and a two-cycle wait after every list leaf. The b0 flag chooses the chunk width (64 or 8) and whether a
-Rate-0 child is skipped or stepped into. A list leaf raises ``leaf_valid_i`` of ``ff_list`` and
+start (1,022 bits), as ``ff_sc_ctrl`` does, and needs no Rate-1 flags, since list mode has no pairs.
+Its state is the target node of the current step, its chunk count, the walk mode and a two-cycle gap
+after every list leaf. The walk mode is wide up to and including the step into b0 and narrow after
+it, and it chooses both the chunk width (64 or 8) and whether a Rate-0 child is skipped or stepped
+into. Whether a leaf splits is read from the frozen mask of the running set at the leaf pair that
+holds the walk position. A list leaf raises ``leaf_valid_i`` of ``ff_list`` and
 ``ff_list_sums`` in its step cycle c, with ``leaf_split_i`` when the leaf is outside the frozen set of
 the hypothesis, and a split also raises ``split_i`` of ``ff_list_crc``. The walk halts on the stop from
 ``ff_list`` and on an abort.
@@ -637,17 +647,24 @@ Prep and scheduling in list mode
 
 MODE is a field of ``ff_set_t`` and is latched with the shadow set. The scheduler passes it to the prep
 units as ``dec_mode`` of ``ff_prep_req_t``, and ``ff_frozen`` writes it into the parameter word of the
-set, together with L_full of that mode. ``ff_frozen_len`` computes both lengths from the same schedule
-words. The list length counts the step cycles up to b0 at 64 LLRs a cycle, every later step into a
-node, Rate-0 or not, at eight a cycle, and two selection cycles for every list leaf up to the last
-information or CRC bit.
+set, together with L_full of that mode. ``ff_frozen_len`` computes the list length from the same
+schedule words as the SC-flip length. Each leaf of a word weighs its two selection cycles when it is a
+list leaf, plus the cycles at eight LLRs a slot of the steps into the nodes of stages 0 to 5 that start
+at it and whose parent is not Rate-0. Each word gives four sums of these weights (every leaf, the
+leaves after its first list leaf, those up to its last list leaf, and those between the two), and the
+length adds, over the words, the sum that fits the position of b0 and of the last list leaf. The steps
+along the path to b0 at 64 LLRs a cycle, S, D and the selection of b0 are a constant per N, and the
+steps into nodes of stage 6 and up come from the Rate-0 flags of the words. The last list leaf is the
+last information or CRC bit, since the schedule mask is the frozen set below N = 512 and leaf 511 is
+never pre-frozen at N = 512, and an assertion checks this on every prep.
 
-In a list occasion the prep stage checks each free set against the rule of the interface
-specification, section Prep stage. For every set whose attempt is running, ``ff_dispatch`` keeps the
-number of cycles left to the latest last cycle of that attempt, loaded with L_full at the start and
-counted down, and a free set of the same core is usable when that number is at most the prep length
-``P(L)`` of the current hypothesis. This is an 11-bit compare per set, with no sum of occasion cycles.
-The choice of core and set is then made as in SC-flip mode over the usable sets. Dispatch needs no
+In a list occasion the prep stage applies the rule of the interface specification, section Prep
+stage. ``ff_dispatch`` keeps ``left_o``, the number of cycles from the current one to the latest last
+cycle of the running attempt, loaded with L_full - 1 at the launch and counted down to zero. A core
+whose sets are not both free takes a list prep only while it runs an attempt and the prep length of
+the current hypothesis, from a constant table over L, is at least ``left_o``. This is an 11-bit compare
+per core, with no sum of occasion cycles. The core is chosen by the count of free sets of the cores
+that may take the prep, which is the SC-flip choice over the usable sets. Dispatch needs no other
 change for list mode, since a list set never becomes ready for a retry and its L_full is that of its
 parameter word.
 

@@ -915,8 +915,8 @@ core[c].slot_flag        per slot, the failed flag after the selection
 In list mode decision stays low, attempt_start shows retry 0, and attempt_stop, pass, stop_bit and
 attempt_abort are as in SC-flip mode. list_select is raised for every list leaf up to and including the
 stop bit, and in an attempt ended by an abort for every list leaf whose second selection cycle comes
-before ta. The slot fields of a slot that is not live are zero. Every list field reads zero in SC-flip
-mode.
+before ta. The slot fields of a slot that is not live are zero, every slot field reads zero in a
+cycle without list_select, and every list field reads zero in SC-flip mode.
 
 When several records are written into the reorder buffer in one cycle, sched.record_write shows only
 one of them, the first in this order: an attempt's record (core 0 before core 1), a skip or cut at

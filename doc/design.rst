@@ -621,8 +621,10 @@ difference of the two parents plus the penalty of one child less that of the oth
 the order. Two children of one slot are ordered by the sign of its LLR alone, the child of the hard
 decision first and the child of bit 0 on an LLR of zero. The rank of a candidate is a 16-input count of
 the live candidates ahead of it, and slot r takes the candidate of rank r. At a frozen leaf slot r takes
-its own child of bit 0 instead. A penalty of a Rate-0 step is added to the PM registers in its own
-cycle, and an assertion keeps Rate-0 steps out of the leaf and selection cycles. An abort in c or
+its own child of bit 0 instead. The penalty of a Rate-0 step comes from an adder tree at the end of
+its step cycle, so it is registered and added to the PM registers in the next cycle. A leaf stepped in
+that next cycle takes its pair differences from the metrics with the penalty added, and assertions
+keep Rate-0 steps out of the leaf and selection cycles. An abort in c or
 c + 1 keeps the new state from being registered, and one in c + 2 gates ``select_o``, so no selection
 is shown in ta.
 

@@ -15,6 +15,18 @@ package ff_model_pkg;
   } ff_model_decision_t;
 
   typedef struct packed {
+    logic [BitIdxWidth-1:0]                bit_index;
+    logic                                  split;
+    logic [NumSlots-1:0]                   slot_live;
+    logic [NumSlots-1:0][SlotIdxWidth-1:0] slot_parent;
+    logic [NumSlots-1:0]                   slot_bit;
+    logic [NumSlots-1:0]                   slot_flag;
+    pm_t [NumSlots-1:0]                    slot_pm;
+    llr_t [NumSlots-1:0]                   leaf_llr;
+    int                                    step;
+  } ff_model_select_t;
+
+  typedef struct packed {
     logic [TdataWidth-1:0] tdata;
     logic                  tuser;
     logic                  tlast;
@@ -170,6 +182,59 @@ package ff_model_pkg;
     num_steps = cycles;
   endfunction
 
+  // largest node that starts at leaf i and covers only leaves of the schedule mask, -1 for none
+  function automatic int ff_model_rate0_stage(ff_model_mask_t sched, int log_n, int i);
+    int stage;
+    if (!sched[i]) return -1;
+    stage = 0;
+    while (stage < log_n && (i & ((2 << stage) - 1)) == 0 && ff_model_rate0(sched, stage + 1, i >> (stage + 1)))
+      stage++;
+    return stage;
+  endfunction
+
+  // list mode: step cycle number of the cycle in which each list leaf up to last_leaf is decided,
+  // and the step cycles up to the second selection cycle of last_leaf
+  function automatic void ff_model_list_walk(input int log_n, input ff_model_mask_t sched,
+                                             input int last_leaf, output int list_step[NMax],
+                                             output int num_steps);
+    int previous;
+    int cycles;
+    int i;
+    previous = -1;
+    cycles = 0;
+    foreach (list_step[j]) list_step[j] = 0;
+    i = 0;
+    while (i <= last_leaf) begin
+      int stage;
+      int top;
+      stage = sched[i] ? ff_model_rate0_stage(sched, log_n, i) : 0;
+
+      // rate-0 nodes before the first list leaf are skipped
+      if (sched[i] && previous < 0) begin
+        i += 1 << stage;
+        continue;
+      end
+      if (previous < 0) top = log_n;
+      else begin
+        top = 0;
+        for (int b = 0; b < log_n; b++) if ((((i ^ previous) >> b) & 1) != 0) top = b + 1;
+      end
+
+      // all 64 elements on slot 0 up to the first list leaf, eight a slot after it
+      for (int s = top - 1; s >= stage; s--) begin
+        if (previous < 0) cycles += ((1 << s) + NumPe - 1) / NumPe;
+        else cycles += ((1 << s) + SlotPe - 1) / SlotPe;
+      end
+      if (!sched[i]) begin
+        list_step[i] = cycles;
+        cycles += SelectCycles;
+      end
+      previous = i;
+      i += 1 << stage;
+    end
+    num_steps = cycles;
+  endfunction
+
   class ff_model_code;
     int level;
     int a;
@@ -191,6 +256,12 @@ package ff_model_pkg;
     int num_steps;
     int l_full;
 
+    // list mode
+    int b0;
+    int list_step[NMax];
+    int list_num_steps;
+    int l_full_list;
+
     function new(int level, int a);
       int pi[$];
       int free_count;
@@ -209,6 +280,10 @@ package ff_model_pkg;
       crc_ones = '0;
       num_steps = 0;
       l_full = 0;
+      b0 = -1;
+      foreach (list_step[i]) list_step[i] = 0;
+      list_num_steps = 0;
+      l_full_list = 0;
       n = 0;
       log_n = 0;
       mode = RmRepetition;
@@ -248,6 +323,19 @@ package ff_model_pkg;
 
       ff_model_walk(log_n, sched, step, paired, num_steps);
       l_full = ModelSetup + step[info_bits[info_bits.size()-1]] + ModelDrain;
+
+      for (int i = n - 1; i >= 0; i--) if (!sched[i]) b0 = i;
+      ff_model_list_walk(log_n, sched, info_bits[info_bits.size()-1], list_step, list_num_steps);
+      l_full_list = ModelSetup + list_num_steps + ModelDrain;
+    endfunction
+
+    function int full(mode_e dec_mode);
+      return dec_mode == ModeList ? l_full_list : l_full;
+    endfunction
+
+    // list attempt stopping at list leaf stop_bit
+    function int list_length(int stop_bit);
+      return ModelSetup + list_step[stop_bit] + SelectCycles + ModelDrain;
     endfunction
   endclass
 
@@ -295,6 +383,11 @@ package ff_model_pkg;
     int flip_idx[$];
     int flip_mag[$];
 
+    // list mode
+    mode_e mode;
+    ff_model_select_t selects[$];
+    int winner;
+
     // filled by the scheduler
     int retry;
     int core;
@@ -313,6 +406,8 @@ package ff_model_pkg;
       rnti_idx = 0;
       payload = '0;
       flip_bit = -1;
+      mode = ModeFlip;
+      winner = -1;
       retry = 0;
       core = 0;
       ready_cycle = -1;
@@ -469,6 +564,232 @@ package ff_model_pkg;
     return at;
   endfunction
 
+  // one list attempt of CA-SCL with eight slots, failing children flagged and kept
+  function automatic ff_model_attempt ff_model_decode_list(
+      input ff_model_code code, input ff_model_llrs_t y, input ff_rnti_t [NumRnti-1:0] rnti);
+    ff_model_attempt at;
+    int alpha[NumSlots][LogNMax+1][NMax];
+    bit left_sums[NumSlots][LogNMax+1][NMax];
+    bit [CrcLen-1:0] syndrome[NumSlots];
+    bit [NumRnti-1:0] mask[NumSlots];
+    bit [AMax-1:0] payload[NumSlots];
+    int pm[NumSlots];
+    bit flag[NumSlots];
+    int live;
+    int info_count;
+    int penalty_from;
+    ff_model_llrs_t root;
+    int n;
+    int log_n;
+
+    at = new();
+    at.mode = ModeList;
+    n = code.n;
+    log_n = code.log_n;
+    if (!code.valid) return at;
+
+    ff_model_root(code, y, root);
+    for (int i = 0; i < n; i++) alpha[0][log_n][i] = int'(root[i]);
+    for (int p = 0; p < NumSlots; p++) begin
+      syndrome[p] = code.crc_ones;
+      mask[p] = '0;
+      for (int r = 0; r < NumRnti; r++) mask[p][r] = rnti[r].enable;
+      payload[p] = '0;
+      pm[p] = 0;
+      flag[p] = 1'b0;
+    end
+    live = 1;
+    info_count = 0;
+
+    // leaves of rate-0 nodes before this index are skipped without a penalty
+    penalty_from = code.b0;
+
+    for (int i = 0; i < n; i++) begin
+      int top;
+      int lambda[NumSlots];
+      int stage;
+      bit list_leaf;
+      bit value[NumSlots];
+
+      if (i == 0) top = log_n;
+      else begin
+        top = 1;
+        while (((i >> (top - 1)) & 1) == 0) top++;
+      end
+      for (int p = 0; p < live; p++) begin
+        for (int s = top; s >= 1; s--) begin
+          int half;
+          half = 1 << (s - 1);
+          for (int m = 0; m < half; m++) begin
+            int x;
+            int z;
+            x = alpha[p][s][m];
+            z = alpha[p][s][m+half];
+            if (s == top && i != 0) begin
+              alpha[p][s-1][m] = left_sums[p][s-1][m] ? ff_model_sat(z - x) : ff_model_sat(z + x);
+            end else begin
+              int magnitude;
+              magnitude = ff_model_min(ff_model_abs(x), ff_model_abs(z));
+              alpha[p][s-1][m] = ((x < 0) != (z < 0)) ? -magnitude : magnitude;
+            end
+          end
+        end
+        lambda[p] = alpha[p][0][0];
+        value[p] = 1'b0;
+      end
+
+      // the step into a rate-0 node after the first list leaf, with its penalty
+      stage = ff_model_rate0_stage(code.sched, log_n, i);
+      if (stage >= 0 && i > penalty_from) begin
+        for (int p = 0; p < live; p++)
+        for (int m = 0; m < (1 << stage); m++) pm[p] += ff_model_max(0, -alpha[p][stage][m]);
+        penalty_from = i + (1 << stage) - 1;
+      end
+
+      list_leaf = !code.sched[i];
+      if (list_leaf) begin
+        ff_model_select_t sel;
+        sel = '0;
+        sel.bit_index = BitIdxWidth'(i);
+        sel.step = code.list_step[i] + SelectCycles;
+        for (int p = 0; p < live; p++) sel.leaf_llr[p] = llr_t'(lambda[p]);
+
+        if (code.frozen[i]) begin
+          for (int p = 0; p < live; p++) begin
+            pm[p] += ff_model_max(0, -lambda[p]);
+            sel.slot_live[p] = 1'b1;
+            sel.slot_parent[p] = SlotIdxWidth'(p);
+            sel.slot_flag[p] = flag[p];
+            sel.slot_pm[p] = pm_t'(pm[p]);
+          end
+        end else begin
+          int role;
+          int cand_pm[2*NumSlots];
+          bit cand_flag[2*NumSlots];
+          bit [CrcLen-1:0] cand_syndrome[2*NumSlots];
+          bit [NumRnti-1:0] cand_mask[2*NumSlots];
+          bit [AMax-1:0] cand_payload[2*NumSlots];
+          int slot_of[2*NumSlots];
+          int new_live;
+          int parent[NumSlots];
+          bit new_bit[NumSlots];
+          int new_alpha[NumSlots][LogNMax+1][NMax];
+          bit new_sums[NumSlots][LogNMax+1][NMax];
+
+          role = code.role[i];
+          for (int p = 0; p < live; p++) begin
+            for (int d = 0; d < 2; d++) begin
+              int c;
+              bit fail;
+              c = 2 * p + d;
+              cand_pm[c] = pm[p] + ((d != 0) != (lambda[p] < 0) ? ff_model_abs(lambda[p]) : 0);
+              cand_syndrome[c] = syndrome[p];
+              cand_mask[c] = mask[p];
+              cand_payload[c] = payload[p];
+              fail = 1'b0;
+              if (role < code.a) begin
+                cand_payload[c][role] = d[0];
+                if (d != 0) cand_syndrome[c] ^= FF_CRC_COL[code.a+23-role];
+              end else begin
+                int crc_bit;
+                bit parity;
+                crc_bit = role - code.a;
+                parity = syndrome[p][crc_bit] ^ d[0];
+                if (crc_bit < CrcPlainBits) fail = parity;
+                else begin
+                  for (int r = 0; r < NumRnti; r++)
+                  if (rnti[r].rnti[15-(crc_bit-CrcPlainBits)] != parity) cand_mask[c][r] = 1'b0;
+                  fail = cand_mask[c] == '0;
+                end
+              end
+              cand_flag[c] = flag[p] | fail;
+            end
+          end
+
+          // rank by path metric, then candidate index, whatever the flags
+          for (int c = 0; c < 2 * live; c++) begin
+            int rank;
+            rank = 0;
+            for (int o = 0; o < 2 * live; o++)
+            if (cand_pm[o] < cand_pm[c] || (cand_pm[o] == cand_pm[c] && o < c)) rank++;
+            slot_of[c] = rank;
+          end
+          new_live = ff_model_min(NumSlots, 2 * live);
+          for (int c = 0; c < 2 * live; c++) begin
+            int r;
+            r = slot_of[c];
+            if (r >= NumSlots) continue;
+            parent[r] = c / 2;
+            new_bit[r] = c[0];
+            pm[r] = cand_pm[c];
+            flag[r] = cand_flag[c];
+            syndrome[r] = cand_syndrome[c];
+            mask[r] = cand_mask[c];
+            payload[r] = cand_payload[c];
+          end
+          for (int r = 0; r < new_live; r++) begin
+            new_alpha[r] = alpha[parent[r]];
+            new_sums[r] = left_sums[parent[r]];
+          end
+          for (int r = 0; r < new_live; r++) begin
+            alpha[r] = new_alpha[r];
+            left_sums[r] = new_sums[r];
+            value[r] = new_bit[r];
+            sel.slot_live[r] = 1'b1;
+            sel.slot_parent[r] = SlotIdxWidth'(parent[r]);
+            sel.slot_bit[r] = new_bit[r];
+            sel.slot_flag[r] = flag[r];
+            sel.slot_pm[r] = pm_t'(pm[r]);
+          end
+          live = new_live;
+          sel.split = 1'b1;
+          info_count++;
+        end
+        at.selects.push_back(sel);
+      end
+
+      // partial sums of every live slot
+      for (int p = 0; p < live; p++) begin
+        bit node_sums[NMax];
+        int width;
+        node_sums[0] = value[p];
+        width = 1;
+        for (int s = 0; s < log_n; s++) begin
+          if (((i >> s) & 1) == 0) begin
+            for (int m = 0; m < width; m++) left_sums[p][s][m] = node_sums[m];
+            break;
+          end
+          for (int m = 0; m < width; m++) begin
+            node_sums[m+width] = node_sums[m];
+            node_sums[m] = left_sums[p][s][m] ^ node_sums[m];
+          end
+          width = 2 * width;
+        end
+      end
+
+      // stop after the selection of a split
+      if (list_leaf && !code.frozen[i]) begin
+        bit all_flagged;
+        all_flagged = 1'b1;
+        for (int p = 0; p < live; p++) if (!flag[p]) all_flagged = 1'b0;
+        if (all_flagged || info_count == code.k) begin
+          at.stop_bit = i;
+          at.steps = code.list_step[i] + SelectCycles;
+          at.length = ModelSetup + at.steps + ModelDrain;
+          at.pass = !all_flagged;
+          if (at.pass) begin
+            for (int p = live - 1; p >= 0; p--) if (!flag[p]) at.winner = p;
+            at.rnti_mask = mask[at.winner];
+            for (int r = NumRnti - 1; r >= 0; r--) if (at.rnti_mask[r]) at.rnti_idx = r;
+            at.payload = payload[at.winner];
+          end
+          return at;
+        end
+      end
+    end
+    return at;
+  endfunction
+
   class ff_model_hyp;
     int index;
     int cand;
@@ -478,6 +799,8 @@ package ff_model_pkg;
     int a;
     bit size_valid;
     bit valid;
+    mode_e mode;
+    int l_full;
     ff_model_code code;
     ff_model_llrs_t y;
     ff_model_attempt first;
@@ -500,6 +823,8 @@ package ff_model_pkg;
 
     function new();
       outcome = StatusNone;
+      mode = ModeFlip;
+      l_full = 0;
       made = 0;
       core = 0;
       set = 0;
@@ -518,6 +843,15 @@ package ff_model_pkg;
     // first attempt, then retry j with list entry j up to a pass, T retries or the end of the list
     function void plan(ff_rnti_t [NumRnti-1:0] rnti, int depth);
       attempts.delete();
+
+      // a list hypothesis has one attempt
+      if (mode == ModeList) begin
+        first = ff_model_decode_list(code, y, rnti);
+        attempts.push_back(first);
+        outcome = first.pass ? StatusFound : StatusFailed;
+        return;
+      end
+
       first = ff_model_decode(code, y, rnti, -1, depth);
       attempts.push_back(first);
       outcome = first.pass ? StatusFound : StatusFailed;
@@ -579,6 +913,8 @@ package ff_model_pkg;
           h.a = int'(set.size[z].a);
           h.size_valid = set.size[z].valid;
           h.code = new(h.level, h.a);
+          h.mode = set.mode;
+          h.l_full = h.code.full(set.mode);
           h.valid = h.size_valid && h.code.valid && h.start_cce + h.level <= num_cce;
           foreach (h.y[i]) h.y[i] = 0;
           if (h.valid) begin
@@ -683,6 +1019,9 @@ package ff_model_pkg;
     bit pass;
     int stop_bit;
     bit attempt_abort;
+    bit list;
+    bit select;
+    ff_model_select_t sel;
   } ff_model_core_events_t;
 
   class ff_model_events;
@@ -716,6 +1055,8 @@ package ff_model_pkg;
     bit pass;
     int stop_bit;
     bit attempt_abort;
+    bit select;
+    ff_model_select_t sel;
 
     function void clear();
       running = 1'b0;
@@ -741,6 +1082,9 @@ package ff_model_pkg;
         core[c].pass = 1'b0;
         core[c].stop_bit = 0;
         core[c].attempt_abort = 1'b0;
+        core[c].list = 1'b0;
+        core[c].select = 1'b0;
+        core[c].sel = '0;
       end
       bank_release = 1'b0;
       finished = 1'b0;
@@ -761,6 +1105,8 @@ package ff_model_pkg;
       pass = core[0].pass;
       stop_bit = core[0].stop_bit;
       attempt_abort = core[0].attempt_abort;
+      select = core[0].select;
+      sel = core[0].sel;
     endfunction
   endclass
 
@@ -925,6 +1271,21 @@ package ff_model_pkg;
       return holder[c][s] == null && set_free[c][s] <= x;
     endfunction
 
+    // list mode: a prep of length cycles into a free set of core c in cycle x ends no earlier than
+    // the latest last cycle of an attempt running from the core's other set
+    function bit late_prep_ok(int c, int x, int cycles);
+      for (int s = 0; s < NumSets; s++) begin
+        ff_model_hyp other;
+        if (!set_is_free(c, s, x)) continue;
+        other = holder[c][1-s];
+        if (set_is_free(c, 1 - s, x)) return 1'b1;
+        if (other != null && other.attempt_start >= 0 && other.attempt_start < x &&
+            x + cycles >= other.attempt_start + other.l_full)
+          return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
     // the attempt whose last cycle was x - 1
     function void attempt_end(int c, int x);
       ff_model_hyp h;
@@ -957,7 +1318,8 @@ package ff_model_pkg;
           ev.core[c].hyp = current[c].index;
           ev.core[c].retry = running[c].retry;
           ev.core[c].attempt_abort = 1'b1;
-          ev.core[c].decision_free = 1'b1;
+          ev.core[c].list = running[c].mode == ModeList;
+          ev.core[c].decision_free = running[c].mode != ModeList;
         end
         core_next[c] = x + 1;
       end
@@ -989,7 +1351,7 @@ package ff_model_pkg;
       end
       if (h == null) return;
 
-      if (longint'(x) + longint'(h.code.l_full) <= longint'(deadline)) begin
+      if (longint'(x) + longint'(h.l_full) <= longint'(deadline)) begin
         ff_model_attempt at;
         at = h.attempts[h.made];
         at.core = c;
@@ -1033,6 +1395,8 @@ package ff_model_pkg;
           int free_sets;
           free_sets = 0;
           for (int s = 0; s < NumSets; s++) free_sets += set_is_free(c, s, x);
+          if (h.mode == ModeList && !late_prep_ok(c, x, int'(prep_cycles(LevelWidth'(h.level)))))
+            continue;
           if (free_sets > best_free) begin
             best_core = c;
             best_free = free_sets;
@@ -1065,7 +1429,15 @@ package ff_model_pkg;
       ev.core[c].hyp = current[c].index;
       ev.core[c].retry = at.retry;
       if (x == at.start_cycle) ev.core[c].attempt_start = 1'b1;
-      if (decision_next[c] < at.decisions.size()) begin
+      if (at.mode == ModeList) begin
+        ev.core[c].list = 1'b1;
+        if (decision_next[c] < at.selects.size() &&
+            at.decision_cycle(at.selects[decision_next[c]].step) == x) begin
+          ev.core[c].select = 1'b1;
+          ev.core[c].sel = at.selects[decision_next[c]];
+          decision_next[c]++;
+        end
+      end else if (decision_next[c] < at.decisions.size()) begin
         ff_model_decision_t upcoming;
         upcoming = at.decisions[decision_next[c]];
         if (at.decision_cycle(upcoming.step) == x) begin
@@ -1074,7 +1446,7 @@ package ff_model_pkg;
           decision_next[c]++;
         end
       end
-      if (x > at.decision_cycle(at.steps)) ev.core[c].decision_free = 1'b1;
+      if (at.mode != ModeList && x > at.decision_cycle(at.steps)) ev.core[c].decision_free = 1'b1;
       if (x == at.last_cycle) begin
         ev.core[c].attempt_stop = 1'b1;
         ev.core[c].pass = at.pass;

@@ -1614,6 +1614,671 @@ module tb_model_selftest;
           "ring sink: an error response frees nothing and the response after it is discarded");
   endtask
 
+  // literal list walk with an explicit stack: Rate-0 children skipped until the first list leaf is
+  // decided and stepped into after it, 64 elements up to that leaf and 8 after, two selection cycles
+  // after every list leaf, stopping after last_leaf
+  function automatic void visit_list_steps(input int log_n, input ff_model_mask_t sched,
+                                           input int last_leaf, output int step[NMax],
+                                           output int total);
+    int stack_stage[$];
+    int stack_node [$];
+    int stack_phase[$];
+    int cycles;
+    bit reached;
+    bit done;
+    cycles  = 0;
+    reached = 1'b0;
+    done    = 1'b0;
+    foreach (step[i]) step[i] = 0;
+    stack_stage.push_back(log_n);
+    stack_node.push_back(0);
+    stack_phase.push_back(0);
+    while (stack_stage.size() > 0 && !done) begin
+      int top;
+      int s;
+      int j;
+      top = stack_stage.size() - 1;
+      s   = stack_stage[top];
+      j   = stack_node[top];
+      if (s == 0 || stack_phase[top] == 2) begin
+        void'(stack_stage.pop_back());
+        void'(stack_node.pop_back());
+        void'(stack_phase.pop_back());
+        continue;
+      end
+      begin
+        int child;
+        bit rate0;
+        int width;
+        child = 2 * j + stack_phase[top];
+        stack_phase[top]++;
+        rate0 = ff_model_rate0(sched, s - 1, child);
+        if (rate0 && !reached) continue;
+        width = reached ? 8 : 64;
+        cycles += ((1 << (s - 1)) + width - 1) / width;
+        if (rate0) continue;
+        if (s - 1 == 0) begin
+          step[child] = cycles;
+          cycles += 2;
+          reached = 1'b1;
+          if (child == last_leaf) done = 1'b1;
+        end else begin
+          stack_stage.push_back(s - 1);
+          stack_node.push_back(child);
+          stack_phase.push_back(0);
+        end
+      end
+    end
+    total = cycles;
+  endfunction
+
+  task automatic test_list_walk();
+    ff_model_mask_t sched;
+    int walk[NMax];
+    int walk_total;
+    int visit[NMax];
+    int visit_total;
+    int expect_step[int];
+
+    // N = 16, list leaves 3, 5, 6 and 7: root-left, (2,0), (1,1) and leaf 3 take cycles 1 to 4 on
+    // one path; after the selection in 5 and 6 come (2,1) in 7, (1,2) in 8, the Rate-0 leaf 4 in 9
+    // and leaf 5 in 10; then (1,3) in 13, leaf 6 in 14 and leaf 7 in 17, whose selection ends in 19
+    expect_step[3] = 4;
+    expect_step[5] = 10;
+    expect_step[6] = 14;
+    expect_step[7] = 17;
+    sched = '1;
+    foreach (expect_step[i]) sched[i] = 1'b0;
+    ff_model_list_walk(4, sched, 7, walk, walk_total);
+    visit_list_steps(4, sched, 7, visit, visit_total);
+    check(walk_total == 19 && visit_total == 19, $sformatf(
+          "list walk example takes %0d and %0d cycles, not 19", walk_total, visit_total));
+    foreach (expect_step[i])
+      check(walk[i] == expect_step[i] && visit[i] == expect_step[i], $sformatf(
+            "list walk example: leaf %0d in cycle %0d and %0d, not %0d",
+            i, walk[i], visit[i], expect_step[i]));
+
+    // N = 512 with list leaves 0 and 511: 4 + 2 + 7 cycles to leaf 0 on 64 elements, its selection,
+    // then the Rate-0 right siblings of its path (1+1+1+1+2+4+8+16), the step into (8,1) (32) and
+    // the Rate-0 and live children down the right edge (2 x (16+8+4+2+1+1+1+1))
+    sched = '1;
+    sched[0] = 1'b0;
+    sched[511] = 1'b0;
+    ff_model_list_walk(LogNMax, sched, 511, walk, walk_total);
+    visit_list_steps(LogNMax, sched, 511, visit, visit_total);
+    check(walk[0] == 13 && visit[0] == 13, "list walk, leaf 0 of 512 in cycle 13");
+    check(walk[511] == 149 && visit[511] == 149, $sformatf(
+          "list walk, leaf 511 of 512 in cycle %0d and %0d, not 149", walk[511], visit[511]));
+    check(walk_total == 151 && visit_total == 151, "list walk, 151 cycles to the last selection");
+
+    // every code: the walk against the literal visit, and L_full by N and K alone
+    for (int a = AMin; a <= AMax; a++) begin
+      int l512;
+      l512 = -1;
+      for (int level = 1; level <= 16; level = 2 * level) begin
+        ff_model_code code;
+        int last;
+        string tag;
+        code = new(level, a);
+        if (!code.valid) continue;
+        tag  = $sformatf("list walk L = %0d A = %0d", level, a);
+        last = code.info_bits[code.k-1];
+        visit_list_steps(code.log_n, code.sched, last, visit, visit_total);
+        check(visit_total == code.list_num_steps, {tag, " total"});
+        check(code.l_full_list == visit_total + 2 && code.full(ModeList) == code.l_full_list &&
+              code.full(ModeFlip) == code.l_full, {tag, " L_full"});
+        check(code.list_length(last) == code.l_full_list, {tag, " length at the last bit"});
+        for (int i = 0; i <= last; i++)
+          if (!code.sched[i]) check(code.list_step[i] == visit[i], $sformatf("%s leaf %0d", tag, i));
+        check(!code.sched[code.b0] && (code.sched & ((ff_model_mask_t'(1) << code.b0) - 1)) ==
+              (ff_model_mask_t'(1) << code.b0) - 1, {tag, " first list leaf"});
+        if (code.n == NMax) begin
+          if (l512 < 0) l512 = code.l_full_list;
+          check(code.l_full_list == l512, {tag, " L_full differs between L = 4, 8 and 16"});
+        end
+      end
+    end
+  endtask
+
+  // independent list decoder: each path keeps its decided bits, node LLRs are recomputed from the
+  // root with partial sums from the polar transform of the left sibling's bits, and the CRC bits
+  // are checked with the bitwise CRC of the payload decided so far
+  typedef struct {
+    bit u[NMax];
+    int pm;
+    bit flag;
+    bit [NumRnti-1:0] mask;
+    bit [AMax-1:0] payload;
+  } ref_path_t;
+
+  function automatic void ref_node(input ff_model_code code, input ff_model_llrs_t root,
+                                   input bit u[NMax], input int stage, input int node,
+                                   output int out[NMax]);
+    int current[NMax];
+    for (int m = 0; m < code.n; m++) current[m] = root[m];
+    for (int s = code.log_n; s > stage; s--) begin
+      int child;
+      int half;
+      int next[NMax];
+      child = node >> (s - 1 - stage);
+      half  = 1 << (s - 1);
+      if ((child & 1) == 0) begin
+        for (int m = 0; m < half; m++) begin
+          int x;
+          int z;
+          x = current[m];
+          z = current[m+half];
+          next[m] = (x < 0) != (z < 0) ? -ff_model_min(ff_model_abs(x), ff_model_abs(z)) :
+              ff_model_min(ff_model_abs(x), ff_model_abs(z));
+        end
+      end else begin
+        bit beta[NMax];
+        for (int m = 0; m < half; m++) beta[m] = u[(child-1)*half+m];
+        for (int h = 1; h < half; h = 2 * h)
+        for (int b = 0; b < half; b += 2 * h) for (int m = b; m < b + h; m++) beta[m] ^= beta[m+h];
+        for (int m = 0; m < half; m++)
+          next[m] = beta[m] ? ff_model_sat(current[m+half] - current[m]) :
+              ff_model_sat(current[m+half] + current[m]);
+      end
+      current = next;
+    end
+    out = current;
+  endfunction
+
+  function automatic ff_model_attempt ref_list_decode(
+      input ff_model_code code, input ff_model_llrs_t y, input ff_rnti_t [NumRnti-1:0] rnti);
+    ff_model_attempt at;
+    ff_model_llrs_t root;
+    ref_path_t paths[$];
+    ref_path_t first;
+    int first_leaf;
+    int covered;
+    int splits;
+    at = new();
+    ff_model_root(code, y, root);
+    foreach (first.u[i]) first.u[i] = 1'b0;
+    first.pm = 0;
+    first.flag = 1'b0;
+    first.payload = '0;
+    for (int r = 0; r < NumRnti; r++) first.mask[r] = rnti[r].enable;
+    paths.push_back(first);
+    first_leaf = 0;
+    while (code.sched[first_leaf]) first_leaf++;
+    covered = first_leaf;
+    splits = 0;
+    for (int i = first_leaf; i < code.n; i++) begin
+      ff_model_select_t sel;
+      if (code.sched[i]) begin
+        int stage;
+        if (i <= covered) continue;
+        stage = 0;
+        while (i % (2 << stage) == 0 && (2 << stage) <= code.n &&
+               ff_model_rate0(code.sched, stage + 1, i >> (stage + 1)))
+          stage++;
+        foreach (paths[p]) begin
+          int alpha[NMax];
+          ref_node(code, root, paths[p].u, stage, i >> stage, alpha);
+          for (int m = 0; m < (1 << stage); m++) if (alpha[m] < 0) paths[p].pm -= alpha[m];
+        end
+        covered = i + (1 << stage) - 1;
+        continue;
+      end
+
+      sel = '0;
+      sel.bit_index = BitIdxWidth'(i);
+      if (code.frozen[i]) begin
+        foreach (paths[p]) begin
+          int alpha[NMax];
+          ref_node(code, root, paths[p].u, 0, i, alpha);
+          if (alpha[0] < 0) paths[p].pm -= alpha[0];
+          sel.slot_live[p] = 1'b1;
+          sel.slot_parent[p] = SlotIdxWidth'(p);
+          sel.slot_flag[p] = paths[p].flag;
+          sel.slot_pm[p] = pm_t'(paths[p].pm);
+        end
+        at.selects.push_back(sel);
+        continue;
+      end
+
+      begin
+        ref_path_t children[$];
+        int parents[$];
+        int role;
+        role = code.role[i];
+        foreach (paths[p]) begin
+          int alpha[NMax];
+          ref_node(code, root, paths[p].u, 0, i, alpha);
+          for (int d = 0; d < 2; d++) begin
+            ref_path_t child;
+            bit [23:0] crc;
+            int position;
+            child = paths[p];
+            child.u[i] = d[0];
+            if (d == 1 && alpha[0] >= 0) child.pm += alpha[0];
+            if (d == 0 && alpha[0] < 0) child.pm -= alpha[0];
+            if (role < code.a) child.payload[role] = d[0];
+            else begin
+              crc = crc_of(code.a, paths[p].payload);
+              if (role - code.a < 8) child.flag |= crc[role-code.a] ^ d[0];
+              else begin
+                for (int r = 0; r < NumRnti; r++)
+                if (rnti[r].rnti[15-(role-code.a-8)] != (crc[role-code.a] ^ d[0]))
+                  child.mask[r] = 1'b0;
+                if (child.mask == '0) child.flag = 1'b1;
+              end
+            end
+
+            // stable insertion by path metric keeps the candidate order on ties
+            position = children.size();
+            while (position > 0 && children[position-1].pm > child.pm) position--;
+            children.insert(position, child);
+            parents.insert(position, p);
+          end
+        end
+        while (children.size() > NumSlots) begin
+          void'(children.pop_back());
+          void'(parents.pop_back());
+        end
+        paths = children;
+        foreach (paths[r]) begin
+          sel.slot_live[r] = 1'b1;
+          sel.slot_parent[r] = SlotIdxWidth'(parents[r]);
+          sel.slot_bit[r] = paths[r].u[i];
+          sel.slot_flag[r] = paths[r].flag;
+          sel.slot_pm[r] = pm_t'(paths[r].pm);
+        end
+        sel.split = 1'b1;
+        at.selects.push_back(sel);
+        splits++;
+      end
+
+      begin
+        int winner;
+        winner = -1;
+        foreach (paths[r]) if (winner < 0 && !paths[r].flag) winner = r;
+        if (winner < 0 || splits == code.k) begin
+          at.stop_bit = i;
+          at.pass = winner >= 0;
+          at.winner = winner;
+          if (at.pass) begin
+            at.rnti_mask = paths[winner].mask;
+            for (int r = NumRnti - 1; r >= 0; r--) if (at.rnti_mask[r]) at.rnti_idx = r;
+            at.payload = paths[winner].payload;
+          end
+          return at;
+        end
+      end
+    end
+    return at;
+  endfunction
+
+  // the model's list attempt against the independent decoder, selection by selection
+  function automatic bit same_list(ff_model_attempt model, ff_model_attempt other, string tag);
+    bit ok;
+    ok = model.selects.size() == other.selects.size();
+    check(ok, $sformatf("%s: %0d selections, the independent decoder %0d", tag,
+                        model.selects.size(), other.selects.size()));
+    for (int k = 0; ok && k < model.selects.size(); k++) begin
+      ff_model_select_t x;
+      ff_model_select_t z;
+      x = model.selects[k];
+      z = other.selects[k];
+      x.step = 0;
+      x.leaf_llr = '0;
+      if (x != z) begin
+        ok = 1'b0;
+        check(0, $sformatf(
+              "%s: selection %0d at bit %0d: live %b parent %h bit %b flag %b, independent bit %0d live %b parent %h bit %b flag %b",
+              tag, k, x.bit_index, x.slot_live, x.slot_parent, x.slot_bit, x.slot_flag,
+              z.bit_index, z.slot_live, z.slot_parent, z.slot_bit, z.slot_flag));
+        for (int r = 0; r < NumSlots; r++)
+          $display("  slot %0d pm %0d and %0d", r, x.slot_pm[r], z.slot_pm[r]);
+      end
+    end
+    if (ok) begin
+      ok = model.stop_bit == other.stop_bit && model.pass == other.pass &&
+          model.winner == other.winner && model.rnti_idx == other.rnti_idx &&
+          model.rnti_mask == other.rnti_mask && model.payload == other.payload;
+      check(ok, $sformatf("%s: outcome stop %0d pass %0d winner %0d, independent %0d %0d %0d", tag,
+                          model.stop_bit, model.pass, model.winner, other.stop_bit, other.pass,
+                          other.winner));
+    end
+    return ok;
+  endfunction
+
+  function automatic void random_table(output ff_rnti_t [NumRnti-1:0] rnti, input int enabled);
+    for (int r = 0; r < NumRnti; r++) rnti[r] = '{enable: 1'(r < enabled), rnti: 16'($urandom())};
+  endfunction
+
+  // DCIs in noise and noise alone over every N, against the independent decoder
+  task automatic test_list_reference();
+    int found;
+    int flagged;
+    int frozen_seen;
+    int runs;
+    found = 0;
+    flagged = 0;
+    frozen_seen = 0;
+    runs = 0;
+    for (int trial = 0; trial < 36; trial++) begin
+      ff_model_code code;
+      ff_model_attempt at;
+      ff_model_attempt other;
+      ff_rnti_t [NumRnti-1:0] rnti;
+      bit [AMax-1:0] payload;
+      bit u[NMax];
+      byte e_llrs[$];
+      ff_model_llrs_t y;
+      int level;
+      int a;
+      string tag;
+      level = 1 << (trial % 5);
+      a = $urandom_range(AMin, level == 1 ? 84 : AMax);
+      code = new(level, a);
+      random_table(rnti, trial % 3 == 0 ? 8 : 2);
+      random_payload(a, payload);
+      encode(code, payload, rnti[1].rnti, u, e_llrs, 3);
+      if (trial % 4 == 3) foreach (e_llrs[k]) e_llrs[k] = byte'($urandom_range(0, 62) - 31);
+      else add_noise(e_llrs);
+      ff_model_rate_recover(code, e_llrs, y);
+      at = ff_model_decode_list(code, y, rnti);
+      other = ref_list_decode(code, y, rnti);
+      tag = $sformatf("list trial %0d L = %0d A = %0d", trial, level, a);
+      void'(same_list(at, other, tag));
+      check(at.mode == ModeList && at.decisions.size() == 0 && at.flip_idx.size() == 0,
+            {tag, " no decisions and no flip list"});
+      check(at.length == code.list_length(at.stop_bit) &&
+            at.steps == code.list_step[at.stop_bit] + SelectCycles, {tag, " length"});
+      foreach (at.selects[k]) begin
+        if (!at.selects[k].split) frozen_seen++;
+        check(at.selects[k].step == code.list_step[at.selects[k].bit_index] + SelectCycles,
+              {tag, " selection cycle"});
+      end
+      runs++;
+      found += at.pass;
+      if (!at.pass && at.stop_bit != code.info_bits[code.k-1]) flagged++;
+    end
+    $display("list against the independent decoder: %0d runs, %0d found, %0d stopped flagged, %0d frozen list leaves",
+             runs, found, flagged, frozen_seen);
+    check(found > 0 && flagged > 0 && frozen_seen > 0, "list trials cover passes, flagged stops and frozen leaves");
+  endtask
+
+  // all-zero LLRs: every PM stays 0, so candidate order alone places the children
+  task automatic test_list_tie();
+    ff_model_code code;
+    ff_model_attempt at;
+    ff_rnti_t [NumRnti-1:0] rnti;
+    ff_model_llrs_t y;
+    code = new(2, 40);
+    random_table(rnti, 8);
+    foreach (y[i]) y[i] = 0;
+    at = ff_model_decode_list(code, y, rnti);
+    check(at.selects.size() >= 4, "tie case reaches four selections");
+    foreach (at.selects[k]) begin
+      ff_model_select_t s;
+      int live;
+      s = at.selects[k];
+      live = k == 0 ? 2 : k == 1 ? 4 : 8;
+      check(s.split && s.slot_pm == '0, $sformatf("tie case: selection %0d PMs", k));
+      check(s.slot_live == 8'((1 << live) - 1), $sformatf("tie case: selection %0d live %b", k, s.slot_live));
+      for (int r = 0; r < live; r++)
+        check(s.slot_parent[r] == r / 2 && s.slot_bit[r] == r[0], $sformatf(
+              "tie case: selection %0d slot %0d parent %0d bit %0d", k, r, s.slot_parent[r], s.slot_bit[r]));
+    end
+    void'(same_list(at, ref_list_decode(code, y, rnti), "tie case"));
+
+    // the hard decision of a zero LLR is 0, so d = 1 costs nothing either: equal PMs at the end
+    check(at.pass ? at.winner == 0 || at.selects[$].slot_flag[0] : 1'b1,
+          "tie case: the lowest unflagged slot wins");
+  endtask
+
+  // noise draws until the list stops with every path flagged at a parity bit and at an RNTI bit; a
+  // stop at a payload bit, where the children of every unflagged path rank below eight flagged
+  // ones, is checked when it comes up
+  task automatic test_list_flagged();
+    bit seen[3];
+    seen = '{default: 1'b0};
+    for (int draw = 0; draw < 400 && !(seen[0] && seen[1]); draw++) begin
+      ff_model_code code;
+      ff_model_attempt at;
+      ff_rnti_t [NumRnti-1:0] rnti;
+      byte e_llrs[$];
+      ff_model_llrs_t y;
+      int crc_bit;
+      int kind;
+      string tag;
+      code = new(draw % 2 == 0 ? 2 : 4, draw % 3 == 0 ? 40 : 64);
+      random_table(rnti, 1 + draw % 8);
+      for (int k = 0; k < code.e; k++) e_llrs.push_back(byte'($urandom_range(0, 62) - 31));
+      ff_model_rate_recover(code, e_llrs, y);
+      at = ff_model_decode_list(code, y, rnti);
+      if (at.pass || at.stop_bit == code.info_bits[code.k-1]) continue;
+      crc_bit = code.role[at.stop_bit] - code.a;
+      kind = crc_bit < 0 ? 2 : crc_bit < 8 ? 0 : 1;
+      if (seen[kind]) continue;
+      tag = $sformatf("flagged stop at role %0d", code.role[at.stop_bit]);
+      check(at.selects[$].split && int'(at.selects[$].bit_index) == at.stop_bit, {tag, " last selection"});
+      check((at.selects[$].slot_flag | ~at.selects[$].slot_live) == '1, {tag, " every slot flagged"});
+      for (int k = 0; k + 1 < at.selects.size(); k++)
+        check((at.selects[k].slot_flag | ~at.selects[k].slot_live) != '1, {tag, " an earlier stop"});
+      check(at.length == code.list_length(at.stop_bit) && at.length < code.l_full_list, {tag, " length"});
+      check(at.rnti_idx == 0 && at.payload == '0 && at.winner < 0, {tag, " no winner"});
+      if (kind == 2) begin
+        ff_model_select_t last;
+        ff_model_select_t previous;
+        last = at.selects[$];
+        previous = at.selects[at.selects.size()-2];
+        for (int r = 0; r < NumSlots; r++)
+          if (last.slot_live[r]) check(previous.slot_flag[last.slot_parent[r]], {tag, " parent flagged"});
+      end
+      void'(same_list(at, ref_list_decode(code, y, rnti), tag));
+      seen[kind] = 1'b1;
+    end
+    check(seen[0] && seen[1], "flagged stops by parity and by an empty mask");
+  endtask
+
+  // N = 512: a list leaf that this L freezes is decided 0 in place, with its penalty
+  task automatic test_list_frozen();
+    int seen;
+    seen = 0;
+    for (int a = 12; a <= AMax && seen < 3; a += 7) begin
+      for (int level = 4; level <= 16; level = 2 * level) begin
+        ff_model_code code;
+        ff_model_attempt at;
+        ff_rnti_t [NumRnti-1:0] rnti;
+        bit [AMax-1:0] payload;
+        bit u[NMax];
+        byte e_llrs[$];
+        ff_model_llrs_t y;
+        bit has_frozen;
+        code = new(level, a);
+        has_frozen = 1'b0;
+        for (int i = 0; i < code.info_bits[code.k-1]; i++)
+          if (!code.sched[i] && code.frozen[i]) has_frozen = 1'b1;
+        if (!has_frozen) continue;
+        random_table(rnti, 4);
+        random_payload(a, payload);
+        encode(code, payload, rnti[2].rnti, u, e_llrs, 2);
+        add_noise(e_llrs);
+        ff_model_rate_recover(code, e_llrs, y);
+        at = ff_model_decode_list(code, y, rnti);
+        for (int k = 1; k < at.selects.size(); k++) begin
+          ff_model_select_t s;
+          ff_model_select_t earlier;
+          s = at.selects[k];
+          earlier = at.selects[k-1];
+          if (s.split) continue;
+          check(code.frozen[s.bit_index] && !code.sched[s.bit_index], "frozen list leaf");
+          check(s.slot_live == earlier.slot_live && s.slot_flag == earlier.slot_flag && s.slot_bit == '0,
+                $sformatf("frozen list leaf %0d of L = %0d A = %0d keeps the slots", s.bit_index, level, a));
+          for (int r = 0; r < NumSlots; r++) begin
+            if (!s.slot_live[r]) continue;
+            check(s.slot_parent[r] == r && s.slot_pm[r] >= earlier.slot_pm[r] +
+                  (s.leaf_llr[r] < 0 ? -int'(s.leaf_llr[r]) : 0),
+                  $sformatf("frozen list leaf %0d slot %0d", s.bit_index, r));
+          end
+          seen++;
+        end
+        void'(same_list(at, ref_list_decode(code, y, rnti), $sformatf("frozen L = %0d A = %0d", level, a)));
+      end
+    end
+    check(seen > 0, "a frozen list leaf at N = 512");
+  endtask
+
+  task automatic test_list_noiseless();
+    for (int trial = 0; trial < 15; trial++) begin
+      ff_model_code code;
+      ff_model_attempt at;
+      ff_rnti_t [NumRnti-1:0] rnti;
+      bit [AMax-1:0] payload;
+      bit u[NMax];
+      byte e_llrs[$];
+      ff_model_llrs_t y;
+      int level;
+      int a;
+      string tag;
+      level = 1 << (trial % 5);
+      a = $urandom_range(AMin, level == 1 ? 84 : AMax);
+      code = new(level, a);
+      random_table(rnti, 8);
+      rnti[5].rnti = rnti[6].rnti;
+      random_payload(a, payload);
+      encode(code, payload, rnti[6].rnti, u, e_llrs, 20);
+      ff_model_rate_recover(code, e_llrs, y);
+      at = ff_model_decode_list(code, y, rnti);
+      tag = $sformatf("noiseless list L = %0d A = %0d", level, a);
+      check(at.pass && at.payload == payload && at.rnti_idx == 5, {tag, " passes under RNTI 5"});
+      check(at.stop_bit == code.info_bits[code.k-1] && at.length == code.l_full_list, {tag, " full length"});
+      check(at.selects.size() == code.k + $countones(code.frozen & ~code.sched &
+            ((ff_model_mask_t'(1) << at.stop_bit) - 1)), {tag, " one selection per list leaf"});
+      check(at.selects[$].slot_bit[at.winner] == u[at.stop_bit], {tag, " winner's last bit"});
+    end
+  endtask
+
+  // list occasions: one attempt per hypothesis, the list L_full at dispatch and the late prep
+  function automatic ff_model_occasion list_occasion(int count, int level, int a, int deadline);
+    ff_model_occasion occ;
+    occ = new_occasion(NumCce, a, 8, deadline);
+    occ.set.mode = ModeList;
+    for (int i = 0; i < CceLlrs * NumCce; i++) occ.llr[i] = byte'($urandom_range(0, 62) - 31);
+    for (int c = 0; c < count; c++)
+      occ.set.cand[c] = '{level: 5'(level), start_cce: 7'(c * level % (NumCce - level + 1)), size_mask: 4'b0001};
+    return occ;
+  endfunction
+
+  // a strong DCI on every candidate, so every list attempt runs to L_full
+  function automatic ff_model_occasion passing_list_occasion(int count, int level, int a);
+    ff_model_occasion occ;
+    occ = list_occasion(count, level, a, ModelCycleMax);
+    for (int c = 0; c < count; c++) begin
+      ff_model_code code;
+      bit [AMax-1:0] payload;
+      bit u[NMax];
+      byte e_llrs[$];
+      code = new(level, a);
+      random_payload(a, payload);
+      encode(code, payload, 16'h1234, u, e_llrs, 20);
+      transmit(occ, int'(occ.set.cand[c].start_cce), e_llrs);
+    end
+    return occ;
+  endfunction
+
+  task automatic test_list_schedule();
+    ff_model_occasion occ;
+    ff_model_sched sched;
+    ff_model_code code;
+    int retire_none[$];
+    int lfull;
+    int finish;
+    bit accepted;
+    int selects;
+    int list_decisions;
+
+    code  = new(4, 40);
+    lfull = code.l_full_list;
+    check(lfull == 470, $sformatf("L_full(list) of K = 64 at N = 512 is %0d", lfull));
+
+    // the deadline fit at L_full and one cycle less
+    occ = list_occasion(1, 4, 40, 73 + lfull - 1);
+    void'(ff_model_run_occasion(occ, retire_none));
+    check(occ.hyps[0].record.status == StatusSkipped && occ.hyps[0].write_cycle == 73,
+          "list attempt one cycle short of the deadline is skipped");
+    occ = list_occasion(1, 4, 40, 73 + lfull);
+    void'(ff_model_run_occasion(occ, retire_none));
+    check(occ.hyps[0].attempt_start == 73 && occ.hyps[0].l_full == lfull, "list attempt fits");
+
+    // late prep in ue: the second prep ends with the first attempt's latest last cycle
+    occ = passing_list_occasion(3, 4, 40);
+    finish = ff_model_run_occasion(occ, retire_none);
+    check(occ.hyps[0].prep_start == 1 && occ.hyps[0].attempt_start == 73, "ue list: first attempt");
+    check(occ.hyps[1].prep_start == 471 && occ.hyps[1].set == 1, $sformatf(
+          "ue list: second prep in %0d, not 471", occ.hyps[1].prep_start));
+    check(occ.hyps[1].attempt_start == 543, "ue list: second attempt in 543");
+    check(occ.hyps[2].prep_start == 941 && occ.hyps[2].set == 0, $sformatf(
+          "ue list: third prep in %0d, not 941", occ.hyps[2].prep_start));
+    check(occ.hyps[2].attempt_start == 1013, "ue list: third attempt");
+    foreach (occ.hyps[h]) begin
+      ff_record_t r;
+      r = occ.hyps[h].record;
+      check(r.attempts == 1 && r.flip_bit == 0 && r.status == occ.hyps[h].outcome &&
+            occ.hyps[h].attempts.size() == 1, "list record: one attempt, no flip, RETRIES 8 unused");
+      check(occ.hyps[h].attempt_last - occ.hyps[h].ready + 1 <= lfull, "list latency within L_full");
+    end
+
+    // late prep in ue2: the second goes to core 1, the third waits for core 0 until 471
+    occ = passing_list_occasion(4, 4, 40);
+    void'(ff_model_run_occasion(occ, retire_none, 2000000, 2));
+    foreach (occ.hyps[h]) check(occ.hyps[h].record.status == StatusFound, "ue2 list: found");
+    check(occ.hyps[0].core == 0 && occ.hyps[0].prep_start == 1, "ue2 list: first prep");
+    check(occ.hyps[1].core == 1 && occ.hyps[1].set == 0 && occ.hyps[1].prep_start == 73,
+          "ue2 list: second prep on core 1");
+    check(occ.hyps[2].core == 0 && occ.hyps[2].set == 1 && occ.hyps[2].prep_start == 471,
+          $sformatf("ue2 list: third prep on core %0d set %0d in %0d, not core 0 set 1 in 471",
+                    occ.hyps[2].core, occ.hyps[2].set, occ.hyps[2].prep_start));
+    check(occ.hyps[3].core == 1 && occ.hyps[3].set == 1 && occ.hyps[3].prep_start == 543,
+          $sformatf("ue2 list: fourth prep on core %0d set %0d in %0d, not core 1 set 1 in 543",
+                    occ.hyps[3].core, occ.hyps[3].set, occ.hyps[3].prep_start));
+
+    // the same occasion in SC-flip mode keeps the early prep
+    occ = passing_list_occasion(3, 4, 40);
+    occ.set.mode = ModeFlip;
+    void'(ff_model_run_occasion(occ, retire_none));
+    check(occ.hyps[1].prep_start == 73 && occ.hyps[1].l_full == code.l_full, "SC-flip keeps the early prep");
+
+    // stepped: selections in t + q, no decisions, and an abort mid attempt
+    occ = list_occasion(2, 8, 64, ModelCycleMax);
+    sched = new();
+    trace_clear();
+    selects = 0;
+    list_decisions = 0;
+    sched.start(occ);
+    for (int x = 0; x < 3000; x++) begin
+      sched.step_auto();
+      trace(sched);
+      if (sched.ev.core[0].decision) list_decisions++;
+      check(sched.ev.select == sched.ev.core[0].select, "flat select repeats core 0");
+      if (sched.ev.core[0].select) begin
+        ff_model_attempt at;
+        at = sched.hyps[sched.ev.core[0].hyp].first;
+        check(at.decision_cycle(sched.ev.core[0].sel.step) == sched.ev.cycle &&
+              sched.ev.core[0].sel == at.selects[selects], "selection in cycle t + q");
+        selects++;
+      end
+      if (sched.ev.core[0].attempt_stop) selects = 0;
+      if (sched.finish_cycle >= 0 && sched.rob.size() == 0) break;
+    end
+    check(list_decisions == 0 && decisions == 0, "no decisions in list mode");
+    check(starts.size() == 2 && stops.size() == 2, "two list attempts");
+
+    occ = list_occasion(2, 8, 64, ModelCycleMax);
+    sched = new();
+    finish = run_traced(sched, occ, 200, 9, accepted);
+    check(accepted && cut_short.size() == 1 && has_mark(cut_short, 202, 0, 0, 0),
+          "abort in a list attempt");
+    check_aborted(occ.hyps[0], 202, "abort in a list attempt");
+    check(occ.hyps[0].first.aborted && occ.hyps[0].first.last_cycle == 202, "list attempt cut in ta");
+  endtask
+
   initial begin
     #1000000;
     $fatal(1, "watchdog");
@@ -1641,6 +2306,13 @@ module tb_model_selftest;
     test_duplicates();
     test_duplicate_occasion();
     test_intake();
+    test_list_walk();
+    test_list_noiseless();
+    test_list_reference();
+    test_list_tie();
+    test_list_flagged();
+    test_list_frozen();
+    test_list_schedule();
     $display("%0d checks, %0d errors", checks, errors);
     if (errors == 0) $display("TEST PASSED");
     $finish;

@@ -32,6 +32,7 @@ module ff_tb_monitor
     bit              pass;
     int unsigned     stop_bit;
     tb_decision_t    decision[$];
+    tb_select_t      selection[$];
   } tb_attempt_t;
 
   longint unsigned cycle;
@@ -131,6 +132,18 @@ module ff_tb_monitor
       d.magnitude = core.magnitude;
       d.cycle = occ_cycle();
       attempts[open[c]].decision.push_back(d);
+    end
+
+    if (core.list_select && open[c] >= 0 && !core.attempt_abort) begin
+      tb_select_t s;
+      s.bit_index = core.bit_index;
+      s.slot_live = core.slot_live;
+      s.slot_parent = core.slot_parent;
+      s.slot_bit = core.slot_bit;
+      s.slot_flag = core.slot_flag;
+      s.slot_pm = core.slot_pm;
+      s.cycle = occ_cycle();
+      attempts[open[c]].selection.push_back(s);
     end
 
     if (core.attempt_abort) begin

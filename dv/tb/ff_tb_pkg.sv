@@ -61,6 +61,17 @@ package ff_tb_pkg;
     longint unsigned cycle;
   } tb_decision_t;
 
+  // one list selection as the monitor shows it, with the new state of every slot
+  typedef struct {
+    int unsigned                           bit_index;
+    logic [NumSlots-1:0]                   slot_live;
+    logic [NumSlots-1:0][SlotIdxWidth-1:0] slot_parent;
+    logic [NumSlots-1:0]                   slot_bit;
+    logic [NumSlots-1:0]                   slot_flag;
+    pm_t [NumSlots-1:0]                    slot_pm;
+    longint unsigned                       cycle;
+  } tb_select_t;
+
   // expected codeword of one candidate and size, from the vector file
   typedef struct {
     bit              valid;

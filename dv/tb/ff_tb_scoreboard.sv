@@ -444,6 +444,8 @@ module ff_tb_scoreboard
       end
     end
 
+    compare_list(core, want, who);
+
     if (core.attempt_stop != want.attempt_stop ||
         (want.attempt_stop && (core.pass != want.pass || core.stop_bit != want.stop_bit))) begin
       fail($sformatf(
@@ -466,6 +468,75 @@ module ff_tb_scoreboard
     check_attempt(c, core);
   endfunction
 
+  function automatic bit list_occasion();
+    return started.size() != 0 && started[$].model.set.mode == ModeList;
+  endfunction
+
+  // list selections slot by slot, and no list field outside a list occasion
+  function automatic void compare_list(ff_core_mon_t core, ff_model_core_events_t want, string who);
+    if (!list_occasion()) begin
+      if (core.list_select !== 1'b0 || core.slot_live !== '0 || core.slot_parent !== '0 ||
+          core.slot_bit !== '0 || core.slot_flag !== '0 || core.slot_pm !== '0) begin
+        fail($sformatf(
+             "%s: list fields outside list mode: select %0d live %b parent %h bit %b flag %b",
+             who,
+             core.list_select,
+             core.slot_live,
+             core.slot_parent,
+             core.slot_bit,
+             core.slot_flag
+             ));
+      end
+      return;
+    end
+
+    if (core.decision) fail($sformatf("%s: decision of bit %0d in list mode", who, core.bit_index));
+    if (core.list_select != want.select) begin
+      fail($sformatf(
+           "%s: list select %0d (bit %0d), expected %0d (bit %0d)",
+           who,
+           core.list_select,
+           core.bit_index,
+           want.select,
+           want.sel.bit_index
+           ));
+    end else if (want.select && (core.bit_index != want.sel.bit_index ||
+                                 core.slot_live != want.sel.slot_live ||
+                                 core.slot_parent != want.sel.slot_parent ||
+                                 core.slot_bit != want.sel.slot_bit ||
+                                 core.slot_flag != want.sel.slot_flag ||
+                                 core.slot_pm != want.sel.slot_pm)) begin
+      string slots;
+      slots = "";
+      for (int r = 0; r < int'(NumSlots); r++) begin
+        slots = {
+          slots,
+          $sformatf(
+              "\n  slot %0d: live %0d parent %0d bit %0d flag %0d pm %0d, expected %0d %0d %0d %0d %0d",
+              r,
+              core.slot_live[r],
+              core.slot_parent[r],
+              core.slot_bit[r],
+              core.slot_flag[r],
+              core.slot_pm[r],
+              want.sel.slot_live[r],
+              want.sel.slot_parent[r],
+              want.sel.slot_bit[r],
+              want.sel.slot_flag[r],
+              want.sel.slot_pm[r]
+          )
+        };
+      end
+      fail($sformatf(
+           "%s: list selection of bit %0d, expected bit %0d%s",
+           who,
+           core.bit_index,
+           want.sel.bit_index,
+           slots
+           ));
+    end
+  endfunction
+
   // invariants of the attempts that hold whatever the model says
   function automatic void check_attempt(int c, ff_core_mon_t core);
     longint unsigned occ_cycle;
@@ -485,6 +556,9 @@ module ff_tb_scoreboard
       if (attempt_open[c]) fail($sformatf("core %0d starts an attempt while one runs", c));
       if (core.retry > retries) begin
         fail($sformatf("core %0d hyp %0d: retry %0d with T = %0d", c, h, core.retry, retries));
+      end
+      if (list_occasion() && core.retry != 0) begin
+        fail($sformatf("core %0d hyp %0d: retry %0d in list mode", c, h, core.retry));
       end
       if (core.retry == 0 && last_retry[h] >= 0) begin
         fail($sformatf("core %0d hyp %0d: a second first attempt", c, h));
@@ -577,11 +651,48 @@ module ff_tb_scoreboard
     logic [23:0]     crc;
   } tb_pass_t;
 
-  tb_pass_t     passes   [int];
-  tb_decision_t decisions[MaxCores][$];
+  tb_pass_t                    passes     [int];
+  tb_decision_t                decisions  [MaxCores] [$];
+  ff_core_mon_t                selections [MaxCores] [$];
+  logic         [HypWidth-1:0] attempt_hyp[MaxCores];
+
+  // the winner's bits of a list attempt, traced back from the lowest unflagged slot through the
+  // parents that the selections show, as decisions
+  function automatic void winner_path(int c, ref tb_decision_t seen[$]);
+    ff_model_hyp h;
+    int slot;
+    seen.delete();
+    if (selections[c].size() == 0) return;
+    h = model_hyp(started.size() - 1, selections[c][$].hyp);
+    slot = -1;
+    for (int r = int'(NumSlots) - 1; r >= 0; r--) begin
+      if (selections[c][$].slot_live[r] && !selections[c][$].slot_flag[r]) slot = r;
+    end
+    if (slot < 0 || h == null) return;
+    for (int k = selections[c].size() - 1; k >= 0; k--) begin
+      tb_decision_t d;
+      d.bit_index = selections[c][k].bit_index;
+      d.bit_value = selections[c][k].slot_bit[slot];
+      d.bit_info = !h.code.frozen[d.bit_index];
+      d.magnitude = 0;
+      d.cycle = 0;
+      seen.push_front(d);
+      slot = int'(selections[c][k].slot_parent[slot]);
+    end
+  endfunction
 
   function automatic void collect(int c, ff_core_mon_t core);
-    if (core.attempt_start) decisions[c].delete();
+    if (core.attempt_start) begin
+      decisions[c].delete();
+      selections[c].delete();
+      attempt_hyp[c] = core.hyp;
+    end
+    if (core.list_select && !core.attempt_abort) begin
+      ff_core_mon_t shown;
+      shown = core;
+      shown.hyp = attempt_hyp[c];
+      selections[c].push_back(shown);
+    end
     if (core.decision && !core.attempt_abort) begin
       tb_decision_t d;
       d.bit_index = core.bit_index;
@@ -598,7 +709,8 @@ module ff_tb_scoreboard
       int unsigned k;
       ff_model_hyp h;
       tb_decision_t seen[$];
-      seen = decisions[c];
+      if (list_occasion()) winner_path(c, seen);
+      else seen = decisions[c];
       h = model_hyp(started.size() - 1, core.hyp);
       a = h == null ? 0 : h.a;
       k = a + CrcLen;
@@ -855,10 +967,9 @@ module ff_tb_scoreboard
                ));
         end
         m = model_hyp(read_occ, h);
-        if (m != null && m.code.l_full != int'(s.plan.peer_full[h])) begin
+        if (m != null && m.l_full != int'(s.plan.peer_full[h])) begin
           fail($sformatf(
-               "L_full of hyp %0d: model %0d, generator %0d", h, m.code.l_full, s.plan.peer_full[h]
-               ));
+               "L_full of hyp %0d: model %0d, generator %0d", h, m.l_full, s.plan.peer_full[h]));
         end
       end
       if (status != s.plan.peer_status[h] ||

@@ -186,9 +186,10 @@ package ff_model_pkg;
   function automatic int ff_model_rate0_stage(ff_model_mask_t sched, int log_n, int i);
     int stage;
     if (!sched[i]) return -1;
-    stage = 0;
-    while (stage < log_n && (i & ((2 << stage) - 1)) == 0 && ff_model_rate0(sched, stage + 1, i >> (stage + 1)))
-      stage++;
+    for (stage = 0; stage < log_n; stage++) begin
+      if ((i & ((2 << stage) - 1)) != 0) break;
+      if (!ff_model_rate0(sched, stage + 1, i >> (stage + 1))) break;
+    end
     return stage;
   endfunction
 
@@ -201,7 +202,7 @@ package ff_model_pkg;
     int cycles;
     int i;
     previous = -1;
-    cycles = 0;
+    cycles   = 0;
     foreach (list_step[j]) list_step[j] = 0;
     i = 0;
     while (i <= last_leaf) begin
@@ -635,7 +636,7 @@ package ff_model_pkg;
           end
         end
         lambda[p] = alpha[p][0][0];
-        value[p] = 1'b0;
+        value[p]  = 1'b0;
       end
 
       // the step into a rate-0 node after the first list leaf, with its penalty
@@ -694,7 +695,7 @@ package ff_model_pkg;
                 int crc_bit;
                 bit parity;
                 crc_bit = role - code.a;
-                parity = syndrome[p][crc_bit] ^ d[0];
+                parity  = syndrome[p][crc_bit] ^ d[0];
                 if (crc_bit < CrcPlainBits) fail = parity;
                 else begin
                   for (int r = 0; r < NumRnti; r++)
@@ -729,7 +730,7 @@ package ff_model_pkg;
           end
           for (int r = 0; r < new_live; r++) begin
             new_alpha[r] = alpha[parent[r]];
-            new_sums[r] = left_sums[parent[r]];
+            new_sums[r]  = left_sums[parent[r]];
           end
           for (int r = 0; r < new_live; r++) begin
             alpha[r] = new_alpha[r];
@@ -1431,8 +1432,9 @@ package ff_model_pkg;
       if (x == at.start_cycle) ev.core[c].attempt_start = 1'b1;
       if (at.mode == ModeList) begin
         ev.core[c].list = 1'b1;
-        if (decision_next[c] < at.selects.size() &&
-            at.decision_cycle(at.selects[decision_next[c]].step) == x) begin
+        if (decision_next[c] < at.selects.size() && at.decision_cycle(
+                at.selects[decision_next[c]].step
+            ) == x) begin
           ev.core[c].select = 1'b1;
           ev.core[c].sel = at.selects[decision_next[c]];
           decision_next[c]++;

@@ -1696,7 +1696,11 @@ module tb_model_selftest;
     foreach (expect_step[i])
       check(walk[i] == expect_step[i] && visit[i] == expect_step[i], $sformatf(
             "list walk example: leaf %0d in cycle %0d and %0d, not %0d",
-            i, walk[i], visit[i], expect_step[i]));
+            i,
+            walk[i],
+            visit[i],
+            expect_step[i]
+            ));
 
     // N = 512 with list leaves 0 and 511: 4 + 2 + 7 cycles to leaf 0 on 64 elements, its selection,
     // then the Rate-0 right siblings of its path (1+1+1+1+2+4+8+16), the step into (8,1) (32) and
@@ -1725,13 +1729,15 @@ module tb_model_selftest;
         last = code.info_bits[code.k-1];
         visit_list_steps(code.log_n, code.sched, last, visit, visit_total);
         check(visit_total == code.list_num_steps, {tag, " total"});
-        check(code.l_full_list == visit_total + 2 && code.full(ModeList) == code.l_full_list &&
-              code.full(ModeFlip) == code.l_full, {tag, " L_full"});
+        check(code.l_full_list == visit_total + 2 && code.full(ModeList
+              ) == code.l_full_list && code.full(ModeFlip) == code.l_full, {tag, " L_full"});
         check(code.list_length(last) == code.l_full_list, {tag, " length at the last bit"});
         for (int i = 0; i <= last; i++)
-          if (!code.sched[i]) check(code.list_step[i] == visit[i], $sformatf("%s leaf %0d", tag, i));
-        check(!code.sched[code.b0] && (code.sched & ((ff_model_mask_t'(1) << code.b0) - 1)) ==
-              (ff_model_mask_t'(1) << code.b0) - 1, {tag, " first list leaf"});
+        if (!code.sched[i]) check(code.list_step[i] == visit[i], $sformatf("%s leaf %0d", tag, i));
+        check(
+            !code.sched[code.b0] && (code.sched & ((ff_model_mask_t'(1) << code.b0) - 1)) ==
+              (ff_model_mask_t'(1) << code.b0) - 1,
+            {tag, " first list leaf"});
         if (code.n == NMax) begin
           if (l512 < 0) l512 = code.l_full_list;
           check(code.l_full_list == l512, {tag, " L_full differs between L = 4, 8 and 16"});
@@ -1759,7 +1765,7 @@ module tb_model_selftest;
     for (int s = code.log_n; s > stage; s--) begin
       int child;
       int half;
-      int next[NMax];
+      int next  [NMax];
       child = node >> (s - 1 - stage);
       half  = 1 << (s - 1);
       if ((child & 1) == 0) begin
@@ -1777,8 +1783,8 @@ module tb_model_selftest;
         for (int h = 1; h < half; h = 2 * h)
         for (int b = 0; b < half; b += 2 * h) for (int m = b; m < b + h; m++) beta[m] ^= beta[m+h];
         for (int m = 0; m < half; m++)
-          next[m] = beta[m] ? ff_model_sat(current[m+half] - current[m]) :
-              ff_model_sat(current[m+half] + current[m]);
+        next[m] = beta[m] ? ff_model_sat(current[m+half] - current[m]) :
+            ff_model_sat(current[m+half] + current[m]);
       end
       current = next;
     end
@@ -1805,16 +1811,17 @@ module tb_model_selftest;
     first_leaf = 0;
     while (code.sched[first_leaf]) first_leaf++;
     covered = first_leaf;
-    splits = 0;
+    splits  = 0;
     for (int i = first_leaf; i < code.n; i++) begin
       ff_model_select_t sel;
       if (code.sched[i]) begin
         int stage;
         if (i <= covered) continue;
         stage = 0;
-        while (i % (2 << stage) == 0 && (2 << stage) <= code.n &&
-               ff_model_rate0(code.sched, stage + 1, i >> (stage + 1)))
-          stage++;
+        while (i % (2 << stage) == 0 && (2 << stage) <= code.n && ff_model_rate0(
+            code.sched, stage + 1, i >> (stage + 1)
+        ))
+        stage++;
         foreach (paths[p]) begin
           int alpha[NMax];
           ref_node(code, root, paths[p].u, stage, i >> stage, alpha);
@@ -1916,8 +1923,12 @@ module tb_model_selftest;
   function automatic bit same_list(ff_model_attempt model, ff_model_attempt other, string tag);
     bit ok;
     ok = model.selects.size() == other.selects.size();
-    check(ok, $sformatf("%s: %0d selections, the independent decoder %0d", tag,
-                        model.selects.size(), other.selects.size()));
+    check(ok, $sformatf(
+          "%s: %0d selections, the independent decoder %0d",
+          tag,
+          model.selects.size(),
+          other.selects.size()
+          ));
     for (int k = 0; ok && k < model.selects.size(); k++) begin
       ff_model_select_t x;
       ff_model_select_t z;
@@ -1929,19 +1940,37 @@ module tb_model_selftest;
         ok = 1'b0;
         check(0, $sformatf(
               "%s: selection %0d at bit %0d: live %b parent %h bit %b flag %b, independent bit %0d live %b parent %h bit %b flag %b",
-              tag, k, x.bit_index, x.slot_live, x.slot_parent, x.slot_bit, x.slot_flag,
-              z.bit_index, z.slot_live, z.slot_parent, z.slot_bit, z.slot_flag));
+              tag,
+              k,
+              x.bit_index,
+              x.slot_live,
+              x.slot_parent,
+              x.slot_bit,
+              x.slot_flag,
+              z.bit_index,
+              z.slot_live,
+              z.slot_parent,
+              z.slot_bit,
+              z.slot_flag
+              ));
         for (int r = 0; r < NumSlots; r++)
-          $display("  slot %0d pm %0d and %0d", r, x.slot_pm[r], z.slot_pm[r]);
+        $display("  slot %0d pm %0d and %0d", r, x.slot_pm[r], z.slot_pm[r]);
       end
     end
     if (ok) begin
       ok = model.stop_bit == other.stop_bit && model.pass == other.pass &&
           model.winner == other.winner && model.rnti_idx == other.rnti_idx &&
           model.rnti_mask == other.rnti_mask && model.payload == other.payload;
-      check(ok, $sformatf("%s: outcome stop %0d pass %0d winner %0d, independent %0d %0d %0d", tag,
-                          model.stop_bit, model.pass, model.winner, other.stop_bit, other.pass,
-                          other.winner));
+      check(ok, $sformatf(
+            "%s: outcome stop %0d pass %0d winner %0d, independent %0d %0d %0d",
+            tag,
+            model.stop_bit,
+            model.pass,
+            model.winner,
+            other.stop_bit,
+            other.pass,
+            other.winner
+            ));
     end
     return ok;
   endfunction
@@ -1985,22 +2014,24 @@ module tb_model_selftest;
       other = ref_list_decode(code, y, rnti);
       tag = $sformatf("list trial %0d L = %0d A = %0d", trial, level, a);
       void'(same_list(at, other, tag));
-      check(at.mode == ModeList && at.decisions.size() == 0 && at.flip_idx.size() == 0,
-            {tag, " no decisions and no flip list"});
-      check(at.length == code.list_length(at.stop_bit) &&
-            at.steps == code.list_step[at.stop_bit] + SelectCycles, {tag, " length"});
+      check(at.mode == ModeList && at.decisions.size() == 0 && at.flip_idx.size() == 0, {
+            tag, " no decisions and no flip list"});
+      check(at.length == code.list_length(at.stop_bit
+            ) && at.steps == code.list_step[at.stop_bit] + SelectCycles, {tag, " length"});
       foreach (at.selects[k]) begin
         if (!at.selects[k].split) frozen_seen++;
-        check(at.selects[k].step == code.list_step[at.selects[k].bit_index] + SelectCycles,
-              {tag, " selection cycle"});
+        check(at.selects[k].step == code.list_step[at.selects[k].bit_index] + SelectCycles, {
+              tag, " selection cycle"});
       end
       runs++;
       found += at.pass;
       if (!at.pass && at.stop_bit != code.info_bits[code.k-1]) flagged++;
     end
-    $display("list against the independent decoder: %0d runs, %0d found, %0d stopped flagged, %0d frozen list leaves",
-             runs, found, flagged, frozen_seen);
-    check(found > 0 && flagged > 0 && frozen_seen > 0, "list trials cover passes, flagged stops and frozen leaves");
+    $display(
+        "list against the independent decoder: %0d runs, %0d found, %0d stopped flagged, %0d frozen list leaves",
+        runs, found, flagged, frozen_seen);
+    check(found > 0 && flagged > 0 && frozen_seen > 0,
+          "list trials cover passes, flagged stops and frozen leaves");
   endtask
 
   // all-zero LLRs: every PM stays 0, so candidate order alone places the children
@@ -2020,10 +2051,16 @@ module tb_model_selftest;
       s = at.selects[k];
       live = k == 0 ? 2 : k == 1 ? 4 : 8;
       check(s.split && s.slot_pm == '0, $sformatf("tie case: selection %0d PMs", k));
-      check(s.slot_live == 8'((1 << live) - 1), $sformatf("tie case: selection %0d live %b", k, s.slot_live));
+      check(s.slot_live == 8'((1 << live) - 1), $sformatf(
+            "tie case: selection %0d live %b", k, s.slot_live));
       for (int r = 0; r < live; r++)
-        check(s.slot_parent[r] == r / 2 && s.slot_bit[r] == r[0], $sformatf(
-              "tie case: selection %0d slot %0d parent %0d bit %0d", k, r, s.slot_parent[r], s.slot_bit[r]));
+      check(s.slot_parent[r] == r / 2 && s.slot_bit[r] == r[0], $sformatf(
+            "tie case: selection %0d slot %0d parent %0d bit %0d",
+            k,
+            r,
+            s.slot_parent[r],
+            s.slot_bit[r]
+            ));
     end
     void'(same_list(at, ref_list_decode(code, y, rnti), "tie case"));
 
@@ -2057,11 +2094,14 @@ module tb_model_selftest;
       kind = crc_bit < 0 ? 2 : crc_bit < 8 ? 0 : 1;
       if (seen[kind]) continue;
       tag = $sformatf("flagged stop at role %0d", code.role[at.stop_bit]);
-      check(at.selects[$].split && int'(at.selects[$].bit_index) == at.stop_bit, {tag, " last selection"});
-      check((at.selects[$].slot_flag | ~at.selects[$].slot_live) == '1, {tag, " every slot flagged"});
+      check(at.selects[$].split && int'(at.selects[$].bit_index) == at.stop_bit, {
+            tag, " last selection"});
+      check((at.selects[$].slot_flag | ~at.selects[$].slot_live) == '1, {tag, " every slot flagged"
+            });
       for (int k = 0; k + 1 < at.selects.size(); k++)
-        check((at.selects[k].slot_flag | ~at.selects[k].slot_live) != '1, {tag, " an earlier stop"});
-      check(at.length == code.list_length(at.stop_bit) && at.length < code.l_full_list, {tag, " length"});
+      check((at.selects[k].slot_flag | ~at.selects[k].slot_live) != '1, {tag, " an earlier stop"});
+      check(at.length == code.list_length(at.stop_bit) && at.length < code.l_full_list, {
+            tag, " length"});
       check(at.rnti_idx == 0 && at.payload == '0 && at.winner < 0, {tag, " no winner"});
       if (kind == 2) begin
         ff_model_select_t last;
@@ -2069,7 +2109,8 @@ module tb_model_selftest;
         last = at.selects[$];
         previous = at.selects[at.selects.size()-2];
         for (int r = 0; r < NumSlots; r++)
-          if (last.slot_live[r]) check(previous.slot_flag[last.slot_parent[r]], {tag, " parent flagged"});
+        if (last.slot_live[r])
+          check(previous.slot_flag[last.slot_parent[r]], {tag, " parent flagged"});
       end
       void'(same_list(at, ref_list_decode(code, y, rnti), tag));
       seen[kind] = 1'b1;
@@ -2094,7 +2135,7 @@ module tb_model_selftest;
         code = new(level, a);
         has_frozen = 1'b0;
         for (int i = 0; i < code.info_bits[code.k-1]; i++)
-          if (!code.sched[i] && code.frozen[i]) has_frozen = 1'b1;
+        if (!code.sched[i] && code.frozen[i]) has_frozen = 1'b1;
         if (!has_frozen) continue;
         random_table(rnti, 4);
         random_payload(a, payload);
@@ -2109,17 +2150,22 @@ module tb_model_selftest;
           earlier = at.selects[k-1];
           if (s.split) continue;
           check(code.frozen[s.bit_index] && !code.sched[s.bit_index], "frozen list leaf");
-          check(s.slot_live == earlier.slot_live && s.slot_flag == earlier.slot_flag && s.slot_bit == '0,
-                $sformatf("frozen list leaf %0d of L = %0d A = %0d keeps the slots", s.bit_index, level, a));
+          check(
+              s.slot_live == earlier.slot_live && s.slot_flag == earlier.slot_flag && s.slot_bit == '0,
+              $sformatf(
+              "frozen list leaf %0d of L = %0d A = %0d keeps the slots", s.bit_index, level, a));
           for (int r = 0; r < NumSlots; r++) begin
             if (!s.slot_live[r]) continue;
-            check(s.slot_parent[r] == r && s.slot_pm[r] >= earlier.slot_pm[r] +
+            check(
+                s.slot_parent[r] == r && s.slot_pm[r] >= earlier.slot_pm[r] +
                   (s.leaf_llr[r] < 0 ? -int'(s.leaf_llr[r]) : 0),
-                  $sformatf("frozen list leaf %0d slot %0d", s.bit_index, r));
+                $sformatf("frozen list leaf %0d slot %0d", s.bit_index, r));
           end
           seen++;
         end
-        void'(same_list(at, ref_list_decode(code, y, rnti), $sformatf("frozen L = %0d A = %0d", level, a)));
+        void'(same_list(
+            at, ref_list_decode(code, y, rnti), $sformatf("frozen L = %0d A = %0d", level, a)
+        ));
       end
     end
     check(seen > 0, "a frozen list leaf at N = 512");
@@ -2145,12 +2191,14 @@ module tb_model_selftest;
       random_payload(a, payload);
       encode(code, payload, rnti[6].rnti, u, e_llrs, 20);
       ff_model_rate_recover(code, e_llrs, y);
-      at = ff_model_decode_list(code, y, rnti);
+      at  = ff_model_decode_list(code, y, rnti);
       tag = $sformatf("noiseless list L = %0d A = %0d", level, a);
       check(at.pass && at.payload == payload && at.rnti_idx == 5, {tag, " passes under RNTI 5"});
-      check(at.stop_bit == code.info_bits[code.k-1] && at.length == code.l_full_list, {tag, " full length"});
-      check(at.selects.size() == code.k + $countones(code.frozen & ~code.sched &
-            ((ff_model_mask_t'(1) << at.stop_bit) - 1)), {tag, " one selection per list leaf"});
+      check(at.stop_bit == code.info_bits[code.k-1] && at.length == code.l_full_list, {
+            tag, " full length"});
+      check(at.selects.size() == code.k + $countones(
+            code.frozen & ~code.sched & ((ff_model_mask_t'(1) << at.stop_bit) - 1)), {
+            tag, " one selection per list leaf"});
       check(at.selects[$].slot_bit[at.winner] == u[at.stop_bit], {tag, " winner's last bit"});
     end
   endtask
@@ -2162,7 +2210,11 @@ module tb_model_selftest;
     occ.set.mode = ModeList;
     for (int i = 0; i < CceLlrs * NumCce; i++) occ.llr[i] = byte'($urandom_range(0, 62) - 31);
     for (int c = 0; c < count; c++)
-      occ.set.cand[c] = '{level: 5'(level), start_cce: 7'(c * level % (NumCce - level + 1)), size_mask: 4'b0001};
+    occ.set.cand[c] = '{
+        level: 5'(level),
+        start_cce: 7'(c * level % (NumCce - level + 1)),
+        size_mask: 4'b0001
+    };
     return occ;
   endfunction
 
@@ -2220,9 +2272,12 @@ module tb_model_selftest;
     foreach (occ.hyps[h]) begin
       ff_record_t r;
       r = occ.hyps[h].record;
-      check(r.attempts == 1 && r.flip_bit == 0 && r.status == occ.hyps[h].outcome &&
-            occ.hyps[h].attempts.size() == 1, "list record: one attempt, no flip, RETRIES 8 unused");
-      check(occ.hyps[h].attempt_last - occ.hyps[h].ready + 1 <= lfull, "list latency within L_full");
+      check(
+          r.attempts == 1 && r.flip_bit == 0 && r.status == occ.hyps[h].outcome &&
+            occ.hyps[h].attempts.size() == 1,
+          "list record: one attempt, no flip, RETRIES 8 unused");
+      check(occ.hyps[h].attempt_last - occ.hyps[h].ready + 1 <= lfull,
+            "list latency within L_full");
     end
 
     // late prep in ue2: the second goes to core 1, the third waits for core 0 until 471
@@ -2232,21 +2287,28 @@ module tb_model_selftest;
     check(occ.hyps[0].core == 0 && occ.hyps[0].prep_start == 1, "ue2 list: first prep");
     check(occ.hyps[1].core == 1 && occ.hyps[1].set == 0 && occ.hyps[1].prep_start == 73,
           "ue2 list: second prep on core 1");
-    check(occ.hyps[2].core == 0 && occ.hyps[2].set == 1 && occ.hyps[2].prep_start == 471,
-          $sformatf("ue2 list: third prep on core %0d set %0d in %0d, not core 0 set 1 in 471",
-                    occ.hyps[2].core, occ.hyps[2].set, occ.hyps[2].prep_start));
-    check(occ.hyps[3].core == 1 && occ.hyps[3].set == 1 && occ.hyps[3].prep_start == 543,
-          $sformatf("ue2 list: fourth prep on core %0d set %0d in %0d, not core 1 set 1 in 543",
-                    occ.hyps[3].core, occ.hyps[3].set, occ.hyps[3].prep_start));
+    check(occ.hyps[2].core == 0 && occ.hyps[2].set == 1 && occ.hyps[2].prep_start == 471, $sformatf(
+          "ue2 list: third prep on core %0d set %0d in %0d, not core 0 set 1 in 471",
+          occ.hyps[2].core,
+          occ.hyps[2].set,
+          occ.hyps[2].prep_start
+          ));
+    check(occ.hyps[3].core == 1 && occ.hyps[3].set == 1 && occ.hyps[3].prep_start == 543, $sformatf(
+          "ue2 list: fourth prep on core %0d set %0d in %0d, not core 1 set 1 in 543",
+          occ.hyps[3].core,
+          occ.hyps[3].set,
+          occ.hyps[3].prep_start
+          ));
 
     // the same occasion in SC-flip mode keeps the early prep
     occ = passing_list_occasion(3, 4, 40);
     occ.set.mode = ModeFlip;
     void'(ff_model_run_occasion(occ, retire_none));
-    check(occ.hyps[1].prep_start == 73 && occ.hyps[1].l_full == code.l_full, "SC-flip keeps the early prep");
+    check(occ.hyps[1].prep_start == 73 && occ.hyps[1].l_full == code.l_full,
+          "SC-flip keeps the early prep");
 
     // stepped: selections in t + q, no decisions, and an abort mid attempt
-    occ = list_occasion(2, 8, 64, ModelCycleMax);
+    occ   = list_occasion(2, 8, 64, ModelCycleMax);
     sched = new();
     trace_clear();
     selects = 0;
@@ -2260,8 +2322,9 @@ module tb_model_selftest;
       if (sched.ev.core[0].select) begin
         ff_model_attempt at;
         at = sched.hyps[sched.ev.core[0].hyp].first;
-        check(at.decision_cycle(sched.ev.core[0].sel.step) == sched.ev.cycle &&
-              sched.ev.core[0].sel == at.selects[selects], "selection in cycle t + q");
+        check(at.decision_cycle(sched.ev.core[0].sel.step
+              ) == sched.ev.cycle && sched.ev.core[0].sel == at.selects[selects],
+              "selection in cycle t + q");
         selects++;
       end
       if (sched.ev.core[0].attempt_stop) selects = 0;
@@ -2276,7 +2339,8 @@ module tb_model_selftest;
     check(accepted && cut_short.size() == 1 && has_mark(cut_short, 202, 0, 0, 0),
           "abort in a list attempt");
     check_aborted(occ.hyps[0], 202, "abort in a list attempt");
-    check(occ.hyps[0].first.aborted && occ.hyps[0].first.last_cycle == 202, "list attempt cut in ta");
+    check(occ.hyps[0].first.aborted && occ.hyps[0].first.last_cycle == 202,
+          "list attempt cut in ta");
   endtask
 
   initial begin

@@ -9,6 +9,7 @@ module tb_model_stats;
   localparam int LatencyTarget = 1200;
 
   string misses[$];
+  mode_e dec_mode;
 
   task automatic print_full_lengths();
     $display("L_full in cycles by A and L");
@@ -19,7 +20,7 @@ module tb_model_stats;
       for (int level = 1; level <= 16; level = 2 * level) begin
         ff_model_code code;
         code = new(level, a);
-        if (code.valid) line = {line, $sformatf("  %4d", code.l_full)};
+        if (code.valid) line = {line, $sformatf("  %4d", code.full(dec_mode))};
         else line = {line, "     -"};
       end
       $display("%s", line);
@@ -44,10 +45,11 @@ module tb_model_stats;
       random_rntis(rnti);
       for (int k = 0; k < code.e; k++) e_llrs.push_back(byte'(int'($urandom_range(0, 62)) - 31));
       ff_model_rate_recover(code, e_llrs, y);
-      at = ff_model_decode(code, y, rnti, -1, 0);
+      if (dec_mode == ModeList) at = ff_model_decode_list(code, y, rnti);
+      else at = ff_model_decode(code, y, rnti, -1, 0);
       total += longint'(at.length);
     end
-    return real'(total) / draws / code.l_full;
+    return real'(total) / draws / code.full(dec_mode);
   endfunction
 
   // 64 hypotheses of N = 512 at K = 164 over noise, no deadline
@@ -61,6 +63,7 @@ module tb_model_stats;
     foreach (occ.llr[i]) occ.llr[i] = byte'(int'($urandom_range(0, 62)) - 31);
     occ.set.deadline = cycle_t'(ModelCycleMax);
     occ.set.retries  = RetryWidth'(retries);
+    occ.set.mode     = dec_mode;
     occ.set.size[0]  = '{valid: 1'b1, a: 8'(AMax)};
     for (int r = 0; r < NumRnti; r++) occ.set.rnti[r] = '{enable: 1'b1, rnti: 16'($urandom())};
     for (int c = 0; c < MaxHyp; c++) begin
@@ -97,6 +100,8 @@ module tb_model_stats;
     int cycles;
     int latency;
     if (!$value$plusargs("draws=%d", draws)) draws = 4000;
+    dec_mode = $test$plusargs("list") ? ModeList : ModeFlip;
+    if (dec_mode == ModeList) $display("list mode");
     print_full_lengths();
 
     $display("noise-only mean attempt length over L_full, T = 0, %0d draws, 8 enabled RNTIs",
@@ -128,7 +133,7 @@ module tb_model_stats;
           cores, cycles, target);
       if (cycles < 0 || cycles > target)
         misses.push_back($sformatf("the occasion takes %0d cycles on %0d core(s)", cycles, cores));
-      for (int retries = 0; retries <= 8; retries += 8) begin
+      for (int retries = 0; retries <= (dec_mode == ModeList ? 0 : 8); retries += 8) begin
         cycles = occasion_cycles(cores, retries, latency);
         $display("  T = %0d, %0d core(s): largest attempt latency %0d cycles, target %0d", retries,
                  cores, latency, LatencyTarget);

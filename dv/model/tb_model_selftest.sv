@@ -1715,6 +1715,34 @@ module tb_model_selftest;
           "list walk, leaf 511 of 512 in cycle %0d and %0d, not 149", walk[511], visit[511]));
     check(walk_total == 151 && visit_total == 151, "list walk, 151 cycles to the last selection");
 
+    // the L_full(list) table of the specification, by A for N = 128, 256 and 512
+    begin
+      int table_a[5] = '{12, 40, 64, 100, 140};
+      int table_full[5][3] = '{
+          '{207, 244, 325},
+          '{316, 379, 470},
+          '{397, 468, 591},
+          '{0, 626, 797},
+          '{0, 774, 955}
+      };
+      foreach (table_a[row]) begin
+        for (int column = 0; column < 3; column++) begin
+          ff_model_code code;
+          code = new(1 << column, table_a[row]);
+          check(
+              code.valid == (table_full[row][column] != 0) &&
+                    code.l_full_list == table_full[row][column],
+              $sformatf(
+              "L_full(list) of A = %0d at L = %0d is %0d, the specification gives %0d",
+              table_a[row],
+              1 << column,
+              code.l_full_list,
+              table_full[row][column]
+              ));
+        end
+      end
+    end
+
     // every code: the walk against the literal visit, and L_full by N and K alone
     for (int a = AMin; a <= AMax; a++) begin
       int l512;

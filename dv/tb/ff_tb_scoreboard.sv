@@ -472,40 +472,38 @@ module ff_tb_scoreboard
     return started.size() != 0 && started[$].model.set.mode == ModeList;
   endfunction
 
-  // list selections slot by slot, and no list field outside a list occasion
+  // list selections slot by slot; the slot fields read zero in every other cycle, and no list field
+  // is raised in an SC-flip occasion, where no selection is predicted
   function automatic void compare_list(ff_core_mon_t core, ff_model_core_events_t want, string who);
-    if (!list_occasion()) begin
-      if (core.list_select !== 1'b0 || core.slot_live !== '0 || core.slot_parent !== '0 ||
-          core.slot_bit !== '0 || core.slot_flag !== '0 || core.slot_pm !== '0) begin
-        fail($sformatf(
-             "%s: list fields outside list mode: select %0d live %b parent %h bit %b flag %b",
-             who,
-             core.list_select,
-             core.slot_live,
-             core.slot_parent,
-             core.slot_bit,
-             core.slot_flag
-             ));
-      end
-      return;
+    if (list_occasion() && core.decision === 1'b1) begin
+      fail($sformatf("%s: decision of bit %0d in list mode", who, core.bit_index));
     end
-
-    if (core.decision) fail($sformatf("%s: decision of bit %0d in list mode", who, core.bit_index));
-    if (core.list_select != want.select) begin
+    if (core.list_select !== want.select) begin
       fail($sformatf(
-           "%s: list select %0d (bit %0d), expected %0d (bit %0d)",
+           "%s: list select %0d (bit %0d), expected %0d (bit %0d) in %s mode",
            who,
            core.list_select,
            core.bit_index,
            want.select,
-           want.sel.bit_index
+           want.sel.bit_index,
+           list_occasion() ? "list" : "SC-flip"
            ));
-    end else if (want.select && (core.bit_index != want.sel.bit_index ||
-                                 core.slot_live != want.sel.slot_live ||
-                                 core.slot_parent != want.sel.slot_parent ||
-                                 core.slot_bit != want.sel.slot_bit ||
-                                 core.slot_flag != want.sel.slot_flag ||
-                                 core.slot_pm != want.sel.slot_pm)) begin
+    end else if (!want.select) begin
+      if (core.slot_live !== '0 || core.slot_parent !== '0 || core.slot_bit !== '0 ||
+          core.slot_flag !== '0 || core.slot_pm !== '0) begin
+        fail($sformatf(
+             "%s: slot fields without a selection: live %b parent %h bit %b flag %b pm %h",
+             who,
+             core.slot_live,
+             core.slot_parent,
+             core.slot_bit,
+             core.slot_flag,
+             core.slot_pm
+             ));
+      end
+    end else if (core.bit_index != want.sel.bit_index || core.slot_live !== want.sel.slot_live ||
+                 core.slot_parent !== want.sel.slot_parent || core.slot_bit !== want.sel.slot_bit ||
+                 core.slot_flag !== want.sel.slot_flag || core.slot_pm !== want.sel.slot_pm) begin
       string slots;
       slots = "";
       for (int r = 0; r < int'(NumSlots); r++) begin

@@ -2328,6 +2328,34 @@ module tb_model_selftest;
           occ.hyps[3].prep_start
           ));
 
+    // every list attempt starts in the cycle its set becomes ready, and ends within L_full of it
+    for (int trial = 0; trial < 6; trial++) begin
+      int cores;
+      int started;
+      cores = 1 + trial % 2;
+      occ = trial < 2 ? passing_list_occasion(12, 8, 140) : list_occasion(
+          16, 1 << (trial % 5), $urandom_range(AMin, 84), trial == 5 ? 6000 : ModelCycleMax);
+      void'(ff_model_run_occasion(occ, retire_none, 2000000, cores));
+      started = 0;
+      foreach (occ.hyps[h]) begin
+        ff_model_hyp x;
+        x = occ.hyps[h];
+        if (x.attempt_start < 0) continue;
+        started++;
+        check(x.attempt_start == x.ready && x.attempt_last - x.ready + 1 <= x.l_full, $sformatf(
+              "list trial %0d on %0d core(s): hyp %0d ready %0d, started %0d, last %0d, L_full %0d",
+              trial,
+              cores,
+              h,
+              x.ready,
+              x.attempt_start,
+              x.attempt_last,
+              x.l_full
+              ));
+      end
+      check(started > 4, "list occasions start their attempts");
+    end
+
     // the same occasion in SC-flip mode keeps the early prep
     occ = passing_list_occasion(3, 4, 40);
     occ.set.mode = ModeFlip;

@@ -92,6 +92,7 @@ test: venv
 py-check: venv
 	cd dv/py && $(PYTHON) -m unittest -q test_nr_polar test_lengths
 	$(PYTHON) dv/py/bler.py
+	$(PYTHON) dv/py/bler.py --mode list --jobs $(JOBS)
 
 # surviving mutants proved equal to the design, m025 and m037 only in the states reached from reset
 mutant-proofs:
@@ -104,11 +105,18 @@ mutant-proofs:
 # the full BLER sweep of the measured targets, about ten minutes
 bler: venv
 	$(PYTHON) dv/py/bler.py --full
+	$(PYTHON) dv/py/bler.py --full --mode list --jobs $(JOBS)
 
 # fails when the mean plus three standard errors passes 0.60 at any point, under a minute on four cores
 NOISE_DRAWS ?= 200000
 noise-stats: venv
 	$(PYTHON) dv/py/noise_stats.py --draws $(NOISE_DRAWS)
+
+# list mode: reports the mean length, fails on more than 3 FOUND over the 80,000 draws
+.PHONY: noise-stats-list
+NOISE_LIST_DRAWS ?= 20000
+noise-stats-list: venv
+	$(PYTHON) dv/py/noise_stats.py --mode list --draws $(NOISE_LIST_DRAWS) --jobs $(JOBS)
 
 regs-check:
 	printf '%s\n' '#include "ff_scf_regs.h"' \

@@ -215,13 +215,13 @@ def sc_flip(code, alpha, rntis, enabled, retries, fixed, trace=False):
     return result
 
 
-def peer_decode(code, e_llr, rntis, enabled):
+def peer_decode(code, e_llr, rntis, enabled, paths=1):
     # nrPolarDecode takes the frozen set for N = 2^nmax without pre-freezing, and nrRateRecoverPolar
     # undoes repetition only, so py3gpp serves only N = 512 with repetition
     if code.n != 512 or code.mode != "repetition":
         raise ValueError("py3gpp decodes only N = 512 with repetition")
     rec = nrRateRecoverPolar(np.asarray(e_llr, dtype=np.float64), code.k, code.n, discardRepetition=False)
-    c = nrPolarDecode(rec, code.k, code.e, 1, nmax=9, iil=True)
+    c = nrPolarDecode(rec, code.k, code.e, paths, nmax=9, iil=True)
     payload = c[: code.a].astype(np.uint8)
     received = c[code.a :]
     expected = nr_polar.crc_attach(payload, 0)[code.a :]

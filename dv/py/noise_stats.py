@@ -16,26 +16,63 @@ NUM_RNTI = 8
 INPUT_MAX = 31
 
 
+# a correct CA-SCL with eight paths expects well under one false FOUND in these draws
+LIST_FOUND_MAX = 3
+LIST_CHUNK = 1000
+
+
 def parser():
     p = argparse.ArgumentParser(description="noise-only mean attempt length over L_full at T = 0")
     p.add_argument("--draws", type=int, default=200000, help="draws per point")
     p.add_argument("--jobs", type=int, default=min(4, multiprocessing.cpu_count()))
     p.add_argument("--seed", type=int, default=1)
+    p.add_argument("--mode", choices=("flip", "list"), default="flip",
+                   help="SC-flip at T = 0, or the list mode, whose length is reported and whose FOUND count is judged")
     return p
 
 
-# sums of the attempt length and its square over one chunk of draws
+# sums of the attempt length and its square over one chunk of draws, and the FOUND count
 def chunk_sums(job):
-    point, chunk, count, seed = job
+    point, chunk, count, seed, mode = job
     a, level = POINTS[point]
     code = nr_polar.dci_code(a, level)
     rng = np.random.default_rng([seed, point, chunk])
     e_llr = rng.integers(-INPUT_MAX, INPUT_MAX + 1, size=(count, code.e))
     rntis = rng.integers(0, 1 << 16, size=(count, NUM_RNTI))
     alpha = decoder.rate_recover(code, e_llr, True)
-    result = decoder.sc_flip(code, alpha, rntis, [True] * NUM_RNTI, 0, True)
-    length = decoder.attempt_length(code, result["stop_bit"]).astype(np.int64)
-    return point, count, int(length.sum()), int((length * length).sum())
+    if mode == "list":
+        result = decoder.scl(code, alpha, rntis, [True] * NUM_RNTI, True)
+        length = decoder.list_length(code, result["stop_bit"]).astype(np.int64)
+    else:
+        result = decoder.sc_flip(code, alpha, rntis, [True] * NUM_RNTI, 0, True)
+        length = decoder.attempt_length(code, result["stop_bit"]).astype(np.int64)
+    found = int(np.count_nonzero(result["found"]))
+    return point, count, int(length.sum()), int((length * length).sum()), found
+
+
+def list_report(totals, draws):
+    found = int(totals[:, 3].sum())
+    verdict = "ok" if found <= LIST_FOUND_MAX else "MISSED"
+    print(f"list mode: {found} FOUND in {int(totals[:, 0].sum())} noise-only draws, at most {LIST_FOUND_MAX}  "
+          f"{verdict}")
+    print("   A   L    N  L_full    draws    mean  std err  mean+3se  target  FOUND")
+    failed = found > LIST_FOUND_MAX
+    for point, (a, level) in enumerate(POINTS):
+        code = nr_polar.dci_code(a, level)
+        full = decoder.list_full_length(code)
+        count, total, squares, hits = (int(value) for value in totals[point])
+        if count != draws:
+            print(f"A = {a}, L = {level}: {count} draws measured of {draws}")
+            failed = True
+            continue
+        mean = total / count
+        variance = (squares - count * mean * mean) / (count - 1) if count > 1 else float("inf")
+        ratio = mean / full
+        error = np.sqrt(variance / count) / full
+        print(f"{a:4d} {level:3d} {code.n:4d} {full:7d} {count:8d}  {ratio:.4f}   {error:.4f}    "
+              f"{ratio + SIGMAS * error:.4f}    {TARGET:.2f}  {hits:5d}")
+    print(f"the length target of {TARGET:.2f} is reported only in list mode")
+    return 1 if failed else 0
 
 
 def main():
@@ -44,19 +81,25 @@ def main():
         print("nothing to measure")
         return 1
 
+    size = LIST_CHUNK if args.mode == "list" else CHUNK
     jobs = []
     for point in range(len(POINTS)):
-        for chunk, start in enumerate(range(0, args.draws, CHUNK)):
-            jobs.append((point, chunk, min(CHUNK, args.draws - start), args.seed))
+        for chunk, start in enumerate(range(0, args.draws, size)):
+            jobs.append((point, chunk, min(size, args.draws - start), args.seed, args.mode))
 
     began = time.monotonic()
     with multiprocessing.Pool(args.jobs) as pool:
         results = pool.map(chunk_sums, jobs)
     seconds = time.monotonic() - began
 
-    totals = np.zeros((len(POINTS), 3), dtype=np.int64)
-    for point, count, total, squares in results:
-        totals[point] += (count, total, squares)
+    totals = np.zeros((len(POINTS), 4), dtype=np.int64)
+    for point, count, total, squares, found in results:
+        totals[point] += (count, total, squares, found)
+
+    if args.mode == "list":
+        print(f"noise-only mean list attempt length over L_full(list), {NUM_RNTI} enabled RNTIs, seed {args.seed}, "
+              f"{seconds:.0f} s on {args.jobs} processes")
+        return list_report(totals, args.draws)
 
     print(f"noise-only mean attempt length over L_full, T = 0, {NUM_RNTI} enabled RNTIs, seed {args.seed}, "
           f"{seconds:.0f} s on {args.jobs} processes")
@@ -65,7 +108,7 @@ def main():
     for point, (a, level) in enumerate(POINTS):
         code = nr_polar.dci_code(a, level)
         full = decoder.full_length(code)
-        count, total, squares = (int(value) for value in totals[point])
+        count, total, squares, _ = (int(value) for value in totals[point])
         if count != args.draws:
             print(f"A = {a}, L = {level}: {count} draws measured of {args.draws}")
             failed = True

@@ -356,6 +356,8 @@ class _ListTree:
         self.stop_bit = np.full(batch, self.last_leaf)
         self.passed = np.zeros(batch, dtype=bool)
         self.rnti_index = np.zeros(batch, dtype=int)
+        self.winner = np.zeros(batch, dtype=int)
+        self.winner_mask = np.zeros((batch, len(enabled)), dtype=bool)
         self.info_bits = np.zeros((batch, code.k), dtype=np.uint8)
         self.trace = [] if trace else None
 
@@ -408,7 +410,7 @@ class _ListTree:
             self.pm += np.maximum(-llr, 0)
             parent = np.broadcast_to(np.arange(live), (batch, live))
             bit = np.zeros((batch, live), dtype=np.uint8)
-            self._record(leaf, parent, bit)
+            self._record(leaf, llr, parent, bit)
             return bit[:, :, None]
 
         code = self.code
@@ -451,7 +453,7 @@ class _ListTree:
             for stage in range(1, top):
                 if memory[stage] is not None and memory[stage].shape[1] == live:
                     memory[stage] = _gather(memory[stage], parent)
-        self._record(leaf, parent, child_bit)
+        self._record(leaf, llr, parent, child_bit)
 
         # all kept paths flagged, or the last information or CRC bit
         live_rows = ~self.done
@@ -463,6 +465,8 @@ class _ListTree:
             winner = np.argmin(self.flag[rows], axis=1)
             self.passed[rows] = True
             self.stop_bit[rows] = leaf
+            self.winner[rows] = winner
+            self.winner_mask[rows] = self.mask[rows, winner]
             self.rnti_index[rows] = np.argmax(self.mask[rows, winner], axis=1)
             self.info_bits[rows] = self.bits[rows, winner]
             self.done[:] = True
@@ -470,12 +474,14 @@ class _ListTree:
             raise _ListStop
         return child_bit[:, :, None]
 
-    def _record(self, leaf, parent, bit):
+    def _record(self, leaf, llr, parent, bit):
         if self.trace is None:
             return
         self.trace.append({
             "bit": leaf,
+            "split": not self.code.frozen[leaf],
             "rows": np.flatnonzero(~self.done),
+            "llr": llr.copy(),
             "parent": parent.copy(),
             "bit_value": bit.copy(),
             "pm": self.pm.copy(),
@@ -496,6 +502,8 @@ def _list_selections(tree, row):
         pm = entry["pm"][row]
         selections.append({
             "bit": entry["bit"],
+            "split": entry["split"],
+            "llr": (entry["llr"][row].astype(int) if tree.fixed else entry["llr"][row]).tolist(),
             "parent": entry["parent"][row].tolist(),
             "bit_value": entry["bit_value"][row].tolist(),
             "pm": (pm.astype(int) if tree.fixed else pm).tolist(),
@@ -520,6 +528,8 @@ def scl(code, alpha, rntis, enabled, fixed, trace=False):
     result["payload"][~result["found"]] = 0
     if trace:
         result["selections"] = [_list_selections(tree, row) for row in range(alpha.shape[0])]
+        result["winner"] = np.where(tree.passed, tree.winner, 0)
+        result["winner_mask"] = tree.winner_mask & tree.passed[:, None]
     tree.trace = None
     return result
 

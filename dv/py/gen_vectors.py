@@ -25,6 +25,14 @@ TRACE_DRAWS = 400
 # noise at A = 12, whose first CRC bit is the sixth decision, gives flip lists shorter than T
 TRACE_SHORT_LIST = (12, 4, 0.0)
 
+# list mode: fixed-point list crossings of the 1% BLER point, then codes with frozen list leaves, the
+# largest K, and shortening and puncturing at N = 128 and 256
+LIST_TRACE_POINTS = (
+    (40, 2, -0.75), (40, 8, -7.1), (64, 2, 0.8), (64, 8, -6.0),
+    (12, 4, -4.0), (140, 16, -6.5), (24, 1, 1.5), (70, 2, 1.0),
+)
+LIST_TRACE_BLOCKS = {"dci": 4, "noise": 2, "wrong": 2}
+
 # directed cases
 CLEAN_DB = 10.0
 SEARCH_BATCH = 256
@@ -403,6 +411,73 @@ def write_trace(args):
     (args.out / "trace.txt").write_text(trace_text(blocks))
     attempts = sum(len(block["result"]["trace"]) for block in blocks)
     print(f"trace: {len(blocks)} blocks, {attempts} attempts")
+    write_list_trace(args)
+    return blocks
+
+
+def list_trace_batch(code, kind, esn0_db, rng):
+    table = random_table(rng)
+    enabled_entries = [index for index, (_, on) in enumerate(table) if on]
+    draws = LIST_TRACE_BLOCKS[kind]
+    if kind == "noise":
+        soft = channel.noise_only((draws, code.e), esn0_db, rng)
+    else:
+        payload = rng.integers(0, 2, (draws, code.a)).astype(np.uint8)
+        if kind == "wrong":
+            rntis = [absent_rnti(rng, table) for _ in range(draws)]
+        else:
+            rntis = [table[int(rng.choice(enabled_entries))][0] for _ in range(draws)]
+        bits = np.array([code.encode(payload[b], rntis[b]) for b in range(draws)])
+        soft = channel.transmit(bits, esn0_db, rng)
+    llrs = channel.quantize(soft)
+    result = decoder.scl(code, decoder.rate_recover(code, llrs, True), *rnti_arrays(table), True, trace=True)
+    for row in range(draws):
+        yield {"code": code, "kind": kind, "table": table, "llrs": llrs[row],
+               "result": {key: value[row] for key, value in result.items()}}
+
+
+def list_trace_text(blocks):
+    lines = [f"list_blocks {len(blocks)}"]
+    for index, block in enumerate(blocks):
+        code = block["code"]
+        result = block["result"]
+        cycles = decoder.list_cycles(code.n, code.k)
+        y = decoder.channel_llrs(code, block["llrs"], True)[0]
+        leaves = [leaf for leaf in np.flatnonzero(~code.schedule) if leaf <= code.info[-1]]
+        lines.append(f"block {index} {code.a} {code.level} {block['kind']}")
+        lines += [f"rnti {i} {int(on)} {value:04x}" for i, (value, on) in enumerate(block["table"])]
+        lines.append(f"e {code.e} " + " ".join(str(int(v)) for v in block["llrs"]))
+        lines.append(f"y {code.n} " + " ".join(str(int(v)) for v in y))
+        lines.append(f"walk {decoder.list_full_length(code)} {len(leaves)}"
+                     + "".join(f" {leaf} {cycles[leaf]}" for leaf in leaves))
+        for sel in result["selections"]:
+            slots = zip(sel["parent"], sel["bit_value"], sel["pm"], sel["flag"])
+            lines.append(
+                f"sel {sel['bit']} {int(sel['split'])} {cycles[sel['bit']]} {len(sel['llr'])} "
+                + " ".join(str(v) for v in sel["llr"]) + f" {len(sel['parent'])} "
+                + " ".join(f"{parent} {bit} {pm} {flag}" for parent, bit, pm, flag in slots)
+            )
+        stop_bit = int(result["stop_bit"])
+        mask = sum(1 << r for r, on in enumerate(result["winner_mask"]) if on)
+        lines.append(
+            f"stop {stop_bit} {cycles[stop_bit]} {decoder.list_length(code, stop_bit)} {int(result['found'])} "
+            f"{result['winner']} {mask:02x} {result['rnti_index']} {payload_hex(result['payload'])}"
+        )
+    lines.append("end")
+    return "\n".join(lines) + "\n"
+
+
+def write_list_trace(args):
+    # its own stream of draws, so that trace.txt does not depend on it
+    rng = np.random.default_rng([args.seed, 1])
+    blocks = []
+    for a, level, esn0_db in LIST_TRACE_POINTS:
+        code = nr_polar.dci_code(a, level)
+        for kind in LIST_TRACE_BLOCKS:
+            blocks += list(list_trace_batch(code, kind, esn0_db, rng))
+    (args.out / "trace_list.txt").write_text(list_trace_text(blocks))
+    selections = sum(len(block["result"]["selections"]) for block in blocks)
+    print(f"list trace: {len(blocks)} blocks, {selections} selections")
     return blocks
 
 

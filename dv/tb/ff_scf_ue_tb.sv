@@ -5,6 +5,7 @@ module ff_scf_ue_tb;
   import ff_model_pkg::*;
 
   localparam int unsigned StatusPollGap = 4;
+  localparam logic [11:0] RegMode = 12'h02C;
 
   logic         clk;
   logic         rst_n;
@@ -275,6 +276,9 @@ module ff_scf_ue_tb;
     if (force_all || set.deadline != working.deadline) begin
       reg_write(RegDeadline, 32'(set.deadline));
     end
+    if (force_all || set.mode != working.mode) begin
+      reg_write(RegMode, 32'(set.mode));
+    end
     for (int i = 0; i < NumSizes; i++) begin
       if (epoch != reset_epoch) return;
       if (force_all || set.size[i] != working.size[i]) begin
@@ -512,6 +516,35 @@ module ff_scf_ue_tb;
     if ($test$plusargs("EXPECT_UNCHECKED") && unchecked == 0) fail("no unchecked FOUND record");
   endfunction
 
+  // what a list scenario asked to see in the design's attempts
+  function automatic void check_expected_list();
+    int unsigned attempts;
+    attempts = 0;
+    foreach (list_attempts[i]) attempts += list_attempts[i].closed && !list_attempts[i].aborted;
+    if (attempts != 0 || list_selects != 0) begin
+      $display(
+          "list attempts %0d, selections %0d: stopped with every path flagged by parity %0d, by empty masks %0d, failed at the last bit %0d; selections with equal PMs %0d, ends with equal PMs %0d, ends with two RNTIs %0d",
+          attempts, list_selects, list_stop_parity, list_stop_mask, list_fail_last,
+          list_tie_selects, list_tie_end, list_two_rnti);
+    end
+    if ($test$plusargs("EXPECT_LIST") && attempts == 0) fail("no list attempt ended");
+    if ($test$plusargs("EXPECT_LIST_PARITY") && list_stop_parity == 0) begin
+      fail("no list attempt stopped with every path flagged by parity");
+    end
+    if ($test$plusargs("EXPECT_LIST_MASK") && list_stop_mask == 0) begin
+      fail("no list attempt stopped with every path flagged by an empty RNTI mask");
+    end
+    if ($test$plusargs("EXPECT_LIST_TIE") && list_tie_selects == 0) begin
+      fail("no selection kept two paths of equal PM");
+    end
+    if ($test$plusargs("EXPECT_LIST_TIE_END") && list_tie_end == 0) begin
+      fail("no list attempt ended with two unflagged paths of equal PM");
+    end
+    if ($test$plusargs("EXPECT_LIST_TWO_RNTI") && list_two_rnti == 0) begin
+      fail("no list attempt ended with unflagged paths under two RNTI entries");
+    end
+  endfunction
+
   task automatic records_waiting(output int unsigned count);
 `ifdef FF_TB_UE2
     ring_pending(count);
@@ -603,6 +636,10 @@ module ff_scf_ue_tb;
         "deadline": begin
           count = $fscanf(fd, "%d", v[0]);
           occ.set.deadline = cycle_t'(v[0]);
+        end
+        "mode": begin
+          count = $fscanf(fd, "%d", v[0]);
+          occ.set.mode = mode_e'(v[0][0]);
         end
         "rnti": begin
           count = $fscanf(fd, "%d %d %h", v[0], v[1], v[2]);
@@ -758,6 +795,8 @@ module ff_scf_ue_tb;
       fail("no attempt stopped on the parity of the first CRC bit");
     end
     check_expected_records();
+    check_list_records();
+    check_expected_list();
     if (errors == 0 && scoreboard.errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors + scoreboard.errors);
     $finish;
@@ -801,6 +840,319 @@ module ff_scf_ue_tb;
     run_test(test);
     finish_test();
   end
+
+  // list attempts of every core, with each slot's path rebuilt from the selections; these processes
+  // come after every other one, so the random seeds of the processes above stay as they were
+  typedef struct {
+    int unsigned                         occ_index;
+    int unsigned                         core;
+    int unsigned                         hyp;
+    longint unsigned                     start;
+    longint unsigned                     stop;
+    bit                                  closed;
+    bit                                  aborted;
+    bit                                  pass;
+    int unsigned                         stop_bit;
+    int unsigned                         selects;
+    int                                  last_index;
+    bit              [NumSlots-1:0]      live;
+    bit              [NumSlots-1:0]      flag;
+    pm_t                                 pm        [NumSlots];
+    bit              [    NMax-1:0]      path      [NumSlots];
+    int unsigned                         ties;
+    int unsigned                         final_open;
+    bit                                  final_tie;
+    bit                                  two_rnti;
+    int                                  final_rnti[NumSlots];
+    int                                  winner;
+    logic            [    AMax-1:0]      payload;
+    int                                  rnti_idx;
+  } tb_list_attempt_t;
+
+  tb_list_attempt_t list_attempts[$];
+  int               list_open    [MaxCores] = '{default: -1};
+
+  // list scenarios seen in the design
+  int unsigned      list_stop_parity = 0;
+  int unsigned      list_stop_mask = 0;
+  int unsigned      list_fail_last = 0;
+  int unsigned      list_tie_selects = 0;
+  int unsigned      list_tie_end = 0;
+  int unsigned      list_two_rnti = 0;
+  int unsigned      list_selects = 0;
+  int unsigned      list_errors = 0;
+
+  function automatic void list_fail(string message);
+    list_errors++;
+    fail($sformatf("list observer: %s", message));
+  endfunction
+
+  function automatic bit running_list();
+    if (scoreboard.started.size() == 0) return 1'b0;
+    return scoreboard.started[$].model.set.mode == ModeList;
+  endfunction
+
+  always @(negedge rst_n) begin
+    foreach (list_open[c]) begin
+      if (list_open[c] >= 0) list_attempts[list_open[c]].closed = 1'b1;
+      list_open[c] = -1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int c = 0; c < int'(TbCfg.num_cores); c++) watch_list(c, observed.core[c]);
+    end
+  end
+
+  function automatic void watch_list(int c, ff_core_mon_t core);
+    ff_core_mon_t list_fields;
+    list_fields = '0;
+    list_fields.list_select = core.list_select;
+    list_fields.slot_live = core.slot_live;
+    list_fields.slot_parent = core.slot_parent;
+    list_fields.slot_bit = core.slot_bit;
+    list_fields.slot_flag = core.slot_flag;
+    list_fields.slot_pm = core.slot_pm;
+
+    // the list fields read zero in SC-flip mode, and a list attempt shows no decision
+    if (list_open[c] < 0 && !running_list() && list_fields !== '0) begin
+      list_fail($sformatf("core %0d shows list fields in SC-flip mode", c));
+    end
+    if ((list_open[c] >= 0 || core.attempt_start && running_list()) && core.decision) begin
+      list_fail($sformatf("core %0d shows a decision in a list attempt", c));
+    end
+
+    if (core.attempt_start && running_list()) begin
+      tb_list_attempt_t a;
+      a.occ_index = scoreboard.started.size() - 1;
+      a.core = c;
+      a.hyp = core.hyp;
+      a.start = monitor.occ_cycle();
+      a.closed = 1'b0;
+      a.aborted = 1'b0;
+      a.pass = 1'b0;
+      a.selects = 0;
+      a.last_index = -1;
+      a.live = NumSlots'(1);
+      a.flag = '0;
+      foreach (a.pm[r]) a.pm[r] = '0;
+      foreach (a.path[r]) a.path[r] = '0;
+      a.ties = 0;
+      a.final_open = 0;
+      a.final_tie = 1'b0;
+      a.two_rnti = 1'b0;
+      a.final_rnti = '{default: -1};
+      a.winner = -1;
+      a.payload = '0;
+      a.rnti_idx = -1;
+      if (core.retry != 0) list_fail($sformatf("core %0d starts list retry %0d", c, core.retry));
+      list_attempts.push_back(a);
+      list_open[c] = list_attempts.size() - 1;
+    end
+    if (list_open[c] < 0) return;
+
+    if (core.list_select && !core.attempt_abort) list_select(list_open[c], core);
+    if (core.attempt_abort) begin
+      list_attempts[list_open[c]].aborted = 1'b1;
+      list_attempts[list_open[c]].closed = 1'b1;
+      list_attempts[list_open[c]].stop = monitor.occ_cycle();
+      list_open[c] = -1;
+    end else if (core.attempt_stop) begin
+      list_stop(list_open[c], core);
+      list_open[c] = -1;
+    end
+  endfunction
+
+  // the slots after one selection, checked against the rules that hold whatever the channel
+  function automatic void list_select(int i, ff_core_mon_t core);
+    tb_list_attempt_t a;
+    ff_model_hyp      h;
+    bit               split;
+    int unsigned      live_before;
+    int unsigned      live_after;
+    bit [NMax-1:0]    path[NumSlots];
+    a = list_attempts[i];
+    h = scoreboard.model_hyp(a.occ_index, a.hyp);
+    list_selects++;
+    if (h == null) begin
+      list_fail($sformatf("selection of hyp %0d, which the model does not know", a.hyp));
+      return;
+    end
+    if (int'(core.bit_index) <= a.last_index) begin
+      list_fail($sformatf("hyp %0d selects bit %0d after bit %0d", a.hyp, core.bit_index,
+                          a.last_index));
+    end
+    split  = h.code.role[core.bit_index] >= 0;
+    live_before = $countones(a.live);
+    live_after  = $countones(core.slot_live);
+    if (core.slot_live != NumSlots'((1 << live_after) - 1) ||
+        live_after != (split ? (2 * live_before > NumSlots ? NumSlots : 2 * live_before) : live_before)) begin
+      list_fail($sformatf("hyp %0d bit %0d: live slots %b after %0d live, split %0d", a.hyp,
+                          core.bit_index, core.slot_live, live_before, split));
+    end
+
+    for (int r = 0; r < NumSlots; r++) begin
+      int unsigned p;
+      p = core.slot_parent[r];
+      if (!core.slot_live[r]) begin
+        if (core.slot_parent[r] != 0 || core.slot_bit[r] || core.slot_flag[r] || core.slot_pm[r] != 0)
+          list_fail($sformatf("hyp %0d bit %0d: dead slot %0d not zero", a.hyp, core.bit_index, r));
+        path[r] = '0;
+        continue;
+      end
+      if (!a.live[p]) begin
+        list_fail($sformatf("hyp %0d bit %0d: slot %0d from dead slot %0d", a.hyp, core.bit_index,
+                            r, p));
+      end
+      if (!split && (p != r || core.slot_bit[r])) begin
+        list_fail($sformatf("hyp %0d frozen bit %0d: slot %0d from slot %0d with bit %0d", a.hyp,
+                            core.bit_index, r, p, core.slot_bit[r]));
+      end
+      if (a.flag[p] && !core.slot_flag[r]) begin
+        list_fail($sformatf("hyp %0d bit %0d: slot %0d lost the flag of slot %0d", a.hyp,
+                            core.bit_index, r, p));
+      end
+      if (core.slot_pm[r] < a.pm[p]) begin
+        list_fail($sformatf("hyp %0d bit %0d: slot %0d PM %0d below its parent's %0d", a.hyp,
+                            core.bit_index, r, core.slot_pm[r], a.pm[p]));
+      end
+      path[r] = a.path[p];
+      path[r][core.bit_index] = core.slot_bit[r];
+
+      // rank order: PM, then candidate 2p + d
+      if (r > 0 && core.slot_live[r]) begin
+        int unsigned previous;
+        int unsigned current;
+        previous = 2 * core.slot_parent[r-1] + core.slot_bit[r-1];
+        current  = 2 * p + core.slot_bit[r];
+        if (split && (core.slot_pm[r] < core.slot_pm[r-1] ||
+                      core.slot_pm[r] == core.slot_pm[r-1] && current <= previous)) begin
+          list_fail($sformatf("hyp %0d bit %0d: slot %0d (PM %0d, candidate %0d) after slot %0d (PM %0d, candidate %0d)",
+                              a.hyp, core.bit_index, r, core.slot_pm[r], current, r - 1,
+                              core.slot_pm[r-1], previous));
+        end
+        if (split && core.slot_pm[r] == core.slot_pm[r-1]) a.ties++;
+      end
+    end
+    if (split && a.ties != list_attempts[i].ties) list_tie_selects++;
+
+    a.selects++;
+    a.last_index = core.bit_index;
+    a.live = core.slot_live;
+    a.flag = core.slot_flag;
+    foreach (a.pm[r]) a.pm[r] = core.slot_pm[r];
+    a.path = path;
+    list_attempts[i] = a;
+  endfunction
+
+  // CRC bits and payload of one path, and the lowest enabled RNTI entry it passes under, else -1
+  function automatic int path_rnti(ff_model_hyp h, bit [NMax-1:0] path, ff_set_t set,
+                                   output logic [AMax-1:0] payload);
+    logic [23:0] crc;
+    payload = '0;
+    crc = '0;
+    foreach (h.code.info_bits[k]) begin
+      int role;
+      role = h.code.role[h.code.info_bits[k]];
+      if (role < h.a) payload[role] = path[h.code.info_bits[k]];
+      else crc[role-h.a] = path[h.code.info_bits[k]];
+    end
+    for (int j = 0; j < NumRnti; j++) begin
+      if (set.rnti[j].enable && crc_field(payload, h.a, set.rnti[j].rnti) == crc) return j;
+    end
+    return -1;
+  endfunction
+
+  // the stop against the last selection: a failed stop with every live slot flagged, or the last
+  // information or CRC bit, whose lowest unflagged slot wins
+  function automatic void list_stop(int i, ff_core_mon_t core);
+    tb_list_attempt_t a;
+    ff_model_hyp      h;
+    ff_set_t          set;
+    int               last_bit;
+    int               role;
+    bit               all_flagged;
+    a = list_attempts[i];
+    a.closed = 1'b1;
+    a.stop = monitor.occ_cycle();
+    a.pass = core.pass;
+    a.stop_bit = core.stop_bit;
+    h = scoreboard.model_hyp(a.occ_index, a.hyp);
+    if (h == null) begin
+      list_attempts[i] = a;
+      return;
+    end
+    set = scoreboard.started[a.occ_index].model.set;
+    last_bit = h.code.info_bits[h.code.info_bits.size()-1];
+    role = h.code.role[core.stop_bit];
+    all_flagged = (a.live & ~a.flag) == '0;
+    if (int'(core.stop_bit) != a.last_index || role < 0) begin
+      list_fail($sformatf("hyp %0d stops at bit %0d, last selection at bit %0d", a.hyp,
+                          core.stop_bit, a.last_index));
+    end
+    if (core.pass == all_flagged || (int'(core.stop_bit) != last_bit && !all_flagged)) begin
+      list_fail($sformatf("hyp %0d stops at bit %0d (last %0d) with pass %0d and flags %b of %b",
+                          a.hyp, core.stop_bit, last_bit, core.pass, a.flag, a.live));
+    end
+
+    if (!core.pass && int'(core.stop_bit) != last_bit) begin
+      if (role >= h.a + int'(CrcPlainBits)) list_stop_mask++;
+      else if (role >= h.a) list_stop_parity++;
+    end
+    if (!core.pass && int'(core.stop_bit) == last_bit) list_fail_last++;
+
+    // every unflagged path passes the full CRC under some enabled entry
+    for (int r = 0; r < NumSlots; r++) begin
+      logic [AMax-1:0] payload;
+      if (!a.live[r] || a.flag[r] || int'(core.stop_bit) != last_bit) continue;
+      a.final_rnti[r] = path_rnti(h, a.path[r], set, payload);
+      a.final_open++;
+      if (a.final_rnti[r] < 0) begin
+        list_fail($sformatf("hyp %0d: unflagged slot %0d at the end fails the CRC", a.hyp, r));
+      end
+      if (a.winner < 0) begin
+        a.winner = r;
+        a.payload = payload;
+        a.rnti_idx = a.final_rnti[r];
+      end else begin
+        if (a.pm[r] == a.pm[a.winner]) a.final_tie = 1'b1;
+        if (a.final_rnti[r] != a.rnti_idx) a.two_rnti = 1'b1;
+      end
+    end
+    if (a.final_tie) list_tie_end++;
+    if (a.two_rnti) list_two_rnti++;
+    list_attempts[i] = a;
+  endfunction
+
+  // FOUND and DUPLICATE records of list occasions carry the winner's payload and RNTI entry
+  function automatic void check_list_records();
+    foreach (list_attempts[i]) begin
+      tb_list_attempt_t a;
+      int number;
+      bit seen;
+      a = list_attempts[i];
+      if (!a.closed || a.aborted || !a.pass) continue;
+      number = scoreboard.started[a.occ_index].model.number;
+      seen = 1'b0;
+      foreach (records_seen[k]) begin
+        ff_record_t r;
+        r = records_seen[k];
+        if (r.occasion != 8'(number) || r.hyp != HypWidth'(a.hyp) ||
+            !(r.status inside {StatusFound, StatusDuplicate}))
+          continue;
+        seen = 1'b1;
+        if (r.payload != a.payload || int'(r.rnti_idx) != a.rnti_idx || r.attempts != 1 ||
+            r.flip_bit != 0 || r.stop_bit != a.stop_bit) begin
+          list_fail($sformatf("record differs from slot %0d's path (RNTI %0d): %s", a.winner,
+                              a.rnti_idx, record_text(r)));
+        end
+      end
+      if (!seen) begin
+        list_fail($sformatf("occasion %0d hyp %0d passed with no FOUND record", number, a.hyp));
+      end
+    end
+  endfunction
 
 `ifdef FF_TB_GATE
   // a netlist starts from unknown values, and its reset falls before the first clock edge

@@ -181,7 +181,7 @@ task automatic test_registers();
   reg_check(RegStatus, 32'h0000_00F7, 32'h0, "STATUS reset");
 
   // unmapped, read-only and bad strobes
-  reg_write(12'h02C, 32'h1, 1'b1);
+  reg_write(12'h030, 32'h1, 1'b1);
   reg_read(12'h030, data, 1'b1);
   reg_read(12'h300, data, 1'b1);
   reg_write(RegId, 32'h0, 1'b1);
@@ -194,6 +194,16 @@ task automatic test_registers();
   reg_write(RegRetries, 32'd9, 1'b1);
   reg_write(RegRetries, 32'd8);
   reg_check(RegRetries, 32'hF, 32'd8, "RETRIES");
+
+  // MODE keeps bit 0 only
+  reg_check(RegMode, 32'hFFFF_FFFF, 32'h0, "MODE reset");
+  reg_write(RegMode, 32'hFFFF_FFFF);
+  reg_check(RegMode, 32'hFFFF_FFFF, 32'h1, "MODE with every bit written");
+  apb.access(1'b1, RegMode, 32'h0, 4'b0001, data, error, waits);
+  if (!error) fail("MODE write with PSTRB 0001 accepted");
+  reg_check(RegMode, 32'hFFFF_FFFF, 32'h1, "MODE after a refused strobe");
+  reg_write(RegMode, 32'h2);
+  reg_check(RegMode, 32'hFFFF_FFFF, 32'h0, "MODE with bit 1 written");
   reg_write(RegSize, {1'b1, 23'h0, 8'd11}, 1'b1);
   reg_write(RegSize, {1'b1, 23'h0, 8'd141}, 1'b1);
   reg_write(RegSize, {1'b0, 23'h0, 8'd141});
@@ -239,11 +249,13 @@ task automatic test_registers();
   reg_write(RegCtrl, 32'h1, 1'b1);
   reg_write(RegRetries, 32'd1, 1'b1);
   reg_write(RegDeadline, 32'd100, 1'b1);
+  reg_write(RegMode, 32'd1, 1'b1);
   reg_write(RegSize + 12'h4, {1'b1, 23'h0, 8'd64}, 1'b1);
   reg_write(RegRnti + 12'h1C, {1'b1, 15'h0, 16'h1234}, 1'b1);
   reg_write(RegCand + 12'hFC, 32'h0001_0008, 1'b1);
   reg_check(RegRetries, 32'hF, 32'd2, "RETRIES kept while armed");
   reg_check(RegDeadline, 32'hF_FFFF, 32'hF_FFFF, "DEADLINE kept while armed");
+  reg_check(RegMode, 32'hFFFF_FFFF, 32'h0, "MODE kept while armed");
   reg_check(RegSize + 12'h4, 32'h8000_00FF, 32'h0, "SIZE 1 kept while armed");
   reg_check(RegCand + 12'hFC, 32'hFFFF_FFFF, 32'h0, "CAND 63 kept while armed");
   plan.push_back(occ);
@@ -1766,6 +1778,10 @@ task automatic run_test(input string name);
     "at_back_to_back", "at_abort", "at_after_cut", "at_deadline", "at_first_crc":
     run_timing_test(name);
     "rv6_two_records": test_rv6_two_records();
+    "list_vectors", "list_random", "list_noise", "list_ties", "list_duplicate", "list_two_rnti",
+        "list_flagged", "list_rescue", "list_lengths", "list_deadline", "list_mode_change",
+        "list_abort", "list_measure":
+    run_list_test(name, plan);
 `ifdef FF_TB_UE2
     default: run_ue2_test(name);
 `else
@@ -1775,6 +1791,7 @@ task automatic run_test(input string name);
   if (plan.size() != 0) run_plan(plan, plan_records(plan));
   if (name == "measure") report_measure();
   if (name == "measure_retry") report_measure_retry();
+  if (name == "list_measure") report_list_measure();
 endtask
 
 // cases of the review of retries, aborts, the duplicate check and the sinks
@@ -2811,4 +2828,594 @@ task automatic test_rv6_two_records();
     end
   end
   if (!shown) fail($sformatf("the record write of cycle %0d does not show hyp %0d", w, end_hyp));
+endtask
+
+// list mode
+
+// an occasion of the SC-flip vector files or made here, decoded in list mode; the generator's
+// SC-flip outcome no longer applies
+function automatic void make_list(tb_occasion occ);
+  if (occ.set.mode != ModeList) occ.has_peer = 1'b0;
+  occ.set.mode = ModeList;
+endfunction
+
+// list attempt length by the step schedule of the specification: 64 elements up to the step into
+// the first leaf outside the schedule mask, 8 a slot after it, Rate-0 nodes stepped into after it,
+// and two selection cycles after every leaf outside the schedule mask
+function automatic int list_length(ff_model_code code, int stop_bit);
+  bit rate0[LogNMax+1][NMax];
+  int stages[$];
+  int nodes[$];
+  int cycles;
+  int first;
+  bit wide;
+  for (int j = 0; j < code.n; j++) rate0[0][j] = code.sched[j];
+  for (int s = 1; s <= code.log_n; s++) begin
+    for (int j = 0; j < (code.n >> s); j++) rate0[s][j] = rate0[s-1][2*j] && rate0[s-1][2*j+1];
+  end
+  first = -1;
+  for (int j = code.n - 1; j >= 0; j--) if (!code.sched[j]) first = j;
+  cycles = 0;
+  wide = 1'b1;
+
+  // walk in visit order, left child on top of the stack
+  stages = '{code.log_n - 1, code.log_n - 1};
+  nodes = '{1, 0};
+  while (stages.size() != 0) begin
+    int s;
+    int j;
+    s = stages.pop_back();
+    j = nodes.pop_back();
+    if (rate0[s][j] && wide) continue;
+    cycles += wide ? ((1 << s) + NumPe - 1) / NumPe : ((1 << s) + SlotPe - 1) / SlotPe;
+    if (rate0[s][j]) continue;
+    if (s == 0) begin
+      cycles += SelectCycles;
+      if (j == first) wide = 1'b0;
+      if (j == stop_bit) return ModelSetup + cycles + ModelDrain;
+      continue;
+    end
+    stages.push_back(s - 1);
+    nodes.push_back(2 * j + 1);
+    stages.push_back(s - 1);
+    nodes.push_back(2 * j);
+  end
+  $fatal(1, "bit %0d is never decided in list mode", stop_bit);
+  return 0;
+endfunction
+
+function automatic int last_info_bit(ff_model_code code);
+  return code.info_bits[code.info_bits.size()-1];
+endfunction
+
+function automatic int list_full(ff_model_code code);
+  return list_length(code, last_info_bit(code));
+endfunction
+
+// the model's list attempts against the schedule: one attempt, and its length from the walk
+function automatic void check_list_model(ff_model_occasion m);
+  foreach (m.hyps[i]) begin
+    ff_model_hyp h;
+    ff_model_attempt at;
+    h = m.hyps[i];
+    if (!h.valid || h.attempts.size() == 0) continue;
+    at = h.attempts[0];
+    if (h.attempts.size() != 1) begin
+      fail($sformatf("model: list hyp %0d plans %0d attempts", i, h.attempts.size()));
+    end
+    if (at.length != list_length(h.code, at.stop_bit)) begin
+      fail($sformatf("model: list hyp %0d L %0d A %0d stops at bit %0d after %0d cycles, the walk gives %0d",
+                     i, h.level, h.a, at.stop_bit, at.length, list_length(h.code, at.stop_bit)));
+    end
+  end
+endfunction
+
+function automatic ff_model_occasion predict_list(tb_occasion occ);
+  ff_model_occasion m;
+  m = predict(occ);
+  check_list_model(m);
+  return m;
+endfunction
+
+// vector files in list mode
+function automatic void plan_list_vectors(inout tb_occasion plan[$]);
+  plan_vectors(plan);
+  foreach (plan[i]) make_list(plan[i]);
+endfunction
+
+// random occasions in list mode, with stalls, a random reader and some deadlines on the edge
+function automatic void plan_list_random(inout tb_occasion plan[$]);
+  int unsigned count;
+  source.stall_percent = 30;
+  read_mode = ReadRandom;
+  max_read_gap = 60;
+  plan = vectors;
+  if (!$value$plusargs("OCCASIONS=%d", count)) count = 3;
+  for (int i = 0; i < int'(count); i++) begin
+    tb_occasion  occ;
+    int unsigned cces;
+    occ  = new();
+    cces = $urandom_range(NumCce, 1);
+    occ.noise(cces, $urandom_range(32, 2));
+    occ.random_set(cces, $urandom_range(12, 0), 10);
+    plan.insert($urandom_range(plan.size()), occ);
+  end
+  foreach (plan[i]) begin
+    make_list(plan[i]);
+    plan[i].set.retries = RetryWidth'($urandom_range(MaxRetries));
+    if ($urandom_range(2) == 0) begin
+      ff_model_occasion m;
+      int unsigned pick;
+      m = predict_list(plan[i]);
+      if (m.hyps.size() != 0) begin
+        pick = $urandom_range(m.hyps.size() - 1);
+        if (m.hyps[pick].valid && m.hyps[pick].attempt_start >= 0) begin
+          plan[i].set.deadline = cycle_t'(m.hyps[pick].attempt_start + list_full(m.hyps[pick].code)
+                                          - $urandom_range(1));
+        end
+      end
+    end
+  end
+endfunction
+
+// noise-only list occasions with every RNTI entry enabled
+function automatic void plan_list_noise(inout tb_occasion plan[$]);
+  int unsigned count;
+  if (!$value$plusargs("OCCASIONS=%d", count)) count = 3;
+  for (int i = 0; i < int'(count); i++) begin
+    tb_occasion  occ;
+    int unsigned cces;
+    occ  = new();
+    cces = $urandom_range(NumCce, 16);
+    occ.noise(cces);
+    occ.random_set(cces, 10, 0);
+    occ.enable_rntis(NumRnti);
+    make_list(occ);
+    plan.push_back(occ);
+  end
+endfunction
+
+// low-magnitude channel LLRs, so that many candidates meet with equal path metrics
+function automatic void plan_list_ties(inout tb_occasion plan[$]);
+  for (int span = 1; span <= 2; span++) begin
+    tb_occasion occ;
+    occ = at_occasion('{8, 4, 2, 1}, '{40, 64, 24, 12}, 0);
+    occ.noise(occ.llr.size() / CceLlrs, span);
+    make_list(occ);
+    plan.push_back(occ);
+  end
+endfunction
+
+// one DCI at L = 16 from CCE 0, also seen by the L = 8 candidate of its first half
+function automatic void plan_list_duplicate(inout tb_occasion plan[$]);
+  tb_occasion occ;
+  occ = dci_occasion(16, 40, 0, 1'b0, 14.0);
+  occ.llr = {occ.llr, occ.llr};
+  occ.set.cand[1] = '{level: 5'd8, start_cce: 7'd0, size_mask: 4'b0001};
+  occ.set.cand[2] = '{level: 5'd8, start_cce: 7'd8, size_mask: 4'b0001};
+  occ.set.cand[3] = '{level: 5'd4, start_cce: 7'd16, size_mask: 4'b0001};
+  occ.word[1][0]  = occ.word[0][0];
+  occ.must_find   = 1'b1;
+  make_list(occ);
+  plan.push_back(occ);
+endfunction
+
+// a clean DCI under entry 5, with entry 2 one bit away in the RNTI bit of the last information or
+// CRC bit, so the sibling of the winner at that bit passes under entry 2
+function automatic void plan_list_two_rnti(inout tb_occasion plan[$]);
+  for (int i = 0; i < 2; i++) begin
+    tb_occasion occ;
+    ff_model_code code;
+    logic [15:0] sent;
+    int crc_bit;
+    int level;
+    level = i == 0 ? 8 : 2;
+    occ = dci_occasion(level, 40, 0, 1'b0, 20.0);
+    code = new(level, 40);
+    crc_bit = code.role[last_info_bit(code)] - code.a;
+    if (crc_bit < int'(CrcPlainBits)) $fatal(1, "the last bit of L %0d A 40 is a parity bit", level);
+    sent = occ.set.rnti[occ.word[0][0].rnti_idx].rnti;
+    for (int j = 0; j < NumRnti; j++) occ.set.rnti[j].rnti = sent ^ 16'(j << 4) ^ 16'hA500;
+    occ.set.rnti[5].rnti = sent;
+    occ.set.rnti[2].rnti = sent ^ (16'h1 << (15 - (crc_bit - int'(CrcPlainBits))));
+    occ.word[0][0].rnti_idx = 5;
+    occ.must_find = 1'b1;
+    make_list(occ);
+    plan.push_back(occ);
+  end
+endfunction
+
+// draws until the model's list attempt of hypothesis 0 stops before its last bit with every path
+// flagged, by parity (CASE=parity) or by empty RNTI masks (CASE=mask)
+function automatic tb_occasion list_flagged_occasion(string kind);
+  int unsigned draws;
+  if (!$value$plusargs("DRAWS=%d", draws)) draws = 400;
+  for (int unsigned d = 0; d < draws; d++) begin
+    tb_occasion occ;
+    ff_model_occasion m;
+    ff_model_hyp h;
+    ff_model_attempt at;
+    int role;
+    real mean;
+    if (kind == "parity") begin
+      mean = 0.5 + real'($urandom_range(100)) / 50.0;
+      occ  = dci_occasion(8, 40, 0, 1'b0, mean);
+    end else begin
+      mean = 4.0 + real'($urandom_range(100)) / 10.0;
+      occ  = dci_occasion(8, 64, 0, 1'b1, mean);
+      for (int j = 1; j < NumRnti; j++) occ.set.rnti[j].enable = 1'b0;
+    end
+    make_list(occ);
+    m = predict_list(occ);
+    h = m.hyps[0];
+    if (!h.valid) continue;
+    at = h.attempts[0];
+    role = h.code.role[at.stop_bit];
+    if (at.pass || at.stop_bit == last_info_bit(h.code) || role < h.a) continue;
+    if ((kind == "parity") != (role < h.a + int'(CrcPlainBits))) continue;
+    $display("list stop by %s after %0d draws: %s, stop at bit %0d (CRC bit %0d) of %0d", kind,
+             d + 1, occ.label, at.stop_bit, role - h.a, last_info_bit(h.code));
+    return occ;
+  end
+  $fatal(1, "no list stop by %s in %0d draws", kind, draws);
+  return null;
+endfunction
+
+function automatic void plan_list_flagged(inout tb_occasion plan[$]);
+  string kind;
+  if (!$value$plusargs("CASE=%s", kind)) kind = "parity";
+  plan.push_back(list_flagged_occasion(kind));
+endfunction
+
+// a DCI that SC-flip with T = 0 misses and list mode finds, decoded once in each mode
+function automatic void plan_list_rescue(inout tb_occasion plan[$]);
+  int unsigned draws;
+  if (!$value$plusargs("DRAWS=%d", draws)) draws = 2000;
+  for (int unsigned d = 0; d < draws; d++) begin
+    tb_occasion flip;
+    tb_occasion list;
+    ff_model_occasion m;
+    real mean;
+    mean = 1.0 + real'($urandom_range(100)) / 50.0;
+    flip = dci_occasion(4, 40, 0, 1'b0, mean);
+    m = predict(flip);
+    if (!m.hyps[0].valid || m.hyps[0].record.status != StatusFailed) continue;
+    list = flip.copy();
+    make_list(list);
+    m = predict_list(list);
+    if (m.hyps[0].record.status != StatusFound ||
+        m.hyps[0].record.payload != list.word[0][0].payload) continue;
+    $display("SC-flip misses and list mode finds after %0d draws: %s", d + 1, flip.label);
+    list.must_find = 1'b1;
+    plan.push_back(flip);
+    plan.push_back(list);
+    return;
+  end
+  $fatal(1, "no DCI that only list mode finds in %0d draws", draws);
+endfunction
+
+// the SC-flip record FAILED, then the list record FOUND with the transmitted DCI
+function automatic void expect_list_rescue(tb_occasion plan[$]);
+  ff_record_t flip[$];
+  ff_record_t list[$];
+  rv_records(plan[0].number, 0, flip);
+  rv_records(plan[1].number, 0, list);
+  if (flip.size() != 1 || flip[0].status != StatusFailed) fail("the SC-flip record is not FAILED");
+  if (list.size() != 1 || list[0].status != StatusFound ||
+      list[0].payload != plan[1].word[0][0].payload) begin
+    fail("the list record does not carry the transmitted DCI");
+  end
+endfunction
+
+// attempt lengths at N = 512 for L = 4 and L = 8 with the same K, all on clean DCIs
+function automatic tb_occasion list_lengths_occasion();
+  tb_occasion occ;
+  int unsigned levels[4] = '{4, 8, 4, 8};
+  int unsigned sizes[4] = '{140, 140, 40, 40};
+  occ = new();
+  occ.enable_rntis(NumRnti);
+  occ.set.size[0] = '{valid: 1'b1, a: 8'd140};
+  occ.set.size[1] = '{valid: 1'b1, a: 8'd40};
+  occ.noise(32);
+  for (int c = 0; c < 4; c++) begin
+    occ.set.cand[c] = '{
+        level: LevelWidth'(levels[c]),
+        start_cce: CceWidth'(8 * c),
+        size_mask: NumSizes'(c < 2 ? 1 : 2)
+    };
+    put_word(occ, c, c < 2 ? 0 : 1, c % NumRnti, 16.0);
+  end
+  occ.must_find = 1'b1;
+  make_list(occ);
+  return occ;
+endfunction
+
+// a DCI on candidate c, written over the LLRs of its CCEs
+function automatic void put_word(tb_occasion occ, int unsigned c, int unsigned size_idx,
+                                 int unsigned rnti_idx, real mean);
+  ff_model_code code;
+  logic [AMax-1:0] payload;
+  bit coded[$];
+  llr_in_t llr[$];
+  int unsigned first;
+  code = new(occ.set.cand[c].level, occ.set.size[size_idx].a);
+  payload = '0;
+  for (int j = 0; j < code.a; j++) payload[j] = 1'($urandom);
+  encode_dci(code, payload, occ.set.rnti[rnti_idx].rnti, coded);
+  transmit(coded, mean, llr);
+  first = occ.set.cand[c].start_cce * CceLlrs;
+  foreach (llr[i]) occ.llr[first+i] = llr[i];
+  occ.word[c][size_idx] = '{valid: 1'b1, rnti_idx: rnti_idx, payload: payload};
+endfunction
+
+task automatic test_list_lengths();
+  tb_occasion plan[$];
+  tb_occasion occ;
+  ff_model_occasion m;
+  int unsigned index;
+  int seen[4];
+  occ = list_lengths_occasion();
+  m = predict_list(occ);
+  plan.push_back(occ);
+  index = monitor.starts.size();
+  run_plan(plan, plan_records(plan));
+  foreach (seen[h]) begin
+    ff_model_hyp hyp;
+    int i;
+    hyp = m.hyps[h];
+    at_expect(index, hyp, hyp.attempts[0], 1'b0, $sformatf("L %0d K %0d", hyp.level, hyp.code.k));
+    i = at_seen(index, h, 0);
+    seen[h] = i < 0 ? -1 : int'(monitor.attempts[i].stop - monitor.attempts[i].start + 1);
+    if (i >= 0 && seen[h] != list_length(hyp.code, monitor.attempts[i].stop_bit)) begin
+      fail($sformatf("L %0d K %0d: %0d cycles to bit %0d, the walk gives %0d", hyp.level,
+                     hyp.code.k, seen[h], monitor.attempts[i].stop_bit,
+                     list_length(hyp.code, monitor.attempts[i].stop_bit)));
+    end
+  end
+  for (int pair = 0; pair < 2; pair++) begin
+    int i4;
+    int i8;
+    i4 = at_seen(index, 2 * pair, 0);
+    i8 = at_seen(index, 2 * pair + 1, 0);
+    if (i4 < 0 || i8 < 0) continue;
+    $display("K %0d: L = 4 takes %0d cycles to bit %0d, L = 8 takes %0d cycles to bit %0d",
+             m.hyps[2*pair].code.k, seen[2*pair], monitor.attempts[i4].stop_bit, seen[2*pair+1],
+             monitor.attempts[i8].stop_bit);
+    if (monitor.attempts[i4].stop_bit == monitor.attempts[i8].stop_bit &&
+        seen[2*pair] != seen[2*pair+1]) begin
+      fail($sformatf("K %0d: L = 4 and L = 8 stop at the same bit after different lengths",
+                     m.hyps[2*pair].code.k));
+    end
+  end
+endtask
+
+// DEADLINE equal to the start of a list attempt plus L_full, plus SLACK
+task automatic test_list_deadline();
+  tb_occasion plan[$];
+  tb_occasion occ;
+  ff_model_occasion m;
+  ff_model_occasion unbounded;
+  int unsigned index;
+  int slack;
+  int hyp;
+  int start;
+  int full;
+  if (!$value$plusargs("SLACK=%d", slack)) slack = 0;
+  occ = list_lengths_occasion();
+  unbounded = predict_list(occ);
+
+  // the last hypothesis waits for its core, so its start is not the occasion's first attempt
+  hyp = unbounded.hyps.size() - 1;
+  start = unbounded.hyps[hyp].attempt_start;
+  full = list_full(unbounded.hyps[hyp].code);
+  if (unbounded.hyps[hyp].attempts[0].stop_bit == last_info_bit(unbounded.hyps[hyp].code) &&
+      unbounded.hyps[hyp].attempts[0].length != full) begin
+    fail($sformatf("model: L_full %0d, the walk gives %0d", unbounded.hyps[hyp].attempts[0].length,
+                   full));
+  end
+  occ.set.deadline = cycle_t'(start + full + slack);
+  occ.set.retries = MaxRetries;
+  m = predict_list(occ);
+  $display("hyp %0d: start %0d, L_full %0d, DEADLINE %0d", hyp, start, full, occ.set.deadline);
+  if (slack >= 0 ? m.hyps[hyp].attempt_start != start :
+      m.hyps[hyp].record.status != StatusSkipped || m.hyps[hyp].write_cycle != start) begin
+    $fatal(1, "the model does not show the deadline edge of hyp %0d", hyp);
+  end
+  plan.push_back(occ);
+  index = monitor.starts.size();
+  run_plan(plan, plan_records(plan));
+  if (slack >= 0) begin
+    at_expect(index, m.hyps[hyp], m.hyps[hyp].attempts[0], 1'b0, "list attempt that fits");
+  end else begin
+    at_expect_record(occ.number, hyp, StatusSkipped, start, "list attempt one cycle too long");
+    if (at_seen(index, hyp, 0) >= 0) fail("the list attempt that does not fit started");
+  end
+  if (scoreboard.status_count[StatusRetriesCut] != 0) fail("RETRIES_CUT in list mode");
+endtask
+
+// the hypothesis whose attempt ends last in the model, and the core and set of its prep
+function automatic ff_model_hyp last_attempt_hyp(ff_model_occasion m);
+  ff_model_hyp last;
+  last = null;
+  foreach (m.hyps[i]) begin
+    if (m.hyps[i].attempt_last < 0) continue;
+    if (last == null || m.hyps[i].attempt_last > last.attempt_last) last = m.hyps[i];
+  end
+  return last;
+endfunction
+
+// an occasion of one mode whose last attempt runs on core 0 and set 0, then an occasion of the
+// other mode, armed and loaded ahead, whose first attempt takes that core and set (CASE=to_list
+// or to_flip)
+task automatic test_list_mode_change();
+  string kind;
+  tb_occasion plan[$];
+  tb_occasion first;
+  tb_occasion second;
+  ff_model_occasion m;
+  ff_model_occasion next;
+  ff_model_hyp last;
+  ff_model_hyp after;
+  int unsigned index;
+  int i;
+  int k;
+  if (!$value$plusargs("CASE=%s", kind)) kind = "to_list";
+  first = null;
+  for (int draws = 0; draws < 200 && first == null; draws++) begin
+    tb_occasion occ;
+    occ = at_occasion('{2, 4, 1}, '{24, 40, 12}, MaxRetries);
+    if (kind == "to_flip") make_list(occ);
+    m = kind == "to_flip" ? predict_list(occ) : predict(occ);
+    last = last_attempt_hyp(m);
+    if (last != null && last.core == 0 && last.set == 0) first = occ;
+  end
+  if (first == null) $fatal(1, "no occasion whose last attempt runs on core 0 and set 0");
+  second = at_occasion('{4, 2}, '{40, 24}, MaxRetries);
+  if (kind == "to_list") make_list(second);
+  next = kind == "to_list" ? predict_list(second) : predict(second);
+  if (next.hyps[0].core != 0 || next.hyps[0].set != 0) begin
+    $fatal(1, "the model preps hyp 0 into core %0d set %0d", next.hyps[0].core, next.hyps[0].set);
+  end
+  $display("hyp %0d ends the first occasion on core 0 set 0 in cycle %0d", last.index,
+           last.attempt_last);
+  plan.push_back(first);
+  plan.push_back(second);
+  index = monitor.starts.size();
+  run_plan(plan, plan_records(plan));
+
+  // the first attempt of the second occasion follows the last attempt of the first on core 0
+  i = at_seen(index, last.index, last.made - 1);
+  k = at_seen(index + 1, 0, 0);
+  if (i < 0 || k < 0) begin
+    fail("the attempts at the mode change were not seen");
+    return;
+  end
+  $display("last attempt in cycles %0d to %0d of occasion %0d, next first attempt from cycle %0d of occasion %0d (starts %0d apart)",
+           monitor.attempts[i].start, monitor.attempts[i].stop, first.number,
+           monitor.attempts[k].start, second.number,
+           monitor.starts[index+1].cycle - monitor.starts[index].cycle);
+  if (monitor.attempts[i].core != 0 || monitor.attempts[k].core != 0) begin
+    fail("the attempts at the mode change ran on another core");
+  end
+  after = scoreboard.model_hyp(index + 1, 0);
+  if (after == null) fail("the model holds no hyp 0 after the mode change");
+  else at_expect(index + 1, after, after.attempts[0], 1'b0, "first attempt after the mode change");
+endtask
+
+// an abort in the middle of a list attempt, then an SC-flip occasion and a list occasion
+task automatic test_list_abort();
+  tb_occasion plan[$];
+  tb_occasion first;
+  ff_model_occasion m;
+  longint unsigned start;
+  int aborts_before;
+  int x;
+  first = abort_occasion();
+  first.set.retries = 0;
+  make_list(first);
+  m = predict_list(first);
+  x = abort_cycle("attempt", m);
+  $display("abort of a list occasion in occasion cycle %0d", x);
+  plan.push_back(first);
+  for (int i = 0; i < 2; i++) begin
+    tb_occasion occ;
+    occ = new();
+    occ.noise(24);
+    occ.random_set(24, 8, 0);
+    if (i == 1) make_list(occ);
+    plan.push_back(occ);
+  end
+  aborts_before = monitor.aborts.size();
+  fork
+    arm_all(plan, 0);
+    begin
+      foreach (plan[i]) source.send(plan[i]);
+    end
+    begin
+      wait_start(monitor.starts.size(), start);
+      abort_at(first.number, start + longint'(x) - AbortLatency);
+    end
+  join
+  wait_records(plan_records(plan));
+  if (monitor.aborts.size() != aborts_before + 1) begin
+    fail("the abort did not take effect");
+    return;
+  end
+  check_abort_phase("attempt", monitor.aborts[$].occ_index, monitor.aborts[$].cycle);
+  if (scoreboard.started[monitor.aborts[$].occ_index].model.set.mode != ModeList) begin
+    fail("the aborted occasion was not in list mode");
+  end
+endtask
+
+// targets in list mode: N = 512 latency from the input being ready at K = 164 for L = 8 and 16,
+// and a 64-hypothesis N = 512 occasion
+function automatic void plan_list_measure(inout tb_occasion plan[$]);
+  plan_measure(plan);
+  foreach (plan[i]) make_list(plan[i]);
+endfunction
+
+function automatic void report_list_measure();
+  longint unsigned worst;
+  longint unsigned last_write;
+  int unsigned last_occ;
+  int unsigned target;
+  int unsigned levels;
+  target = TbCfg.num_cores == 1 ? 78_000 : 40_000;
+  worst = 0;
+  levels = 0;
+  last_occ = scoreboard.started.size() - 1;
+  for (int o = 0; o <= int'(last_occ); o++) begin
+    longint unsigned latency;
+    latency = attempt_latency(o);
+    if (latency > worst) worst = latency;
+    if (scoreboard.started[o].model.set.mode != ModeList) fail("an occasion not in list mode");
+  end
+  foreach (monitor.attempts[i]) begin
+    int unsigned level;
+    level = scoreboard.started[monitor.attempts[i].occ_index].model.set.cand[0].level;
+    if (level == 8) levels |= 1;
+    if (level == 16) levels |= 2;
+  end
+  last_write = 0;
+  foreach (monitor.writes[w]) begin
+    if (monitor.writes[w].occ_index == last_occ && monitor.writes[w].cycle > last_write) begin
+      last_write = monitor.writes[w].cycle;
+    end
+  end
+  $display(
+      "measured: list mode, N = 512 attempt latency at most %0d cycles from channel LLRs ready to attempt end (target 1,200)",
+      worst);
+  $display(
+      "measured: list mode, 64-hypothesis N = 512 occasion with K = %0d at L = %0d takes %0d cycles from start to its last record written (target %0d)",
+      scoreboard.started[last_occ].model.set.size[0].a + CrcLen,
+      scoreboard.started[last_occ].model.set.cand[0].level, last_write + 1, target);
+  if (worst == 0 || last_write == 0) fail("no list attempt or record was measured");
+  if (levels != 3) fail("the list attempts did not cover L = 8 and L = 16");
+  if (scoreboard.started[last_occ].hyps != NumCand) fail("the last occasion is not 64 hypotheses");
+  if (worst > 1200) fail($sformatf("N = 512 list attempt took %0d cycles from its LLRs", worst));
+  if (last_write + 1 > target) fail($sformatf("64-hypothesis list occasion past %0d cycles", target));
+endfunction
+
+task automatic run_list_test(input string name, inout tb_occasion plan[$]);
+  case (name)
+    "list_vectors": plan_list_vectors(plan);
+    "list_random": plan_list_random(plan);
+    "list_noise": plan_list_noise(plan);
+    "list_ties": plan_list_ties(plan);
+    "list_duplicate": plan_list_duplicate(plan);
+    "list_two_rnti": plan_list_two_rnti(plan);
+    "list_flagged": plan_list_flagged(plan);
+    "list_rescue": begin
+      plan_list_rescue(plan);
+      run_plan(plan, plan_records(plan));
+      expect_list_rescue(plan);
+      plan.delete();
+    end
+    "list_lengths": test_list_lengths();
+    "list_deadline": test_list_deadline();
+    "list_mode_change": test_list_mode_change();
+    "list_abort": test_list_abort();
+    "list_measure": plan_list_measure(plan);
+    default: $fatal(1, "unknown test %s", name);
+  endcase
 endtask

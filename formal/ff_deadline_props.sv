@@ -53,6 +53,10 @@ module ff_deadline_props
   logic [MaxCores-1:0][NumSets-1:0] known_q;
   tries_t [MaxCores-1:0][NumSets-1:0] tries_q;
 
+  // per core: start cycle and L_full of the attempt started last
+  cycle_t [MaxCores-1:0] run_start_q;
+  len_t [MaxCores-1:0] run_full_q;
+
   logic frozen_take;
 
   assign frozen_take = frozen_done_i && prep_q && !frozen_seen_q && !abort_o;
@@ -71,6 +75,8 @@ module ff_deadline_props
       l_full_q <= '0;
       known_q <= '0;
       tries_q <= '0;
+      run_start_q <= '0;
+      run_full_q <= '0;
     end else begin
       start_next_q <= occ_start_o;
       past_q <= 1'b1;
@@ -90,6 +96,8 @@ module ff_deadline_props
       for (int c = 0; c < MaxCores; c++) begin
         if (attempt_req_o[c].valid) begin
           tries_q[c][attempt_req_o[c].set] <= tries_q[c][attempt_req_o[c].set] + 1'b1;
+          run_start_q[c] <= now;
+          run_full_q[c] <= l_full_q[c][attempt_req_o[c].set];
         end
       end
       if (prep_end || abort_o) prep_q <= 1'b0;
@@ -150,6 +158,45 @@ module ff_deadline_props
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_ok == '1);
   a_cut_late :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cut_ok == '1);
+
+  // list occasions: a prep goes into a core whose other set is held only when that set runs an
+  // attempt that started before this cycle and whose latest last cycle is no later than the
+  // prep's last cycle
+  logic [MaxCores-1:0] late_ok;
+  logic [MaxCores-1:0] left_match;
+
+  for (genvar c = 0; c < MaxCores; c++) begin : g_late
+    if (c < NumCores) begin : g_on
+      logic busy;
+      logic other_held;
+      logic other_running;
+      logic [CycleWidth:0] prep_end;
+      logic [CycleWidth:0] attempt_end;
+
+      assign busy = gen_core[c].gen_on.u_dispatch.busy_q;
+      assign other_held = !set_free[c][!prep_req_o.set];
+      assign other_running = busy && gen_core[c].gen_on.u_dispatch.run_set_q == !prep_req_o.set;
+      assign prep_end = {1'b0, now} + (CycleWidth + 1)'(prep_cycles(prep_req_o.level));
+      assign attempt_end = {1'b0, run_start_q[c]} + (CycleWidth + 1)'(run_full_q[c]);
+      assign late_ok[c] = !(prep_req_o.valid && prep_req_o.core == 1'(c) &&
+          prep_req_o.dec_mode == ModeList && other_held) ||
+          (other_running && run_start_q[c] < now && prep_end >= attempt_end);
+
+      // the dispatch unit's count of cycles left to the running attempt's full length
+      assign left_match[c] = !busy || (run_start_q[c] < count_q && !occ_start_o &&
+          attempt_end <= {1'b0, deadline} &&
+          {1'b0, gen_core[c].gen_on.u_dispatch.left_q} == ((attempt_end > {1'b0, count_q}) ?
+          attempt_end - {1'b0, count_q} : '0));
+    end else begin : g_off
+      assign late_ok[c] = 1'b1;
+      assign left_match[c] = 1'b1;
+    end
+  end
+
+  a_list_prep_late :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) late_ok == '1);
+  a_left_match :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) left_match == '1);
 
   // counter, remaining cycles, L_full and attempts of each set against the design's registers,
   // which makes the proof inductive
@@ -219,6 +266,10 @@ module ff_deadline_props
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       attempt_req_o[0].valid &&
       {1'b0, now} + (CycleWidth + 1)'(l_full_q[0][attempt_req_o[0].set]) == {1'b0, deadline});
+  c_list_prep_late :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      prep_req_o.valid && prep_req_o.dec_mode == ModeList &&
+      !set_free[prep_req_o.core][!prep_req_o.set]);
   c_cut_first :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       result[0] && result_done[0] && result_record[0].status == StatusSkipped);

@@ -335,8 +335,8 @@ module ff_frozen_len
 
   localparam logic [(1<<LogNWidth)-1:0][LenWidth-1:0] PathCycles = path_cycles();
 
-  // steps into the nodes of stage 6 and up, which start at a word, for the words after the
-  // first and up to the last word with a list leaf whose parent node is not Rate-0
+  // steps into the nodes of stages 6 to 8, which start at a word: counted for a word after the
+  // first and up to the last word that holds a list leaf, when the node's parent is not Rate-0
   function automatic logic [LenWidth-1:0] cross_cycles(logic [MaskWords-1:0] word_rate0);
     logic [LenWidth-1:0] cycles;
     cycles = '0;

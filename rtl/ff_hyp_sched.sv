@@ -614,6 +614,11 @@ module ff_hyp_sched
         attempt_rsp_i[c].valid |-> cycle_q <= shadow_i.deadline)
     else $error("attempt ended after the deadline");
 
+    a_list_one_attempt :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        list_occ && attempt_rsp_i[c].valid |-> !attempt_rsp_i[c].next_flip)
+    else $error("retry asked for in a list occasion");
+
     a_no_attempt_at_start :
     assert property (@(posedge clk_i) disable iff (!rst_ni) attempt_req_o[c].valid |-> !occ_start_o)
     else $error("attempt start in an occasion start cycle");

@@ -328,7 +328,6 @@ class _ListTree:
         for _ in range(self.log_n):
             below = self.rate0[-1]
             self.rate0.append(below[0::2] & below[1::2])
-        self.first_leaf = int(np.flatnonzero(~code.schedule)[0])
         self.last_leaf = int(code.info[-1])
         self.position = np.full(code.n, -1)
         self.position[code.info] = np.arange(code.k)
@@ -367,6 +366,8 @@ class _ListTree:
             pass
         if not self.done.all():
             raise RuntimeError("list decoding ended before the last information or CRC bit")
+        if self.fixed and self.pm.max() > PM_MAX:
+            raise RuntimeError("a path metric passed 16 bits")
         return self
 
     def _step(self, stage, side):

@@ -2263,6 +2263,52 @@ module tb_model_selftest;
     return occ;
   endfunction
 
+  // one scheduler through SC-flip, list and SC-flip occasions gives what fresh ones give
+  task automatic test_list_mode_change();
+    ff_model_occasion occ[3];
+    ff_model_occasion fresh[3];
+    ff_model_sched sched;
+    int index;
+    int retire_none[$];
+    for (int i = 0; i < 3; i++) begin
+      occ[i] = passing_list_occasion(3, 4, 64);
+      occ[i].set.retries = 2;
+      if (i != 1) occ[i].set.mode = ModeFlip;
+      fresh[i] = new();
+      fresh[i].num_cce = occ[i].num_cce;
+      fresh[i].number = occ[i].number;
+      fresh[i].stamp = occ[i].stamp;
+      fresh[i].llr = occ[i].llr;
+      fresh[i].set = occ[i].set;
+      void'(ff_model_run_occasion(fresh[i], retire_none));
+    end
+    sched = new();
+    index = 0;
+    for (int x = 0; x < 20000 && index < 3; x++) begin
+      if (sched.can_start() && sched.rob.size() == 0) begin
+        sched.start(occ[index]);
+        index++;
+      end
+      sched.step_auto();
+    end
+    for (int x = 0; x < 5000; x++) sched.step_auto();
+    for (int i = 0; i < 3; i++) begin
+      foreach (occ[i].hyps[h]) begin
+        ff_model_hyp x;
+        ff_model_hyp y;
+        x = occ[i].hyps[h];
+        y = fresh[i].hyps[h];
+        check(
+            x.attempt_start == y.attempt_start && x.attempt_last == y.attempt_last &&
+                  x.record == y.record && x.made == y.made,
+            $sformatf("mode change: occasion %0d hyp %0d differs from a fresh run", i, h));
+      end
+    end
+    check(
+        index == 3 && occ[1].hyps[0].first.mode == ModeList && occ[2].hyps[0].first.mode == ModeFlip,
+        "mode change: three occasions in two modes");
+  endtask
+
   task automatic test_list_schedule();
     ff_model_occasion occ;
     ff_model_sched sched;
@@ -2340,7 +2386,11 @@ module tb_model_selftest;
       foreach (occ.hyps[h]) begin
         ff_model_hyp x;
         x = occ.hyps[h];
-        if (x.attempt_start < 0) continue;
+        if (x.attempt_start < 0) begin
+          if (x.ready >= 0 && x.record.status == StatusSkipped)
+            check(x.write_cycle == x.ready, "a list hypothesis is skipped in its ready cycle");
+          continue;
+        end
         started++;
         check(x.attempt_start == x.ready && x.attempt_last - x.ready + 1 <= x.l_full, $sformatf(
               "list trial %0d on %0d core(s): hyp %0d ready %0d, started %0d, last %0d, L_full %0d",
@@ -2433,6 +2483,7 @@ module tb_model_selftest;
     test_list_flagged();
     test_list_frozen();
     test_list_schedule();
+    test_list_mode_change();
     $display("%0d checks, %0d errors", checks, errors);
     if (errors == 0) $display("TEST PASSED");
     $finish;

@@ -568,6 +568,10 @@ task automatic run_ue2_test(input string name);
     "rv_ring_take": test_rv_ring_take();
     "rv_rob_wait": test_rv_rob_wait();
     "rv_ring_retire": test_rv_ring_retire();
+    "list_out_of_order": begin
+      plan_out_of_order(plan);
+      foreach (plan[i]) make_list(plan[i]);
+    end
     default: $fatal(1, "unknown test %s", name);
   endcase
   if (plan.size() != 0) run_plan(plan, plan_records(plan));

@@ -842,7 +842,8 @@ module ff_scf_ue_tb;
   end
 
   // list attempts of every core, with each slot's path rebuilt from the selections; these processes
-  // come after every other one, so the random seeds of the processes above stay as they were
+  // and variables come after every other one and have no initializers, so the random seeds of the
+  // processes above stay as they were
   typedef struct {
     int unsigned                         occ_index;
     int unsigned                         core;
@@ -870,17 +871,29 @@ module ff_scf_ue_tb;
   } tb_list_attempt_t;
 
   tb_list_attempt_t list_attempts[$];
-  int               list_open    [MaxCores] = '{default: -1};
+  int               list_open    [MaxCores];
 
   // list scenarios seen in the design
-  int unsigned      list_stop_parity = 0;
-  int unsigned      list_stop_mask = 0;
-  int unsigned      list_fail_last = 0;
-  int unsigned      list_tie_selects = 0;
-  int unsigned      list_tie_end = 0;
-  int unsigned      list_two_rnti = 0;
-  int unsigned      list_selects = 0;
-  int unsigned      list_errors = 0;
+  int unsigned      list_stop_parity;
+  int unsigned      list_stop_mask;
+  int unsigned      list_fail_last;
+  int unsigned      list_tie_selects;
+  int unsigned      list_tie_end;
+  int unsigned      list_two_rnti;
+  int unsigned      list_selects;
+  int unsigned      list_errors;
+
+  initial begin
+    list_open = '{default: -1};
+    list_stop_parity = 0;
+    list_stop_mask = 0;
+    list_fail_last = 0;
+    list_tie_selects = 0;
+    list_tie_end = 0;
+    list_two_rnti = 0;
+    list_selects = 0;
+    list_errors = 0;
+  end
 
   function automatic void list_fail(string message);
     list_errors++;

@@ -1778,7 +1778,7 @@ task automatic run_test(input string name);
     "at_back_to_back", "at_abort", "at_after_cut", "at_deadline", "at_first_crc":
     run_timing_test(name);
     "rv6_two_records": test_rv6_two_records();
-    "list_vectors", "list_random", "list_noise", "list_ties", "list_duplicate", "list_two_rnti",
+    "list_vectors", "list_random", "list_noise", "list_ties", "list_duplicate", "list_near",
         "list_flagged", "list_rescue", "list_lengths", "list_deadline", "list_mode_change",
         "list_abort", "list_measure":
     run_list_test(name, plan);
@@ -2903,6 +2903,10 @@ function automatic void check_list_model(ff_model_occasion m);
     if (h.attempts.size() != 1) begin
       fail($sformatf("model: list hyp %0d plans %0d attempts", i, h.attempts.size()));
     end
+    if (h.l_full != list_full(h.code)) begin
+      fail($sformatf("model: list hyp %0d L %0d A %0d has L_full %0d, the walk gives %0d", i,
+                     h.level, h.a, h.l_full, list_full(h.code)));
+    end
     if (at.length != list_length(h.code, at.stop_bit)) begin
       fail($sformatf("model: list hyp %0d L %0d A %0d stops at bit %0d after %0d cycles, the walk gives %0d",
                      i, h.level, h.a, at.stop_bit, at.length, list_length(h.code, at.stop_bit)));
@@ -2975,15 +2979,104 @@ function automatic void plan_list_noise(inout tb_occasion plan[$]);
   end
 endfunction
 
-// low-magnitude channel LLRs, so that many candidates meet with equal path metrics
-function automatic void plan_list_ties(inout tb_occasion plan[$]);
-  for (int span = 1; span <= 2; span++) begin
-    tb_occasion occ;
-    occ = at_occasion('{8, 4, 2, 1}, '{40, 64, 24, 12}, 0);
-    occ.noise(occ.llr.size() / CceLlrs, span);
-    make_list(occ);
-    plan.push_back(occ);
+// penalty of deciding d on a leaf LLR
+function automatic int list_penalty(bit d, llr_t llr);
+  int value;
+  value = int'($signed(llr));
+  return d != (value < 0) ? (value < 0 ? -value : value) : 0;
+endfunction
+
+// selections of a model attempt where a candidate that was not kept has the PM of slot 7, so the
+// candidate order decided which of the two stays
+function automatic int unsigned model_boundary_ties(ff_model_attempt at);
+  int unsigned ties;
+  ties = 0;
+  foreach (at.selects[s]) begin
+    ff_model_select_t sel;
+    sel = at.selects[s];
+    if (!sel.split || sel.slot_live != '1) continue;
+    for (int r = 0; r < NumSlots; r++) begin
+      int unsigned p;
+      bit sibling_kept;
+      int base;
+      p = sel.slot_parent[r];
+      sibling_kept = 1'b0;
+      for (int x = 0; x < NumSlots; x++) begin
+        if (x != r && sel.slot_parent[x] == p) sibling_kept = 1'b1;
+      end
+      if (sibling_kept) continue;
+      base = int'(sel.slot_pm[r]) - list_penalty(sel.slot_bit[r], sel.leaf_llr[p]);
+      if (base + list_penalty(!sel.slot_bit[r], sel.leaf_llr[p]) == int'(sel.slot_pm[NumSlots-1]))
+        ties++;
+    end
   end
+  return ties;
+endfunction
+
+// paths of the slots after the last selection of a model attempt
+function automatic void model_paths(ff_model_attempt at, output bit [NMax-1:0] path[NumSlots]);
+  bit [NMax-1:0] previous[NumSlots];
+  foreach (path[r]) path[r] = '0;
+  foreach (at.selects[s]) begin
+    previous = path;
+    for (int r = 0; r < NumSlots; r++) begin
+      path[r] = at.selects[s].slot_live[r] ? previous[at.selects[s].slot_parent[r]] : '0;
+      path[r][at.selects[s].bit_index] = at.selects[s].slot_bit[r];
+    end
+  end
+endfunction
+
+// unflagged slots after the last selection of a passing model attempt, with the smallest PM
+// shared (tie) or RNTI entries that differ (two_rnti)
+function automatic bit model_final(ff_model_hyp h, ff_set_t set, string kind);
+  ff_model_attempt at;
+  ff_model_select_t last;
+  bit [NMax-1:0] path[NumSlots];
+  int open;
+  int best;
+  int rnti;
+  at = h.attempts[0];
+  if (!at.pass || at.selects.size() == 0) return 1'b0;
+  last = at.selects[at.selects.size()-1];
+  model_paths(at, path);
+  open = 0;
+  best = -1;
+  rnti = -1;
+  for (int r = 0; r < NumSlots; r++) begin
+    logic [AMax-1:0] payload;
+    int entry;
+    if (!last.slot_live[r] || last.slot_flag[r]) continue;
+    entry = path_rnti(h, path[r], set, payload);
+    if (best < 0) begin
+      best = r;
+      rnti = entry;
+    end else begin
+      if (kind == "tie" && last.slot_pm[r] == last.slot_pm[best]) return 1'b1;
+      if (kind == "two_rnti" && entry != rnti) return 1'b1;
+    end
+  end
+  return 1'b0;
+endfunction
+
+// low-magnitude channel LLRs, where candidates often meet with equal path metrics, drawn until
+// the model keeps one of two equal candidates by their order
+function automatic void plan_list_ties(inout tb_occasion plan[$]);
+  for (int draws = 0; draws < 50; draws++) begin
+    tb_occasion occ;
+    ff_model_occasion m;
+    int unsigned ties;
+    occ = at_occasion('{8, 4, 2, 1}, '{40, 64, 24, 12}, 0);
+    occ.noise(occ.llr.size() / CceLlrs, 1 + draws % 2);
+    make_list(occ);
+    m = predict_list(occ);
+    ties = 0;
+    foreach (m.hyps[i]) if (m.hyps[i].valid) ties += model_boundary_ties(m.hyps[i].attempts[0]);
+    if (ties == 0) continue;
+    $display("%0d selections of the model keep one of two equal candidates by their order", ties);
+    plan.push_back(occ);
+    return;
+  end
+  $fatal(1, "no selection with equal candidates at the edge of the list");
 endfunction
 
 // one DCI at L = 16 from CCE 0, also seen by the L = 8 candidate of its first half
@@ -3000,29 +3093,52 @@ function automatic void plan_list_duplicate(inout tb_occasion plan[$]);
   plan.push_back(occ);
 endfunction
 
-// a clean DCI under entry 5, with entry 2 one bit away in the RNTI bit of the last information or
-// CRC bit, so the sibling of the winner at that bit passes under entry 2
-function automatic void plan_list_two_rnti(inout tb_occasion plan[$]);
-  for (int i = 0; i < 2; i++) begin
-    tb_occasion occ;
-    ff_model_code code;
-    logic [15:0] sent;
-    int crc_bit;
-    int level;
-    level = i == 0 ? 8 : 2;
-    occ = dci_occasion(level, 40, 0, 1'b0, 20.0);
-    code = new(level, 40);
-    crc_bit = code.role[last_info_bit(code)] - code.a;
-    if (crc_bit < int'(CrcPlainBits)) $fatal(1, "the last bit of L %0d A 40 is a parity bit", level);
-    sent = occ.set.rnti[occ.word[0][0].rnti_idx].rnti;
-    for (int j = 0; j < NumRnti; j++) occ.set.rnti[j].rnti = sent ^ 16'(j << 4) ^ 16'hA500;
-    occ.set.rnti[5].rnti = sent;
-    occ.set.rnti[2].rnti = sent ^ (16'h1 << (15 - (crc_bit - int'(CrcPlainBits))));
-    occ.word[0][0].rnti_idx = 5;
-    occ.must_find = 1'b1;
-    make_list(occ);
-    plan.push_back(occ);
+// a clean DCI, with table entries one bit away from its RNTI in the RNTI bits of the last two
+// information or CRC bits: under entry 5 with entry 2 one bit away in the last bit (CASE=two_rnti),
+// or with its own RNTI absent and entries 2 and 5 one bit away in the second last and the last bit
+// (CASE=tie), where both paths end unflagged with the saturated PM of their one wrong bit
+function automatic tb_occasion list_near_occasion(string kind, int unsigned level, real mean);
+  tb_occasion occ;
+  ff_model_code code;
+  ff_model_occasion m;
+  logic [15:0] sent;
+  logic [15:0] near[2];
+  int crc_bit[2];
+  occ = dci_occasion(level, 40, 0, 1'b0, mean);
+  code = new(level, 40);
+  for (int j = 0; j < 2; j++) begin
+    crc_bit[j] = code.role[code.info_bits[code.info_bits.size()-2+j]] - code.a;
+    if (crc_bit[j] < int'(CrcPlainBits)) $fatal(1, "a parity bit ends L %0d A 40", level);
+    near[j] = 16'h1 << (15 - (crc_bit[j] - int'(CrcPlainBits)));
   end
+  sent = occ.set.rnti[occ.word[0][0].rnti_idx].rnti;
+  for (int j = 0; j < NumRnti; j++) occ.set.rnti[j].rnti = sent ^ 16'(j << 4) ^ 16'hA500;
+  if (kind == "tie") begin
+    occ.set.rnti[2].rnti = sent ^ near[0];
+    occ.set.rnti[5].rnti = sent ^ near[1];
+  end else begin
+    occ.set.rnti[2].rnti = sent ^ near[1];
+    occ.set.rnti[5].rnti = sent;
+  end
+  make_list(occ);
+
+  // the model finds the payload, and shows the case in its last selection
+  m = predict_list(occ);
+  if (m.hyps[0].record.status != StatusFound || m.hyps[0].record.payload != occ.word[0][0].payload ||
+      !model_final(m.hyps[0], occ.set, kind)) begin
+    $fatal(1, "L %0d: the model does not show the %s case", level, kind);
+  end
+  occ.word[0][0].rnti_idx = m.hyps[0].record.rnti_idx;
+  occ.must_find = 1'b1;
+  $display("L %0d: the DCI is found under entry %0d", level, m.hyps[0].record.rnti_idx);
+  return occ;
+endfunction
+
+function automatic void plan_list_near(inout tb_occasion plan[$]);
+  string kind;
+  if (!$value$plusargs("CASE=%s", kind)) kind = "two_rnti";
+  plan.push_back(list_near_occasion(kind, 8, 12.0));
+  plan.push_back(list_near_occasion(kind, 2, 16.0));
 endfunction
 
 // draws until the model's list attempt of hypothesis 0 stops before its last bit with every path
@@ -3403,7 +3519,7 @@ task automatic run_list_test(input string name, inout tb_occasion plan[$]);
     "list_noise": plan_list_noise(plan);
     "list_ties": plan_list_ties(plan);
     "list_duplicate": plan_list_duplicate(plan);
-    "list_two_rnti": plan_list_two_rnti(plan);
+    "list_near": plan_list_near(plan);
     "list_flagged": plan_list_flagged(plan);
     "list_rescue": begin
       plan_list_rescue(plan);

@@ -3377,9 +3377,10 @@ task automatic test_list_mode_change();
   int k;
   if (!$value$plusargs("CASE=%s", kind)) kind = "to_list";
   first = null;
-  for (int draws = 0; draws < 200 && first == null; draws++) begin
+  for (int draws = 0; draws < 400 && first == null; draws++) begin
     tb_occasion occ;
-    occ = at_occasion('{2, 4, 1}, '{24, 40, 12}, MaxRetries);
+    if (TbCfg.num_cores == 1) occ = at_occasion('{2, 4, 1}, '{24, 40, 12}, MaxRetries);
+    else occ = at_occasion('{4, 2, 1, 8, 2}, '{40, 24, 12, 64, 40}, MaxRetries);
     if (kind == "to_flip") make_list(occ);
     m = kind == "to_flip" ? predict_list(occ) : predict(occ);
     last = last_attempt_hyp(m);

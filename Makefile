@@ -92,6 +92,7 @@ test: venv
 py-check: venv
 	cd dv/py && $(PYTHON) -m unittest -q test_nr_polar test_lengths
 	$(PYTHON) dv/py/bler.py
+	$(PYTHON) dv/py/bler.py --mode list --jobs $(JOBS)
 
 # surviving mutants proved equal to the design, m025 and m037 only in the states reached from reset
 mutant-proofs:
@@ -104,11 +105,18 @@ mutant-proofs:
 # the full BLER sweep of the measured targets, about ten minutes
 bler: venv
 	$(PYTHON) dv/py/bler.py --full
+	$(PYTHON) dv/py/bler.py --full --mode list --jobs $(JOBS)
 
 # fails when the mean plus three standard errors passes 0.60 at any point, under a minute on four cores
 NOISE_DRAWS ?= 200000
 noise-stats: venv
 	$(PYTHON) dv/py/noise_stats.py --draws $(NOISE_DRAWS)
+
+# list mode: reports the mean length, fails on more than 3 FOUND over the 80,000 draws
+.PHONY: noise-stats-list
+NOISE_LIST_DRAWS ?= 20000
+noise-stats-list: venv
+	$(PYTHON) dv/py/noise_stats.py --mode list --draws $(NOISE_LIST_DRAWS) --jobs $(JOBS)
 
 regs-check:
 	printf '%s\n' '#include "ff_scf_regs.h"' \
@@ -117,6 +125,7 @@ regs-check:
 	  '_Static_assert(FF_SCF_FIELD_GET(0x46460100u, FF_SCF_ID_MAJOR) == 1u && FF_SCF_FIELD_GET(0x46460100u, FF_SCF_ID_MINOR) == 0u, "release 1.0");' \
 	  '_Static_assert(FF_SCF_FIELD_SET(FF_SCF_CAND_SIZE_MASK, 0xFu) == 0x000F0000u, "size mask");' \
 	  '_Static_assert(FF_SCF_FIELD_GET(0x80000000u, FF_SCF_RNTI_ENABLE) == 1u, "rnti enable");' \
+	  '_Static_assert(FF_SCF_MODE == 0x02Cu && FF_SCF_FIELD_SET(FF_SCF_MODE_DECODE, FF_SCF_MODE_DECODE_LIST) == 1u, "mode");' \
 	  '_Static_assert(FF_SCF_RING_WR == 0x03Cu, "ring write pointer");' \
 	  '_Static_assert(FF_SCF_ERR_RING_ERROR == 0x80u, "ring error");' \
 	  '_Static_assert(FF_SCF_FIELD_SET(FF_SCF_RING_SIZE_LOG, FF_SCF_RING_SIZE_LOG_MAX) == 0xCu, "ring size");' \

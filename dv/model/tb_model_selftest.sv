@@ -1696,7 +1696,11 @@ module tb_model_selftest;
     foreach (expect_step[i])
       check(walk[i] == expect_step[i] && visit[i] == expect_step[i], $sformatf(
             "list walk example: leaf %0d in cycle %0d and %0d, not %0d",
-            i, walk[i], visit[i], expect_step[i]));
+            i,
+            walk[i],
+            visit[i],
+            expect_step[i]
+            ));
 
     // N = 512 with list leaves 0 and 511: 4 + 2 + 7 cycles to leaf 0 on 64 elements, its selection,
     // then the Rate-0 right siblings of its path (1+1+1+1+2+4+8+16), the step into (8,1) (32) and
@@ -1710,6 +1714,34 @@ module tb_model_selftest;
     check(walk[511] == 149 && visit[511] == 149, $sformatf(
           "list walk, leaf 511 of 512 in cycle %0d and %0d, not 149", walk[511], visit[511]));
     check(walk_total == 151 && visit_total == 151, "list walk, 151 cycles to the last selection");
+
+    // the L_full(list) table of the specification, by A for N = 128, 256 and 512
+    begin
+      int table_a[5] = '{12, 40, 64, 100, 140};
+      int table_full[5][3] = '{
+          '{207, 244, 325},
+          '{316, 379, 470},
+          '{397, 468, 591},
+          '{0, 626, 797},
+          '{0, 774, 955}
+      };
+      foreach (table_a[row]) begin
+        for (int column = 0; column < 3; column++) begin
+          ff_model_code code;
+          code = new(1 << column, table_a[row]);
+          check(
+              code.valid == (table_full[row][column] != 0) &&
+                    code.l_full_list == table_full[row][column],
+              $sformatf(
+              "L_full(list) of A = %0d at L = %0d is %0d, the specification gives %0d",
+              table_a[row],
+              1 << column,
+              code.l_full_list,
+              table_full[row][column]
+              ));
+        end
+      end
+    end
 
     // every code: the walk against the literal visit, and L_full by N and K alone
     for (int a = AMin; a <= AMax; a++) begin
@@ -1725,13 +1757,15 @@ module tb_model_selftest;
         last = code.info_bits[code.k-1];
         visit_list_steps(code.log_n, code.sched, last, visit, visit_total);
         check(visit_total == code.list_num_steps, {tag, " total"});
-        check(code.l_full_list == visit_total + 2 && code.full(ModeList) == code.l_full_list &&
-              code.full(ModeFlip) == code.l_full, {tag, " L_full"});
+        check(code.l_full_list == visit_total + 2 && code.full(ModeList
+              ) == code.l_full_list && code.full(ModeFlip) == code.l_full, {tag, " L_full"});
         check(code.list_length(last) == code.l_full_list, {tag, " length at the last bit"});
         for (int i = 0; i <= last; i++)
-          if (!code.sched[i]) check(code.list_step[i] == visit[i], $sformatf("%s leaf %0d", tag, i));
-        check(!code.sched[code.b0] && (code.sched & ((ff_model_mask_t'(1) << code.b0) - 1)) ==
-              (ff_model_mask_t'(1) << code.b0) - 1, {tag, " first list leaf"});
+        if (!code.sched[i]) check(code.list_step[i] == visit[i], $sformatf("%s leaf %0d", tag, i));
+        check(
+            !code.sched[code.b0] && (code.sched & ((ff_model_mask_t'(1) << code.b0) - 1)) ==
+              (ff_model_mask_t'(1) << code.b0) - 1,
+            {tag, " first list leaf"});
         if (code.n == NMax) begin
           if (l512 < 0) l512 = code.l_full_list;
           check(code.l_full_list == l512, {tag, " L_full differs between L = 4, 8 and 16"});
@@ -1759,7 +1793,7 @@ module tb_model_selftest;
     for (int s = code.log_n; s > stage; s--) begin
       int child;
       int half;
-      int next[NMax];
+      int next  [NMax];
       child = node >> (s - 1 - stage);
       half  = 1 << (s - 1);
       if ((child & 1) == 0) begin
@@ -1777,8 +1811,8 @@ module tb_model_selftest;
         for (int h = 1; h < half; h = 2 * h)
         for (int b = 0; b < half; b += 2 * h) for (int m = b; m < b + h; m++) beta[m] ^= beta[m+h];
         for (int m = 0; m < half; m++)
-          next[m] = beta[m] ? ff_model_sat(current[m+half] - current[m]) :
-              ff_model_sat(current[m+half] + current[m]);
+        next[m] = beta[m] ? ff_model_sat(current[m+half] - current[m]) :
+            ff_model_sat(current[m+half] + current[m]);
       end
       current = next;
     end
@@ -1805,16 +1839,17 @@ module tb_model_selftest;
     first_leaf = 0;
     while (code.sched[first_leaf]) first_leaf++;
     covered = first_leaf;
-    splits = 0;
+    splits  = 0;
     for (int i = first_leaf; i < code.n; i++) begin
       ff_model_select_t sel;
       if (code.sched[i]) begin
         int stage;
         if (i <= covered) continue;
         stage = 0;
-        while (i % (2 << stage) == 0 && (2 << stage) <= code.n &&
-               ff_model_rate0(code.sched, stage + 1, i >> (stage + 1)))
-          stage++;
+        while (i % (2 << stage) == 0 && (2 << stage) <= code.n && ff_model_rate0(
+            code.sched, stage + 1, i >> (stage + 1)
+        ))
+        stage++;
         foreach (paths[p]) begin
           int alpha[NMax];
           ref_node(code, root, paths[p].u, stage, i >> stage, alpha);
@@ -1916,8 +1951,12 @@ module tb_model_selftest;
   function automatic bit same_list(ff_model_attempt model, ff_model_attempt other, string tag);
     bit ok;
     ok = model.selects.size() == other.selects.size();
-    check(ok, $sformatf("%s: %0d selections, the independent decoder %0d", tag,
-                        model.selects.size(), other.selects.size()));
+    check(ok, $sformatf(
+          "%s: %0d selections, the independent decoder %0d",
+          tag,
+          model.selects.size(),
+          other.selects.size()
+          ));
     for (int k = 0; ok && k < model.selects.size(); k++) begin
       ff_model_select_t x;
       ff_model_select_t z;
@@ -1929,19 +1968,37 @@ module tb_model_selftest;
         ok = 1'b0;
         check(0, $sformatf(
               "%s: selection %0d at bit %0d: live %b parent %h bit %b flag %b, independent bit %0d live %b parent %h bit %b flag %b",
-              tag, k, x.bit_index, x.slot_live, x.slot_parent, x.slot_bit, x.slot_flag,
-              z.bit_index, z.slot_live, z.slot_parent, z.slot_bit, z.slot_flag));
+              tag,
+              k,
+              x.bit_index,
+              x.slot_live,
+              x.slot_parent,
+              x.slot_bit,
+              x.slot_flag,
+              z.bit_index,
+              z.slot_live,
+              z.slot_parent,
+              z.slot_bit,
+              z.slot_flag
+              ));
         for (int r = 0; r < NumSlots; r++)
-          $display("  slot %0d pm %0d and %0d", r, x.slot_pm[r], z.slot_pm[r]);
+        $display("  slot %0d pm %0d and %0d", r, x.slot_pm[r], z.slot_pm[r]);
       end
     end
     if (ok) begin
       ok = model.stop_bit == other.stop_bit && model.pass == other.pass &&
           model.winner == other.winner && model.rnti_idx == other.rnti_idx &&
           model.rnti_mask == other.rnti_mask && model.payload == other.payload;
-      check(ok, $sformatf("%s: outcome stop %0d pass %0d winner %0d, independent %0d %0d %0d", tag,
-                          model.stop_bit, model.pass, model.winner, other.stop_bit, other.pass,
-                          other.winner));
+      check(ok, $sformatf(
+            "%s: outcome stop %0d pass %0d winner %0d, independent %0d %0d %0d",
+            tag,
+            model.stop_bit,
+            model.pass,
+            model.winner,
+            other.stop_bit,
+            other.pass,
+            other.winner
+            ));
     end
     return ok;
   endfunction
@@ -1985,22 +2042,24 @@ module tb_model_selftest;
       other = ref_list_decode(code, y, rnti);
       tag = $sformatf("list trial %0d L = %0d A = %0d", trial, level, a);
       void'(same_list(at, other, tag));
-      check(at.mode == ModeList && at.decisions.size() == 0 && at.flip_idx.size() == 0,
-            {tag, " no decisions and no flip list"});
-      check(at.length == code.list_length(at.stop_bit) &&
-            at.steps == code.list_step[at.stop_bit] + SelectCycles, {tag, " length"});
+      check(at.mode == ModeList && at.decisions.size() == 0 && at.flip_idx.size() == 0, {
+            tag, " no decisions and no flip list"});
+      check(at.length == code.list_length(at.stop_bit
+            ) && at.steps == code.list_step[at.stop_bit] + SelectCycles, {tag, " length"});
       foreach (at.selects[k]) begin
         if (!at.selects[k].split) frozen_seen++;
-        check(at.selects[k].step == code.list_step[at.selects[k].bit_index] + SelectCycles,
-              {tag, " selection cycle"});
+        check(at.selects[k].step == code.list_step[at.selects[k].bit_index] + SelectCycles, {
+              tag, " selection cycle"});
       end
       runs++;
       found += at.pass;
       if (!at.pass && at.stop_bit != code.info_bits[code.k-1]) flagged++;
     end
-    $display("list against the independent decoder: %0d runs, %0d found, %0d stopped flagged, %0d frozen list leaves",
-             runs, found, flagged, frozen_seen);
-    check(found > 0 && flagged > 0 && frozen_seen > 0, "list trials cover passes, flagged stops and frozen leaves");
+    $display(
+        "list against the independent decoder: %0d runs, %0d found, %0d stopped flagged, %0d frozen list leaves",
+        runs, found, flagged, frozen_seen);
+    check(found > 0 && flagged > 0 && frozen_seen > 0,
+          "list trials cover passes, flagged stops and frozen leaves");
   endtask
 
   // all-zero LLRs: every PM stays 0, so candidate order alone places the children
@@ -2020,10 +2079,16 @@ module tb_model_selftest;
       s = at.selects[k];
       live = k == 0 ? 2 : k == 1 ? 4 : 8;
       check(s.split && s.slot_pm == '0, $sformatf("tie case: selection %0d PMs", k));
-      check(s.slot_live == 8'((1 << live) - 1), $sformatf("tie case: selection %0d live %b", k, s.slot_live));
+      check(s.slot_live == 8'((1 << live) - 1), $sformatf(
+            "tie case: selection %0d live %b", k, s.slot_live));
       for (int r = 0; r < live; r++)
-        check(s.slot_parent[r] == r / 2 && s.slot_bit[r] == r[0], $sformatf(
-              "tie case: selection %0d slot %0d parent %0d bit %0d", k, r, s.slot_parent[r], s.slot_bit[r]));
+      check(s.slot_parent[r] == r / 2 && s.slot_bit[r] == r[0], $sformatf(
+            "tie case: selection %0d slot %0d parent %0d bit %0d",
+            k,
+            r,
+            s.slot_parent[r],
+            s.slot_bit[r]
+            ));
     end
     void'(same_list(at, ref_list_decode(code, y, rnti), "tie case"));
 
@@ -2057,11 +2122,14 @@ module tb_model_selftest;
       kind = crc_bit < 0 ? 2 : crc_bit < 8 ? 0 : 1;
       if (seen[kind]) continue;
       tag = $sformatf("flagged stop at role %0d", code.role[at.stop_bit]);
-      check(at.selects[$].split && int'(at.selects[$].bit_index) == at.stop_bit, {tag, " last selection"});
-      check((at.selects[$].slot_flag | ~at.selects[$].slot_live) == '1, {tag, " every slot flagged"});
+      check(at.selects[$].split && int'(at.selects[$].bit_index) == at.stop_bit, {
+            tag, " last selection"});
+      check((at.selects[$].slot_flag | ~at.selects[$].slot_live) == '1, {tag, " every slot flagged"
+            });
       for (int k = 0; k + 1 < at.selects.size(); k++)
-        check((at.selects[k].slot_flag | ~at.selects[k].slot_live) != '1, {tag, " an earlier stop"});
-      check(at.length == code.list_length(at.stop_bit) && at.length < code.l_full_list, {tag, " length"});
+      check((at.selects[k].slot_flag | ~at.selects[k].slot_live) != '1, {tag, " an earlier stop"});
+      check(at.length == code.list_length(at.stop_bit) && at.length < code.l_full_list, {
+            tag, " length"});
       check(at.rnti_idx == 0 && at.payload == '0 && at.winner < 0, {tag, " no winner"});
       if (kind == 2) begin
         ff_model_select_t last;
@@ -2069,7 +2137,8 @@ module tb_model_selftest;
         last = at.selects[$];
         previous = at.selects[at.selects.size()-2];
         for (int r = 0; r < NumSlots; r++)
-          if (last.slot_live[r]) check(previous.slot_flag[last.slot_parent[r]], {tag, " parent flagged"});
+        if (last.slot_live[r])
+          check(previous.slot_flag[last.slot_parent[r]], {tag, " parent flagged"});
       end
       void'(same_list(at, ref_list_decode(code, y, rnti), tag));
       seen[kind] = 1'b1;
@@ -2094,7 +2163,7 @@ module tb_model_selftest;
         code = new(level, a);
         has_frozen = 1'b0;
         for (int i = 0; i < code.info_bits[code.k-1]; i++)
-          if (!code.sched[i] && code.frozen[i]) has_frozen = 1'b1;
+        if (!code.sched[i] && code.frozen[i]) has_frozen = 1'b1;
         if (!has_frozen) continue;
         random_table(rnti, 4);
         random_payload(a, payload);
@@ -2109,17 +2178,22 @@ module tb_model_selftest;
           earlier = at.selects[k-1];
           if (s.split) continue;
           check(code.frozen[s.bit_index] && !code.sched[s.bit_index], "frozen list leaf");
-          check(s.slot_live == earlier.slot_live && s.slot_flag == earlier.slot_flag && s.slot_bit == '0,
-                $sformatf("frozen list leaf %0d of L = %0d A = %0d keeps the slots", s.bit_index, level, a));
+          check(
+              s.slot_live == earlier.slot_live && s.slot_flag == earlier.slot_flag && s.slot_bit == '0,
+              $sformatf(
+              "frozen list leaf %0d of L = %0d A = %0d keeps the slots", s.bit_index, level, a));
           for (int r = 0; r < NumSlots; r++) begin
             if (!s.slot_live[r]) continue;
-            check(s.slot_parent[r] == r && s.slot_pm[r] >= earlier.slot_pm[r] +
+            check(
+                s.slot_parent[r] == r && s.slot_pm[r] >= earlier.slot_pm[r] +
                   (s.leaf_llr[r] < 0 ? -int'(s.leaf_llr[r]) : 0),
-                  $sformatf("frozen list leaf %0d slot %0d", s.bit_index, r));
+                $sformatf("frozen list leaf %0d slot %0d", s.bit_index, r));
           end
           seen++;
         end
-        void'(same_list(at, ref_list_decode(code, y, rnti), $sformatf("frozen L = %0d A = %0d", level, a)));
+        void'(same_list(
+            at, ref_list_decode(code, y, rnti), $sformatf("frozen L = %0d A = %0d", level, a)
+        ));
       end
     end
     check(seen > 0, "a frozen list leaf at N = 512");
@@ -2145,12 +2219,14 @@ module tb_model_selftest;
       random_payload(a, payload);
       encode(code, payload, rnti[6].rnti, u, e_llrs, 20);
       ff_model_rate_recover(code, e_llrs, y);
-      at = ff_model_decode_list(code, y, rnti);
+      at  = ff_model_decode_list(code, y, rnti);
       tag = $sformatf("noiseless list L = %0d A = %0d", level, a);
       check(at.pass && at.payload == payload && at.rnti_idx == 5, {tag, " passes under RNTI 5"});
-      check(at.stop_bit == code.info_bits[code.k-1] && at.length == code.l_full_list, {tag, " full length"});
-      check(at.selects.size() == code.k + $countones(code.frozen & ~code.sched &
-            ((ff_model_mask_t'(1) << at.stop_bit) - 1)), {tag, " one selection per list leaf"});
+      check(at.stop_bit == code.info_bits[code.k-1] && at.length == code.l_full_list, {
+            tag, " full length"});
+      check(at.selects.size() == code.k + $countones(
+            code.frozen & ~code.sched & ((ff_model_mask_t'(1) << at.stop_bit) - 1)), {
+            tag, " one selection per list leaf"});
       check(at.selects[$].slot_bit[at.winner] == u[at.stop_bit], {tag, " winner's last bit"});
     end
   endtask
@@ -2162,7 +2238,11 @@ module tb_model_selftest;
     occ.set.mode = ModeList;
     for (int i = 0; i < CceLlrs * NumCce; i++) occ.llr[i] = byte'($urandom_range(0, 62) - 31);
     for (int c = 0; c < count; c++)
-      occ.set.cand[c] = '{level: 5'(level), start_cce: 7'(c * level % (NumCce - level + 1)), size_mask: 4'b0001};
+    occ.set.cand[c] = '{
+        level: 5'(level),
+        start_cce: 7'(c * level % (NumCce - level + 1)),
+        size_mask: 4'b0001
+    };
     return occ;
   endfunction
 
@@ -2182,6 +2262,52 @@ module tb_model_selftest;
     end
     return occ;
   endfunction
+
+  // one scheduler through SC-flip, list and SC-flip occasions gives what fresh ones give
+  task automatic test_list_mode_change();
+    ff_model_occasion occ[3];
+    ff_model_occasion fresh[3];
+    ff_model_sched sched;
+    int index;
+    int retire_none[$];
+    for (int i = 0; i < 3; i++) begin
+      occ[i] = passing_list_occasion(3, 4, 64);
+      occ[i].set.retries = 2;
+      if (i != 1) occ[i].set.mode = ModeFlip;
+      fresh[i] = new();
+      fresh[i].num_cce = occ[i].num_cce;
+      fresh[i].number = occ[i].number;
+      fresh[i].stamp = occ[i].stamp;
+      fresh[i].llr = occ[i].llr;
+      fresh[i].set = occ[i].set;
+      void'(ff_model_run_occasion(fresh[i], retire_none));
+    end
+    sched = new();
+    index = 0;
+    for (int x = 0; x < 20000 && index < 3; x++) begin
+      if (sched.can_start() && sched.rob.size() == 0) begin
+        sched.start(occ[index]);
+        index++;
+      end
+      sched.step_auto();
+    end
+    for (int x = 0; x < 5000; x++) sched.step_auto();
+    for (int i = 0; i < 3; i++) begin
+      foreach (occ[i].hyps[h]) begin
+        ff_model_hyp x;
+        ff_model_hyp y;
+        x = occ[i].hyps[h];
+        y = fresh[i].hyps[h];
+        check(
+            x.attempt_start == y.attempt_start && x.attempt_last == y.attempt_last &&
+                  x.record == y.record && x.made == y.made,
+            $sformatf("mode change: occasion %0d hyp %0d differs from a fresh run", i, h));
+      end
+    end
+    check(
+        index == 3 && occ[1].hyps[0].first.mode == ModeList && occ[2].hyps[0].first.mode == ModeFlip,
+        "mode change: three occasions in two modes");
+  endtask
 
   task automatic test_list_schedule();
     ff_model_occasion occ;
@@ -2220,9 +2346,12 @@ module tb_model_selftest;
     foreach (occ.hyps[h]) begin
       ff_record_t r;
       r = occ.hyps[h].record;
-      check(r.attempts == 1 && r.flip_bit == 0 && r.status == occ.hyps[h].outcome &&
-            occ.hyps[h].attempts.size() == 1, "list record: one attempt, no flip, RETRIES 8 unused");
-      check(occ.hyps[h].attempt_last - occ.hyps[h].ready + 1 <= lfull, "list latency within L_full");
+      check(
+          r.attempts == 1 && r.flip_bit == 0 && r.status == occ.hyps[h].outcome &&
+            occ.hyps[h].attempts.size() == 1,
+          "list record: one attempt, no flip, RETRIES 8 unused");
+      check(occ.hyps[h].attempt_last - occ.hyps[h].ready + 1 <= lfull,
+            "list latency within L_full");
     end
 
     // late prep in ue2: the second goes to core 1, the third waits for core 0 until 471
@@ -2232,21 +2361,60 @@ module tb_model_selftest;
     check(occ.hyps[0].core == 0 && occ.hyps[0].prep_start == 1, "ue2 list: first prep");
     check(occ.hyps[1].core == 1 && occ.hyps[1].set == 0 && occ.hyps[1].prep_start == 73,
           "ue2 list: second prep on core 1");
-    check(occ.hyps[2].core == 0 && occ.hyps[2].set == 1 && occ.hyps[2].prep_start == 471,
-          $sformatf("ue2 list: third prep on core %0d set %0d in %0d, not core 0 set 1 in 471",
-                    occ.hyps[2].core, occ.hyps[2].set, occ.hyps[2].prep_start));
-    check(occ.hyps[3].core == 1 && occ.hyps[3].set == 1 && occ.hyps[3].prep_start == 543,
-          $sformatf("ue2 list: fourth prep on core %0d set %0d in %0d, not core 1 set 1 in 543",
-                    occ.hyps[3].core, occ.hyps[3].set, occ.hyps[3].prep_start));
+    check(occ.hyps[2].core == 0 && occ.hyps[2].set == 1 && occ.hyps[2].prep_start == 471, $sformatf(
+          "ue2 list: third prep on core %0d set %0d in %0d, not core 0 set 1 in 471",
+          occ.hyps[2].core,
+          occ.hyps[2].set,
+          occ.hyps[2].prep_start
+          ));
+    check(occ.hyps[3].core == 1 && occ.hyps[3].set == 1 && occ.hyps[3].prep_start == 543, $sformatf(
+          "ue2 list: fourth prep on core %0d set %0d in %0d, not core 1 set 1 in 543",
+          occ.hyps[3].core,
+          occ.hyps[3].set,
+          occ.hyps[3].prep_start
+          ));
+
+    // every list attempt starts in the cycle its set becomes ready, and ends within L_full of it
+    for (int trial = 0; trial < 6; trial++) begin
+      int cores;
+      int started;
+      cores = 1 + trial % 2;
+      occ = trial < 2 ? passing_list_occasion(12, 8, 140) : list_occasion(
+          16, 1 << (trial % 5), $urandom_range(AMin, 84), trial == 5 ? 6000 : ModelCycleMax);
+      void'(ff_model_run_occasion(occ, retire_none, 2000000, cores));
+      started = 0;
+      foreach (occ.hyps[h]) begin
+        ff_model_hyp x;
+        x = occ.hyps[h];
+        if (x.attempt_start < 0) begin
+          if (x.ready >= 0 && x.record.status == StatusSkipped)
+            check(x.write_cycle == x.ready, "a list hypothesis is skipped in its ready cycle");
+          continue;
+        end
+        started++;
+        check(x.attempt_start == x.ready && x.attempt_last - x.ready + 1 <= x.l_full, $sformatf(
+              "list trial %0d on %0d core(s): hyp %0d ready %0d, started %0d, last %0d, L_full %0d",
+              trial,
+              cores,
+              h,
+              x.ready,
+              x.attempt_start,
+              x.attempt_last,
+              x.l_full
+              ));
+      end
+      check(started > 4, "list occasions start their attempts");
+    end
 
     // the same occasion in SC-flip mode keeps the early prep
     occ = passing_list_occasion(3, 4, 40);
     occ.set.mode = ModeFlip;
     void'(ff_model_run_occasion(occ, retire_none));
-    check(occ.hyps[1].prep_start == 73 && occ.hyps[1].l_full == code.l_full, "SC-flip keeps the early prep");
+    check(occ.hyps[1].prep_start == 73 && occ.hyps[1].l_full == code.l_full,
+          "SC-flip keeps the early prep");
 
     // stepped: selections in t + q, no decisions, and an abort mid attempt
-    occ = list_occasion(2, 8, 64, ModelCycleMax);
+    occ   = list_occasion(2, 8, 64, ModelCycleMax);
     sched = new();
     trace_clear();
     selects = 0;
@@ -2260,8 +2428,9 @@ module tb_model_selftest;
       if (sched.ev.core[0].select) begin
         ff_model_attempt at;
         at = sched.hyps[sched.ev.core[0].hyp].first;
-        check(at.decision_cycle(sched.ev.core[0].sel.step) == sched.ev.cycle &&
-              sched.ev.core[0].sel == at.selects[selects], "selection in cycle t + q");
+        check(at.decision_cycle(sched.ev.core[0].sel.step
+              ) == sched.ev.cycle && sched.ev.core[0].sel == at.selects[selects],
+              "selection in cycle t + q");
         selects++;
       end
       if (sched.ev.core[0].attempt_stop) selects = 0;
@@ -2276,7 +2445,8 @@ module tb_model_selftest;
     check(accepted && cut_short.size() == 1 && has_mark(cut_short, 202, 0, 0, 0),
           "abort in a list attempt");
     check_aborted(occ.hyps[0], 202, "abort in a list attempt");
-    check(occ.hyps[0].first.aborted && occ.hyps[0].first.last_cycle == 202, "list attempt cut in ta");
+    check(occ.hyps[0].first.aborted && occ.hyps[0].first.last_cycle == 202,
+          "list attempt cut in ta");
   endtask
 
   initial begin
@@ -2313,6 +2483,7 @@ module tb_model_selftest;
     test_list_flagged();
     test_list_frozen();
     test_list_schedule();
+    test_list_mode_change();
     $display("%0d checks, %0d errors", checks, errors);
     if (errors == 0) $display("TEST PASSED");
     $finish;

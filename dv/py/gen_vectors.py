@@ -16,6 +16,8 @@ BEAT_LLRS = 8
 DEADLINE_MAX = 0xFFFFF
 DUP_ENTRIES = 16
 STATUS = {"found": 1, "failed": 2, "invalid": 6, "duplicate": 7}
+MODE_FLIP = 0
+MODE_LIST = 1
 PAYLOAD_DIGITS = 35
 
 # fixed-point T = 8 crossings of the 1% BLER point, Es/N0 in dB
@@ -61,6 +63,8 @@ DUP_SIZES = (12, 40, 64, 100, 140)
 DUP_FULL_A = 40
 DUP_DB = 0.0
 DUP_DRAWS = 20
+# codes and points where SC-flip with T = 0 often misses what the list decoder finds
+LIST_RESCUE_POINTS = ((40, 4, -2.0), (64, 8, -6.0), (40, 2, 0.0))
 WEAK_LLR = 4
 STRONG_LLR = 24
 
@@ -78,6 +82,7 @@ class Occasion:
         self.llrs = None
         self.case = None
         self.seed = 0
+        self.mode = MODE_FLIP
 
     def hypotheses(self):
         for level, start, mask in self.candidates:
@@ -209,8 +214,38 @@ def decode(occasion):
             results.append(None)
             continue
         first = start * nr_polar.CCE_LLRS
-        results += decode_row(code, occasion.llrs[first : first + code.e], occasion.rntis, occasion.retries)
+        llrs = occasion.llrs[first : first + code.e]
+        if occasion.mode == MODE_LIST:
+            results += list_decode_row(code, llrs, occasion.rntis)
+        else:
+            results += decode_row(code, llrs, occasion.rntis, occasion.retries)
     return results
+
+
+def list_decode_row(code, llrs, table, trace=True):
+    # one list attempt a hypothesis, written as a single attempt of its trace
+    alpha = decoder.rate_recover(code, llrs, fixed=True)
+    result = decoder.scl(code, alpha, *rnti_arrays(table), True, trace=trace)
+    rows = []
+    for row in range(len(alpha)):
+        entry = {key: value[row] for key, value in result.items() if key != "selections"}
+        mask = sum(1 << r for r, on in enumerate(entry.get("winner_mask", ())) if on)
+        entry["trace"] = [{"flip_bit": -1, "stop_bit": int(entry["stop_bit"]), "passed": bool(entry["found"]),
+                           "mask": mask}]
+        rows.append(entry)
+    return rows
+
+
+def mode_length(occasion, code, stop_bit):
+    if occasion.mode == MODE_LIST:
+        return decoder.list_length(code, stop_bit)
+    return decoder.attempt_length(code, stop_bit)
+
+
+def mode_full_length(occasion, code):
+    if occasion.mode == MODE_LIST:
+        return decoder.list_full_length(code)
+    return decoder.full_length(code)
 
 
 def model_lines(occasion, results):
@@ -224,7 +259,7 @@ def model_lines(occasion, results):
         stop_bit = int(result["stop_bit"])
         lines.append(
             f"model {hyp} {status} {result['attempts']} {result['rnti_index']} {stop_bit} "
-            f"{result['flip_bit']} {decoder.full_length(code)} {decoder.attempt_length(code, stop_bit)} "
+            f"{result['flip_bit']} {mode_full_length(occasion, code)} {mode_length(occasion, code, stop_bit)} "
             f"{payload_hex(result['payload'])}"
         )
     return lines
@@ -275,7 +310,7 @@ def trailer_lines(occasion, results):
             stop_bit = attempt["stop_bit"]
             lines.append(
                 f"attempt {hyp} {number} {max(attempt['flip_bit'], 0)} {stop_bit} {int(attempt['passed'])} "
-                f"{attempt['mask']:02x} {decoder.attempt_length(code, stop_bit)}"
+                f"{attempt['mask']:02x} {mode_length(occasion, code, stop_bit)}"
             )
     return lines
 
@@ -302,6 +337,8 @@ def occasion_text(index, occasion):
         f"retries {occasion.retries}",
         f"deadline {occasion.deadline}",
     ]
+    if occasion.mode == MODE_LIST:
+        lines.append(f"mode {occasion.mode}")
     lines += [f"rnti {i} {int(on)} {value:04x}" for i, (value, on) in enumerate(occasion.rntis)]
     lines += [f"size {i} {int(valid)} {a}" for i, (a, valid) in enumerate(occasion.sizes)]
     lines += [f"cand {i} {level} {start} {mask}"
@@ -1053,6 +1090,34 @@ def case_dup_full(rng):
     )
 
 
+def case_list_rescue(rng):
+    # a DCI that the first attempt of SC-flip misses and the list decoder finds under its own RNTI
+    for a, level, esn0_db in LIST_RESCUE_POINTS:
+        code = nr_polar.dci_code(a, level)
+        entry = int(rng.integers(NUM_RNTI))
+        table = random_table(rng, keep=(entry,))
+        for round_index in range(SEARCH_ROUNDS):
+            payloads = random_payloads(code, SEARCH_BATCH, rng)
+            llrs = codeword_llrs(code, payloads, table[entry][0], esn0_db, rng)
+            flip = decode_row(code, llrs, table, 0)
+            listed = list_decode_row(code, llrs, table, trace=False)
+            for row in range(SEARCH_BATCH):
+                if flip[row]["found"] or not listed[row]["found"] or listed[row]["rnti_index"] != entry:
+                    continue
+                if not (listed[row]["payload"] == payloads[row]).all():
+                    continue
+                occasion = case_occasion(2 * level, 0, table, a, [(level, 0), (level, level)], esn0_db, rng)
+                occasion.mode = MODE_LIST
+                occasion.place(0, llrs[row])
+                occasion.dcis.append((level, 0, 0, entry, payloads[row]))
+                return occasion, (
+                    f"A={a} L={level} at {esn0_db} dB, draw {round_index * SEARCH_BATCH + row}: SC-flip with "
+                    f"T = 0 {describe(code, flip[row]['trace'][0])}, list mode finds the DCI under RNTI entry "
+                    f"{entry}"
+                )
+    raise SystemExit("list_rescue: nothing found")
+
+
 CASES = {
     "crc_flip": case_crc_flip,
     "last_bit_flip": case_last_bit_flip,
@@ -1066,6 +1131,7 @@ CASES = {
     "dup_disjoint": case_dup_disjoint,
     "dup_other_rnti": case_dup_other_rnti,
     "dup_full": case_dup_full,
+    "list_rescue": case_list_rescue,
 }
 
 
@@ -1090,6 +1156,8 @@ def write(args):
     for occasion in occasions:
         occasion.case = occasion.case or args.mode
         occasion.seed = args.seed
+        if args.list:
+            occasion.mode = MODE_LIST
 
     args.out.mkdir(parents=True, exist_ok=True)
     paths = []
@@ -1115,6 +1183,7 @@ def parser():
     parser.add_argument("--deadline", type=int, default=DEADLINE_MAX)
     parser.add_argument("--cces", type=int, help="CCEs per occasion, random when not given")
     parser.add_argument("--invalid-rate", type=float, default=0.05, help="share of invalid candidates")
+    parser.add_argument("--list", action="store_true", help="decode every occasion in list mode")
     return parser
 
 

@@ -3183,9 +3183,28 @@ function automatic void plan_list_flagged(inout tb_occasion plan[$]);
   plan.push_back(list_flagged_occasion(kind));
 endfunction
 
-// a DCI that SC-flip with T = 0 misses and list mode finds, decoded once in each mode
+// a DCI that SC-flip with T = 0 misses and list mode finds, decoded once in each mode, from the
+// generator's case when there is one, else from draws of the model
 function automatic void plan_list_rescue(inout tb_occasion plan[$]);
   int unsigned draws;
+  if (vectors.size() != 0) begin
+    tb_occasion flip;
+    tb_occasion list;
+    list = vectors[0];
+    list.must_find = 1'b1;
+    for (int c = 1; c < NumCand; c++) list.set.cand[c] = '0;
+    flip = list.copy();
+    flip.set.mode = ModeFlip;
+    flip.set.retries = 0;
+    flip.must_find = 1'b0;
+    if (list.set.mode != ModeList || predict(flip).hyps[0].record.status != StatusFailed ||
+        predict_list(list).hyps[0].record.status != StatusFound) begin
+      $fatal(1, "the model does not confirm the generator's case");
+    end
+    plan.push_back(flip);
+    plan.push_back(list);
+    return;
+  end
   if (!$value$plusargs("DRAWS=%d", draws)) draws = 2000;
   for (int unsigned d = 0; d < draws; d++) begin
     tb_occasion flip;

@@ -2925,6 +2925,28 @@ endfunction
 function automatic void plan_list_vectors(inout tb_occasion plan[$]);
   plan_vectors(plan);
   foreach (plan[i]) make_list(plan[i]);
+  if ($test$plusargs("EXPECT_SATURATION")) expect_saturation(plan);
+endfunction
+
+// some repetition code combines its copies into a saturated channel LLR
+function automatic void expect_saturation(tb_occasion plan[$]);
+  int unsigned saturated;
+  saturated = 0;
+  foreach (plan[i]) begin
+    ff_model_occasion m;
+    m = predict_list(plan[i]);
+    foreach (m.hyps[h]) begin
+      if (!m.hyps[h].valid || m.hyps[h].code.mode != RmRepetition) continue;
+      for (int n = 0; n < m.hyps[h].code.n; n++) begin
+        if (m.hyps[h].y[n] == 8'sd127 || m.hyps[h].y[n] == -8'sd127) begin
+          saturated++;
+          break;
+        end
+      end
+    end
+  end
+  $display("%0d repetition hypotheses with a saturated channel LLR", saturated);
+  if (saturated == 0) fail("no repetition hypothesis saturates a channel LLR");
 endfunction
 
 // random occasions in list mode, with stalls, a random reader and some deadlines on the edge

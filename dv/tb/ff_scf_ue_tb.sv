@@ -845,33 +845,33 @@ module ff_scf_ue_tb;
   // and variables come after every other one and have no initializers, so the random seeds of the
   // processes above stay as they were
   typedef struct {
-    int unsigned                         occ_index;
-    int unsigned                         core;
-    int unsigned                         hyp;
-    longint unsigned                     start;
-    longint unsigned                     stop;
-    bit                                  closed;
-    bit                                  aborted;
-    bit                                  pass;
-    int unsigned                         stop_bit;
-    int unsigned                         selects;
-    int                                  last_index;
-    bit              [NumSlots-1:0]      live;
-    bit              [NumSlots-1:0]      flag;
-    pm_t                                 pm        [NumSlots];
-    bit              [    NMax-1:0]      path      [NumSlots];
-    int unsigned                         ties;
-    int unsigned                         final_open;
-    bit                                  final_tie;
-    bit                                  two_rnti;
-    int                                  final_rnti[NumSlots];
-    int                                  winner;
-    logic            [    AMax-1:0]      payload;
-    int                                  rnti_idx;
+    int unsigned       occ_index;
+    int unsigned       core;
+    int unsigned       hyp;
+    longint unsigned   start;
+    longint unsigned   stop;
+    bit                closed;
+    bit                aborted;
+    bit                pass;
+    int unsigned       stop_bit;
+    int unsigned       selects;
+    int                last_index;
+    bit [NumSlots-1:0] live;
+    bit [NumSlots-1:0] flag;
+    pm_t               pm[NumSlots];
+    bit [NMax-1:0]     path[NumSlots];
+    int unsigned       ties;
+    int unsigned       final_open;
+    bit                final_tie;
+    bit                two_rnti;
+    int                final_rnti[NumSlots];
+    int                winner;
+    logic [AMax-1:0]   payload;
+    int                rnti_idx;
   } tb_list_attempt_t;
 
-  tb_list_attempt_t list_attempts[$];
-  int               list_open    [MaxCores];
+  tb_list_attempt_t list_attempts    [       $];
+  int               list_open        [MaxCores];
 
   // list scenarios seen in the design
   int unsigned      list_stop_parity;
@@ -979,12 +979,12 @@ module ff_scf_ue_tb;
 
   // the slots after one selection, checked against the rules that hold whatever the channel
   function automatic void list_select(int i, ff_core_mon_t core);
-    tb_list_attempt_t a;
-    ff_model_hyp      h;
-    bit               split;
-    int unsigned      live_before;
-    int unsigned      live_after;
-    bit [NMax-1:0]    path[NumSlots];
+    tb_list_attempt_t            a;
+    ff_model_hyp                 h;
+    bit                          split;
+    int unsigned                 live_before;
+    int unsigned                 live_after;
+    bit               [NMax-1:0] path        [NumSlots];
     a = list_attempts[i];
     h = scoreboard.model_hyp(a.occ_index, a.hyp);
     list_selects++;
@@ -993,16 +993,22 @@ module ff_scf_ue_tb;
       return;
     end
     if (int'(core.bit_index) <= a.last_index) begin
-      list_fail($sformatf("hyp %0d selects bit %0d after bit %0d", a.hyp, core.bit_index,
-                          a.last_index));
+      list_fail($sformatf(
+                "hyp %0d selects bit %0d after bit %0d", a.hyp, core.bit_index, a.last_index));
     end
-    split  = h.code.role[core.bit_index] >= 0;
+    split = h.code.role[core.bit_index] >= 0;
     live_before = $countones(a.live);
-    live_after  = $countones(core.slot_live);
+    live_after = $countones(core.slot_live);
     if (core.slot_live != NumSlots'((1 << live_after) - 1) ||
         live_after != (split ? (2 * live_before > NumSlots ? NumSlots : 2 * live_before) : live_before)) begin
-      list_fail($sformatf("hyp %0d bit %0d: live slots %b after %0d live, split %0d", a.hyp,
-                          core.bit_index, core.slot_live, live_before, split));
+      list_fail($sformatf(
+                "hyp %0d bit %0d: live slots %b after %0d live, split %0d",
+                a.hyp,
+                core.bit_index,
+                core.slot_live,
+                live_before,
+                split
+                ));
     end
 
     for (int r = 0; r < NumSlots; r++) begin
@@ -1015,20 +1021,33 @@ module ff_scf_ue_tb;
         continue;
       end
       if (!a.live[p]) begin
-        list_fail($sformatf("hyp %0d bit %0d: slot %0d from dead slot %0d", a.hyp, core.bit_index,
-                            r, p));
+        list_fail($sformatf(
+                  "hyp %0d bit %0d: slot %0d from dead slot %0d", a.hyp, core.bit_index, r, p));
       end
       if (!split && (p != r || core.slot_bit[r])) begin
-        list_fail($sformatf("hyp %0d frozen bit %0d: slot %0d from slot %0d with bit %0d", a.hyp,
-                            core.bit_index, r, p, core.slot_bit[r]));
+        list_fail($sformatf(
+                  "hyp %0d frozen bit %0d: slot %0d from slot %0d with bit %0d",
+                  a.hyp,
+                  core.bit_index,
+                  r,
+                  p,
+                  core.slot_bit[r]
+                  ));
       end
       if (a.flag[p] && !core.slot_flag[r]) begin
-        list_fail($sformatf("hyp %0d bit %0d: slot %0d lost the flag of slot %0d", a.hyp,
-                            core.bit_index, r, p));
+        list_fail($sformatf(
+                  "hyp %0d bit %0d: slot %0d lost the flag of slot %0d", a.hyp, core.bit_index, r, p
+                  ));
       end
       if (core.slot_pm[r] < a.pm[p]) begin
-        list_fail($sformatf("hyp %0d bit %0d: slot %0d PM %0d below its parent's %0d", a.hyp,
-                            core.bit_index, r, core.slot_pm[r], a.pm[p]));
+        list_fail($sformatf(
+                  "hyp %0d bit %0d: slot %0d PM %0d below its parent's %0d",
+                  a.hyp,
+                  core.bit_index,
+                  r,
+                  core.slot_pm[r],
+                  a.pm[p]
+                  ));
       end
       path[r] = a.path[p];
       path[r][core.bit_index] = core.slot_bit[r];
@@ -1041,9 +1060,17 @@ module ff_scf_ue_tb;
         current  = 2 * p + core.slot_bit[r];
         if (split && (core.slot_pm[r] < core.slot_pm[r-1] ||
                       core.slot_pm[r] == core.slot_pm[r-1] && current <= previous)) begin
-          list_fail($sformatf("hyp %0d bit %0d: slot %0d (PM %0d, candidate %0d) after slot %0d (PM %0d, candidate %0d)",
-                              a.hyp, core.bit_index, r, core.slot_pm[r], current, r - 1,
-                              core.slot_pm[r-1], previous));
+          list_fail($sformatf(
+                    "hyp %0d bit %0d: slot %0d (PM %0d, candidate %0d) after slot %0d (PM %0d, candidate %0d)",
+                    a.hyp,
+                    core.bit_index,
+                    r,
+                    core.slot_pm[r],
+                    current,
+                    r - 1,
+                    core.slot_pm[r-1],
+                    previous
+                    ));
         end
         if (split && core.slot_pm[r] == core.slot_pm[r-1]) a.ties++;
       end
@@ -1101,12 +1128,21 @@ module ff_scf_ue_tb;
     role = h.code.role[core.stop_bit];
     all_flagged = (a.live & ~a.flag) == '0;
     if (int'(core.stop_bit) != a.last_index || role < 0) begin
-      list_fail($sformatf("hyp %0d stops at bit %0d, last selection at bit %0d", a.hyp,
-                          core.stop_bit, a.last_index));
+      list_fail(
+          $sformatf(
+          "hyp %0d stops at bit %0d, last selection at bit %0d", a.hyp, core.stop_bit, a.last_index
+          ));
     end
     if (core.pass == all_flagged || (int'(core.stop_bit) != last_bit && !all_flagged)) begin
-      list_fail($sformatf("hyp %0d stops at bit %0d (last %0d) with pass %0d and flags %b of %b",
-                          a.hyp, core.stop_bit, last_bit, core.pass, a.flag, a.live));
+      list_fail($sformatf(
+                "hyp %0d stops at bit %0d (last %0d) with pass %0d and flags %b of %b",
+                a.hyp,
+                core.stop_bit,
+                last_bit,
+                core.pass,
+                a.flag,
+                a.live
+                ));
     end
 
     if (!core.pass && int'(core.stop_bit) != last_bit) begin
@@ -1125,8 +1161,8 @@ module ff_scf_ue_tb;
         list_fail($sformatf("hyp %0d: unflagged slot %0d at the end fails the CRC", a.hyp, r));
       end
       if (a.winner < 0) begin
-        a.winner = r;
-        a.payload = payload;
+        a.winner   = r;
+        a.payload  = payload;
         a.rnti_idx = a.final_rnti[r];
       end else begin
         if (a.pm[r] == a.pm[a.winner]) a.final_tie = 1'b1;
@@ -1147,7 +1183,7 @@ module ff_scf_ue_tb;
       a = list_attempts[i];
       if (!a.closed || a.aborted || !a.pass) continue;
       number = scoreboard.started[a.occ_index].model.number;
-      seen = 1'b0;
+      seen   = 1'b0;
       foreach (records_seen[k]) begin
         ff_record_t r;
         r = records_seen[k];
@@ -1157,8 +1193,14 @@ module ff_scf_ue_tb;
         seen = 1'b1;
         if (r.payload != a.payload || int'(r.rnti_idx) != a.rnti_idx || r.attempts != 1 ||
             r.flip_bit != 0 || r.stop_bit != a.stop_bit) begin
-          list_fail($sformatf("record differs from slot %0d's path (RNTI %0d): %s", a.winner,
-                              a.rnti_idx, record_text(r)));
+          list_fail($sformatf(
+                    "record differs from slot %0d's path (RNTI %0d): %s",
+                    a.winner,
+                    a.rnti_idx,
+                    record_text(
+                        r
+                    )
+                    ));
         end
       end
       if (!seen) begin

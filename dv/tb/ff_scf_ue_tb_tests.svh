@@ -2856,11 +2856,11 @@ function automatic int list_length(ff_model_code code, int stop_bit);
   first = -1;
   for (int j = code.n - 1; j >= 0; j--) if (!code.sched[j]) first = j;
   cycles = 0;
-  wide = 1'b1;
+  wide   = 1'b1;
 
   // walk in visit order, left child on top of the stack
   stages = '{code.log_n - 1, code.log_n - 1};
-  nodes = '{1, 0};
+  nodes  = '{1, 0};
   while (stages.size() != 0) begin
     int s;
     int j;
@@ -2904,12 +2904,29 @@ function automatic void check_list_model(ff_model_occasion m);
       fail($sformatf("model: list hyp %0d plans %0d attempts", i, h.attempts.size()));
     end
     if (h.l_full != list_full(h.code)) begin
-      fail($sformatf("model: list hyp %0d L %0d A %0d has L_full %0d, the walk gives %0d", i,
-                     h.level, h.a, h.l_full, list_full(h.code)));
+      fail($sformatf(
+           "model: list hyp %0d L %0d A %0d has L_full %0d, the walk gives %0d",
+           i,
+           h.level,
+           h.a,
+           h.l_full,
+           list_full(
+               h.code
+           )
+           ));
     end
     if (at.length != list_length(h.code, at.stop_bit)) begin
-      fail($sformatf("model: list hyp %0d L %0d A %0d stops at bit %0d after %0d cycles, the walk gives %0d",
-                     i, h.level, h.a, at.stop_bit, at.length, list_length(h.code, at.stop_bit)));
+      fail($sformatf(
+           "model: list hyp %0d L %0d A %0d stops at bit %0d after %0d cycles, the walk gives %0d",
+           i,
+           h.level,
+           h.a,
+           at.stop_bit,
+           at.length,
+           list_length(
+               h.code, at.stop_bit
+           )
+           ));
     end
   end
 endfunction
@@ -2976,8 +2993,8 @@ function automatic void plan_list_random(inout tb_occasion plan[$]);
       if (m.hyps.size() != 0) begin
         pick = $urandom_range(m.hyps.size() - 1);
         if (m.hyps[pick].valid && m.hyps[pick].attempt_start >= 0) begin
-          plan[i].set.deadline = cycle_t'(m.hyps[pick].attempt_start + list_full(m.hyps[pick].code)
-                                          - $urandom_range(1));
+          plan[i].set.deadline = cycle_t
+              '(m.hyps[pick].attempt_start + list_full(m.hyps[pick].code) - $urandom_range(1));
         end
       end
     end
@@ -3109,8 +3126,8 @@ function automatic void plan_list_duplicate(inout tb_occasion plan[$]);
   occ.set.cand[1] = '{level: 5'd8, start_cce: 7'd0, size_mask: 4'b0001};
   occ.set.cand[2] = '{level: 5'd8, start_cce: 7'd8, size_mask: 4'b0001};
   occ.set.cand[3] = '{level: 5'd4, start_cce: 7'd16, size_mask: 4'b0001};
-  occ.word[1][0]  = occ.word[0][0];
-  occ.must_find   = 1'b1;
+  occ.word[1][0] = occ.word[0][0];
+  occ.must_find = 1'b1;
   make_list(occ);
   plan.push_back(occ);
 endfunction
@@ -3126,7 +3143,7 @@ function automatic tb_occasion list_near_occasion(string kind, int unsigned leve
   logic [15:0] sent;
   logic [15:0] near[2];
   int crc_bit[2];
-  occ = dci_occasion(level, 40, 0, 1'b0, mean);
+  occ  = dci_occasion(level, 40, 0, 1'b0, mean);
   code = new(level, 40);
   for (int j = 0; j < 2; j++) begin
     crc_bit[j] = code.role[code.info_bits[code.info_bits.size()-2+j]] - code.a;
@@ -3147,7 +3164,9 @@ function automatic tb_occasion list_near_occasion(string kind, int unsigned leve
   // the model finds the payload, and shows the case in its last selection
   m = predict_list(occ);
   if (m.hyps[0].record.status != StatusFound || m.hyps[0].record.payload != occ.word[0][0].payload ||
-      !model_final(m.hyps[0], occ.set, kind)) begin
+      !model_final(
+          m.hyps[0], occ.set, kind
+      )) begin
     $fatal(1, "L %0d: the model does not show the %s case", level, kind);
   end
   occ.word[0][0].rnti_idx = m.hyps[0].record.rnti_idx;
@@ -3187,7 +3206,7 @@ function automatic tb_occasion list_flagged_occasion(string kind);
     m = predict_list(occ);
     h = m.hyps[0];
     if (!h.valid) continue;
-    at = h.attempts[0];
+    at   = h.attempts[0];
     role = h.code.role[at.stop_bit];
     if (at.pass || at.stop_bit == last_info_bit(h.code) || role < h.a) continue;
     if ((kind == "parity") != (role < h.a + int'(CrcPlainBits))) continue;
@@ -3210,42 +3229,47 @@ endfunction
 function automatic void plan_list_rescue(inout tb_occasion plan[$]);
   int unsigned draws;
   if (vectors.size() != 0) begin
-    tb_occasion flip;
-    tb_occasion list;
-    list = vectors[0];
-    list.must_find = 1'b1;
-    for (int c = 1; c < NumCand; c++) list.set.cand[c] = '0;
-    flip = list.copy();
-    flip.set.mode = ModeFlip;
-    flip.set.retries = 0;
-    flip.must_find = 1'b0;
-    if (list.set.mode != ModeList || predict(flip).hyps[0].record.status != StatusFailed ||
-        predict_list(list).hyps[0].record.status != StatusFound) begin
+    tb_occasion flip_occ;
+    tb_occasion list_occ;
+    ff_model_occasion flip_model;
+    ff_model_occasion list_model;
+    list_occ = vectors[0];
+    list_occ.must_find = 1'b1;
+    for (int c = 1; c < NumCand; c++) list_occ.set.cand[c] = '0;
+    flip_occ = list_occ.copy();
+    flip_occ.set.mode = ModeFlip;
+    flip_occ.set.retries = 0;
+    flip_occ.must_find = 1'b0;
+    flip_model = predict(flip_occ);
+    list_model = predict_list(list_occ);
+    if (list_occ.set.mode != ModeList || flip_model.hyps[0].record.status != StatusFailed ||
+        list_model.hyps[0].record.status != StatusFound) begin
       $fatal(1, "the model does not confirm the generator's case");
     end
-    plan.push_back(flip);
-    plan.push_back(list);
+    plan.push_back(flip_occ);
+    plan.push_back(list_occ);
     return;
   end
   if (!$value$plusargs("DRAWS=%d", draws)) draws = 2000;
   for (int unsigned d = 0; d < draws; d++) begin
-    tb_occasion flip;
-    tb_occasion list;
+    tb_occasion flip_occ;
+    tb_occasion list_occ;
     ff_model_occasion m;
     real mean;
     mean = 1.0 + real'($urandom_range(100)) / 50.0;
-    flip = dci_occasion(4, 40, 0, 1'b0, mean);
-    m = predict(flip);
+    flip_occ = dci_occasion(4, 40, 0, 1'b0, mean);
+    m = predict(flip_occ);
     if (!m.hyps[0].valid || m.hyps[0].record.status != StatusFailed) continue;
-    list = flip.copy();
-    make_list(list);
-    m = predict_list(list);
+    list_occ = flip_occ.copy();
+    make_list(list_occ);
+    m = predict_list(list_occ);
     if (m.hyps[0].record.status != StatusFound ||
-        m.hyps[0].record.payload != list.word[0][0].payload) continue;
-    $display("SC-flip misses and list mode finds after %0d draws: %s", d + 1, flip.label);
-    list.must_find = 1'b1;
-    plan.push_back(flip);
-    plan.push_back(list);
+        m.hyps[0].record.payload != list_occ.word[0][0].payload)
+      continue;
+    $display("SC-flip misses and list mode finds after %0d draws: %s", d + 1, flip_occ.label);
+    list_occ.must_find = 1'b1;
+    plan.push_back(flip_occ);
+    plan.push_back(list_occ);
     return;
   end
   $fatal(1, "no DCI that only list mode finds in %0d draws", draws);
@@ -3266,9 +3290,9 @@ endfunction
 
 // attempt lengths at N = 512 for L = 4 and L = 8 with the same K, all on clean DCIs
 function automatic tb_occasion list_lengths_occasion();
-  tb_occasion occ;
+  tb_occasion  occ;
   int unsigned levels[4] = '{4, 8, 4, 8};
-  int unsigned sizes[4] = '{140, 140, 40, 40};
+  int unsigned sizes [4] = '{140, 140, 40, 40};
   occ = new();
   occ.enable_rntis(NumRnti);
   occ.set.size[0] = '{valid: 1'b1, a: 8'd140};
@@ -3312,7 +3336,7 @@ task automatic test_list_lengths();
   int unsigned index;
   int seen[4];
   occ = list_lengths_occasion();
-  m = predict_list(occ);
+  m   = predict_list(occ);
   plan.push_back(occ);
   index = monitor.starts.size();
   run_plan(plan, plan_records(plan));
@@ -3324,9 +3348,16 @@ task automatic test_list_lengths();
     i = at_seen(index, h, 0);
     seen[h] = i < 0 ? -1 : int'(monitor.attempts[i].stop - monitor.attempts[i].start + 1);
     if (i >= 0 && seen[h] != list_length(hyp.code, monitor.attempts[i].stop_bit)) begin
-      fail($sformatf("L %0d K %0d: %0d cycles to bit %0d, the walk gives %0d", hyp.level,
-                     hyp.code.k, seen[h], monitor.attempts[i].stop_bit,
-                     list_length(hyp.code, monitor.attempts[i].stop_bit)));
+      fail($sformatf(
+           "L %0d K %0d: %0d cycles to bit %0d, the walk gives %0d",
+           hyp.level,
+           hyp.code.k,
+           seen[h],
+           monitor.attempts[i].stop_bit,
+           list_length(
+               hyp.code, monitor.attempts[i].stop_bit
+           )
+           ));
     end
   end
   for (int pair = 0; pair < 2; pair++) begin
@@ -3340,8 +3371,10 @@ task automatic test_list_lengths();
              monitor.attempts[i8].stop_bit);
     if (monitor.attempts[i4].stop_bit == monitor.attempts[i8].stop_bit &&
         seen[2*pair] != seen[2*pair+1]) begin
-      fail($sformatf("K %0d: L = 4 and L = 8 stop at the same bit after different lengths",
-                     m.hyps[2*pair].code.k));
+      fail($sformatf(
+           "K %0d: L = 4 and L = 8 stop at the same bit after different lengths",
+           m.hyps[2*pair].code.k
+           ));
     end
   end
 endtask
@@ -3365,10 +3398,11 @@ task automatic test_list_deadline();
   hyp = unbounded.hyps.size() - 1;
   start = unbounded.hyps[hyp].attempt_start;
   full = list_full(unbounded.hyps[hyp].code);
-  if (unbounded.hyps[hyp].attempts[0].stop_bit == last_info_bit(unbounded.hyps[hyp].code) &&
-      unbounded.hyps[hyp].attempts[0].length != full) begin
-    fail($sformatf("model: L_full %0d, the walk gives %0d", unbounded.hyps[hyp].attempts[0].length,
-                   full));
+  if (unbounded.hyps[hyp].attempts[0].stop_bit == last_info_bit(
+          unbounded.hyps[hyp].code
+      ) && unbounded.hyps[hyp].attempts[0].length != full) begin
+    fail($sformatf(
+         "model: L_full %0d, the walk gives %0d", unbounded.hyps[hyp].attempts[0].length, full));
   end
   occ.set.deadline = cycle_t'(start + full + slack);
   occ.set.retries = MaxRetries;
@@ -3448,10 +3482,10 @@ task automatic test_list_mode_change();
     fail("the attempts at the mode change were not seen");
     return;
   end
-  $display("last attempt in cycles %0d to %0d of occasion %0d, next first attempt from cycle %0d of occasion %0d (starts %0d apart)",
-           monitor.attempts[i].start, monitor.attempts[i].stop, first.number,
-           monitor.attempts[k].start, second.number,
-           monitor.starts[index+1].cycle - monitor.starts[index].cycle);
+  $display(
+      "last attempt in cycles %0d to %0d of occasion %0d, next first attempt from cycle %0d of occasion %0d (starts %0d apart)",
+      monitor.attempts[i].start, monitor.attempts[i].stop, first.number, monitor.attempts[k].start,
+      second.number, monitor.starts[index+1].cycle - monitor.starts[index].cycle);
   if (monitor.attempts[i].core != 0 || monitor.attempts[k].core != 0) begin
     fail("the attempts at the mode change ran on another core");
   end
@@ -3551,7 +3585,8 @@ function automatic void report_list_measure();
   if (levels != 3) fail("the list attempts did not cover L = 8 and L = 16");
   if (scoreboard.started[last_occ].hyps != NumCand) fail("the last occasion is not 64 hypotheses");
   if (worst > 1200) fail($sformatf("N = 512 list attempt took %0d cycles from its LLRs", worst));
-  if (last_write + 1 > target) fail($sformatf("64-hypothesis list occasion past %0d cycles", target));
+  if (last_write + 1 > target)
+    fail($sformatf("64-hypothesis list occasion past %0d cycles", target));
 endfunction
 
 task automatic run_list_test(input string name, inout tb_occasion plan[$]);

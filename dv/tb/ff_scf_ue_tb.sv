@@ -861,7 +861,6 @@ module ff_scf_ue_tb;
     pm_t               pm[NumSlots];
     bit [NMax-1:0]     path[NumSlots];
     int unsigned       ties;
-    int unsigned       final_open;
     bit                final_tie;
     bit                two_rnti;
     int                final_rnti[NumSlots];
@@ -881,7 +880,6 @@ module ff_scf_ue_tb;
   int unsigned      list_tie_end;
   int unsigned      list_two_rnti;
   int unsigned      list_selects;
-  int unsigned      list_errors;
 
   initial begin
     list_open = '{default: -1};
@@ -892,11 +890,9 @@ module ff_scf_ue_tb;
     list_tie_end = 0;
     list_two_rnti = 0;
     list_selects = 0;
-    list_errors = 0;
   end
 
   function automatic void list_fail(string message);
-    list_errors++;
     fail($sformatf("list observer: %s", message));
   endfunction
 
@@ -952,7 +948,6 @@ module ff_scf_ue_tb;
       foreach (a.pm[r]) a.pm[r] = '0;
       foreach (a.path[r]) a.path[r] = '0;
       a.ties = 0;
-      a.final_open = 0;
       a.final_tie = 1'b0;
       a.two_rnti = 1'b0;
       a.final_rnti = '{default: -1};
@@ -1156,7 +1151,6 @@ module ff_scf_ue_tb;
       logic [AMax-1:0] payload;
       if (!a.live[r] || a.flag[r] || int'(core.stop_bit) != last_bit) continue;
       a.final_rnti[r] = path_rnti(h, a.path[r], set, payload);
-      a.final_open++;
       if (a.final_rnti[r] < 0) begin
         list_fail($sformatf("hyp %0d: unflagged slot %0d at the end fails the CRC", a.hyp, r));
       end

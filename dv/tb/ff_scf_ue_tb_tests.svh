@@ -1778,7 +1778,7 @@ task automatic run_test(input string name);
     "at_back_to_back", "at_abort", "at_after_cut", "at_deadline", "at_first_crc":
     run_timing_test(name);
     "rv6_two_records": test_rv6_two_records();
-    "list_vectors", "list_random", "list_noise", "list_ties", "list_duplicate", "list_two_rnti",
+    "list_vectors", "list_random", "list_noise", "list_ties", "list_duplicate", "list_near",
         "list_flagged", "list_rescue", "list_lengths", "list_deadline", "list_mode_change",
         "list_abort", "list_measure":
     run_list_test(name, plan);
@@ -2856,11 +2856,11 @@ function automatic int list_length(ff_model_code code, int stop_bit);
   first = -1;
   for (int j = code.n - 1; j >= 0; j--) if (!code.sched[j]) first = j;
   cycles = 0;
-  wide = 1'b1;
+  wide   = 1'b1;
 
   // walk in visit order, left child on top of the stack
   stages = '{code.log_n - 1, code.log_n - 1};
-  nodes = '{1, 0};
+  nodes  = '{1, 0};
   while (stages.size() != 0) begin
     int s;
     int j;
@@ -2903,9 +2903,30 @@ function automatic void check_list_model(ff_model_occasion m);
     if (h.attempts.size() != 1) begin
       fail($sformatf("model: list hyp %0d plans %0d attempts", i, h.attempts.size()));
     end
+    if (h.l_full != list_full(h.code)) begin
+      fail($sformatf(
+           "model: list hyp %0d L %0d A %0d has L_full %0d, the walk gives %0d",
+           i,
+           h.level,
+           h.a,
+           h.l_full,
+           list_full(
+               h.code
+           )
+           ));
+    end
     if (at.length != list_length(h.code, at.stop_bit)) begin
-      fail($sformatf("model: list hyp %0d L %0d A %0d stops at bit %0d after %0d cycles, the walk gives %0d",
-                     i, h.level, h.a, at.stop_bit, at.length, list_length(h.code, at.stop_bit)));
+      fail($sformatf(
+           "model: list hyp %0d L %0d A %0d stops at bit %0d after %0d cycles, the walk gives %0d",
+           i,
+           h.level,
+           h.a,
+           at.stop_bit,
+           at.length,
+           list_length(
+               h.code, at.stop_bit
+           )
+           ));
     end
   end
 endfunction
@@ -2921,6 +2942,28 @@ endfunction
 function automatic void plan_list_vectors(inout tb_occasion plan[$]);
   plan_vectors(plan);
   foreach (plan[i]) make_list(plan[i]);
+  if ($test$plusargs("EXPECT_SATURATION")) expect_saturation(plan);
+endfunction
+
+// some repetition code combines its copies into a saturated channel LLR
+function automatic void expect_saturation(tb_occasion plan[$]);
+  int unsigned saturated;
+  saturated = 0;
+  foreach (plan[i]) begin
+    ff_model_occasion m;
+    m = predict_list(plan[i]);
+    foreach (m.hyps[h]) begin
+      if (!m.hyps[h].valid || m.hyps[h].code.mode != RmRepetition) continue;
+      for (int n = 0; n < m.hyps[h].code.n; n++) begin
+        if (m.hyps[h].y[n] == 8'sd127 || m.hyps[h].y[n] == -8'sd127) begin
+          saturated++;
+          break;
+        end
+      end
+    end
+  end
+  $display("%0d repetition hypotheses with a saturated channel LLR", saturated);
+  if (saturated == 0) fail("no repetition hypothesis saturates a channel LLR");
 endfunction
 
 // random occasions in list mode, with stalls, a random reader and some deadlines on the edge
@@ -2950,8 +2993,8 @@ function automatic void plan_list_random(inout tb_occasion plan[$]);
       if (m.hyps.size() != 0) begin
         pick = $urandom_range(m.hyps.size() - 1);
         if (m.hyps[pick].valid && m.hyps[pick].attempt_start >= 0) begin
-          plan[i].set.deadline = cycle_t'(m.hyps[pick].attempt_start + list_full(m.hyps[pick].code)
-                                          - $urandom_range(1));
+          plan[i].set.deadline = cycle_t
+              '(m.hyps[pick].attempt_start + list_full(m.hyps[pick].code) - $urandom_range(1));
         end
       end
     end
@@ -2975,15 +3018,104 @@ function automatic void plan_list_noise(inout tb_occasion plan[$]);
   end
 endfunction
 
-// low-magnitude channel LLRs, so that many candidates meet with equal path metrics
-function automatic void plan_list_ties(inout tb_occasion plan[$]);
-  for (int span = 1; span <= 2; span++) begin
-    tb_occasion occ;
-    occ = at_occasion('{8, 4, 2, 1}, '{40, 64, 24, 12}, 0);
-    occ.noise(occ.llr.size() / CceLlrs, span);
-    make_list(occ);
-    plan.push_back(occ);
+// penalty of deciding d on a leaf LLR
+function automatic int list_penalty(bit d, llr_t llr);
+  int value;
+  value = int'($signed(llr));
+  return d != (value < 0) ? (value < 0 ? -value : value) : 0;
+endfunction
+
+// selections of a model attempt where a candidate that was not kept has the PM of slot 7, so the
+// candidate order decided which of the two stays
+function automatic int unsigned model_boundary_ties(ff_model_attempt at);
+  int unsigned ties;
+  ties = 0;
+  foreach (at.selects[s]) begin
+    ff_model_select_t sel;
+    sel = at.selects[s];
+    if (!sel.split || sel.slot_live != '1) continue;
+    for (int r = 0; r < NumSlots; r++) begin
+      int unsigned p;
+      bit sibling_kept;
+      int base;
+      p = sel.slot_parent[r];
+      sibling_kept = 1'b0;
+      for (int x = 0; x < NumSlots; x++) begin
+        if (x != r && sel.slot_parent[x] == p) sibling_kept = 1'b1;
+      end
+      if (sibling_kept) continue;
+      base = int'(sel.slot_pm[r]) - list_penalty(sel.slot_bit[r], sel.leaf_llr[p]);
+      if (base + list_penalty(!sel.slot_bit[r], sel.leaf_llr[p]) == int'(sel.slot_pm[NumSlots-1]))
+        ties++;
+    end
   end
+  return ties;
+endfunction
+
+// paths of the slots after the last selection of a model attempt
+function automatic void model_paths(ff_model_attempt at, output bit [NMax-1:0] path[NumSlots]);
+  bit [NMax-1:0] previous[NumSlots];
+  foreach (path[r]) path[r] = '0;
+  foreach (at.selects[s]) begin
+    previous = path;
+    for (int r = 0; r < NumSlots; r++) begin
+      path[r] = at.selects[s].slot_live[r] ? previous[at.selects[s].slot_parent[r]] : '0;
+      path[r][at.selects[s].bit_index] = at.selects[s].slot_bit[r];
+    end
+  end
+endfunction
+
+// unflagged slots after the last selection of a passing model attempt, with the smallest PM
+// shared (tie) or RNTI entries that differ (two_rnti)
+function automatic bit model_final(ff_model_hyp h, ff_set_t set, string kind);
+  ff_model_attempt at;
+  ff_model_select_t last;
+  bit [NMax-1:0] path[NumSlots];
+  int open;
+  int best;
+  int rnti;
+  at = h.attempts[0];
+  if (!at.pass || at.selects.size() == 0) return 1'b0;
+  last = at.selects[at.selects.size()-1];
+  model_paths(at, path);
+  open = 0;
+  best = -1;
+  rnti = -1;
+  for (int r = 0; r < NumSlots; r++) begin
+    logic [AMax-1:0] payload;
+    int entry;
+    if (!last.slot_live[r] || last.slot_flag[r]) continue;
+    entry = path_rnti(h, path[r], set, payload);
+    if (best < 0) begin
+      best = r;
+      rnti = entry;
+    end else begin
+      if (kind == "tie" && last.slot_pm[r] == last.slot_pm[best]) return 1'b1;
+      if (kind == "two_rnti" && entry != rnti) return 1'b1;
+    end
+  end
+  return 1'b0;
+endfunction
+
+// low-magnitude channel LLRs, where candidates often meet with equal path metrics, drawn until
+// the model keeps one of two equal candidates by their order
+function automatic void plan_list_ties(inout tb_occasion plan[$]);
+  for (int draws = 0; draws < 50; draws++) begin
+    tb_occasion occ;
+    ff_model_occasion m;
+    int unsigned ties;
+    occ = at_occasion('{8, 4, 2, 1}, '{40, 64, 24, 12}, 0);
+    occ.noise(occ.llr.size() / CceLlrs, 1 + draws % 2);
+    make_list(occ);
+    m = predict_list(occ);
+    ties = 0;
+    foreach (m.hyps[i]) if (m.hyps[i].valid) ties += model_boundary_ties(m.hyps[i].attempts[0]);
+    if (ties == 0) continue;
+    $display("%0d selections of the model keep one of two equal candidates by their order", ties);
+    plan.push_back(occ);
+    return;
+  end
+  $fatal(1, "no selection with equal candidates at the edge of the list");
 endfunction
 
 // one DCI at L = 16 from CCE 0, also seen by the L = 8 candidate of its first half
@@ -2994,35 +3126,60 @@ function automatic void plan_list_duplicate(inout tb_occasion plan[$]);
   occ.set.cand[1] = '{level: 5'd8, start_cce: 7'd0, size_mask: 4'b0001};
   occ.set.cand[2] = '{level: 5'd8, start_cce: 7'd8, size_mask: 4'b0001};
   occ.set.cand[3] = '{level: 5'd4, start_cce: 7'd16, size_mask: 4'b0001};
-  occ.word[1][0]  = occ.word[0][0];
-  occ.must_find   = 1'b1;
+  occ.word[1][0] = occ.word[0][0];
+  occ.must_find = 1'b1;
   make_list(occ);
   plan.push_back(occ);
 endfunction
 
-// a clean DCI under entry 5, with entry 2 one bit away in the RNTI bit of the last information or
-// CRC bit, so the sibling of the winner at that bit passes under entry 2
-function automatic void plan_list_two_rnti(inout tb_occasion plan[$]);
-  for (int i = 0; i < 2; i++) begin
-    tb_occasion occ;
-    ff_model_code code;
-    logic [15:0] sent;
-    int crc_bit;
-    int level;
-    level = i == 0 ? 8 : 2;
-    occ = dci_occasion(level, 40, 0, 1'b0, 20.0);
-    code = new(level, 40);
-    crc_bit = code.role[last_info_bit(code)] - code.a;
-    if (crc_bit < int'(CrcPlainBits)) $fatal(1, "the last bit of L %0d A 40 is a parity bit", level);
-    sent = occ.set.rnti[occ.word[0][0].rnti_idx].rnti;
-    for (int j = 0; j < NumRnti; j++) occ.set.rnti[j].rnti = sent ^ 16'(j << 4) ^ 16'hA500;
-    occ.set.rnti[5].rnti = sent;
-    occ.set.rnti[2].rnti = sent ^ (16'h1 << (15 - (crc_bit - int'(CrcPlainBits))));
-    occ.word[0][0].rnti_idx = 5;
-    occ.must_find = 1'b1;
-    make_list(occ);
-    plan.push_back(occ);
+// a clean DCI, with table entries one bit away from its RNTI in the RNTI bits of the last two
+// information or CRC bits: under entry 5 with entry 2 one bit away in the last bit (CASE=two_rnti),
+// or with its own RNTI absent and entries 2 and 5 one bit away in the second last and the last bit
+// (CASE=tie), where both paths end unflagged with the saturated PM of their one wrong bit
+function automatic tb_occasion list_near_occasion(string kind, int unsigned level, real mean);
+  tb_occasion occ;
+  ff_model_code code;
+  ff_model_occasion m;
+  logic [15:0] sent;
+  logic [15:0] near[2];
+  int crc_bit[2];
+  occ  = dci_occasion(level, 40, 0, 1'b0, mean);
+  code = new(level, 40);
+  for (int j = 0; j < 2; j++) begin
+    crc_bit[j] = code.role[code.info_bits[code.info_bits.size()-2+j]] - code.a;
+    if (crc_bit[j] < int'(CrcPlainBits)) $fatal(1, "a parity bit ends L %0d A 40", level);
+    near[j] = 16'h1 << (15 - (crc_bit[j] - int'(CrcPlainBits)));
   end
+  sent = occ.set.rnti[occ.word[0][0].rnti_idx].rnti;
+  for (int j = 0; j < NumRnti; j++) occ.set.rnti[j].rnti = sent ^ 16'(j << 4) ^ 16'hA500;
+  if (kind == "tie") begin
+    occ.set.rnti[2].rnti = sent ^ near[0];
+    occ.set.rnti[5].rnti = sent ^ near[1];
+  end else begin
+    occ.set.rnti[2].rnti = sent ^ near[1];
+    occ.set.rnti[5].rnti = sent;
+  end
+  make_list(occ);
+
+  // the model finds the payload, and shows the case in its last selection
+  m = predict_list(occ);
+  if (m.hyps[0].record.status != StatusFound || m.hyps[0].record.payload != occ.word[0][0].payload ||
+      !model_final(
+          m.hyps[0], occ.set, kind
+      )) begin
+    $fatal(1, "L %0d: the model does not show the %s case", level, kind);
+  end
+  occ.word[0][0].rnti_idx = m.hyps[0].record.rnti_idx;
+  occ.must_find = 1'b1;
+  $display("L %0d: the DCI is found under entry %0d", level, m.hyps[0].record.rnti_idx);
+  return occ;
+endfunction
+
+function automatic void plan_list_near(inout tb_occasion plan[$]);
+  string kind;
+  if (!$value$plusargs("CASE=%s", kind)) kind = "two_rnti";
+  plan.push_back(list_near_occasion(kind, 8, 12.0));
+  plan.push_back(list_near_occasion(kind, 2, 16.0));
 endfunction
 
 // draws until the model's list attempt of hypothesis 0 stops before its last bit with every path
@@ -3049,7 +3206,7 @@ function automatic tb_occasion list_flagged_occasion(string kind);
     m = predict_list(occ);
     h = m.hyps[0];
     if (!h.valid) continue;
-    at = h.attempts[0];
+    at   = h.attempts[0];
     role = h.code.role[at.stop_bit];
     if (at.pass || at.stop_bit == last_info_bit(h.code) || role < h.a) continue;
     if ((kind == "parity") != (role < h.a + int'(CrcPlainBits))) continue;
@@ -3067,28 +3224,52 @@ function automatic void plan_list_flagged(inout tb_occasion plan[$]);
   plan.push_back(list_flagged_occasion(kind));
 endfunction
 
-// a DCI that SC-flip with T = 0 misses and list mode finds, decoded once in each mode
+// a DCI that SC-flip with T = 0 misses and list mode finds, decoded once in each mode, from the
+// generator's case when there is one, else from draws of the model
 function automatic void plan_list_rescue(inout tb_occasion plan[$]);
   int unsigned draws;
+  if (vectors.size() != 0) begin
+    tb_occasion flip_occ;
+    tb_occasion list_occ;
+    ff_model_occasion flip_model;
+    ff_model_occasion list_model;
+    list_occ = vectors[0];
+    list_occ.must_find = 1'b1;
+    for (int c = 1; c < NumCand; c++) list_occ.set.cand[c] = '0;
+    flip_occ = list_occ.copy();
+    flip_occ.set.mode = ModeFlip;
+    flip_occ.set.retries = 0;
+    flip_occ.must_find = 1'b0;
+    flip_model = predict(flip_occ);
+    list_model = predict_list(list_occ);
+    if (list_occ.set.mode != ModeList || flip_model.hyps[0].record.status != StatusFailed ||
+        list_model.hyps[0].record.status != StatusFound) begin
+      $fatal(1, "the model does not confirm the generator's case");
+    end
+    plan.push_back(flip_occ);
+    plan.push_back(list_occ);
+    return;
+  end
   if (!$value$plusargs("DRAWS=%d", draws)) draws = 2000;
   for (int unsigned d = 0; d < draws; d++) begin
-    tb_occasion flip;
-    tb_occasion list;
+    tb_occasion flip_occ;
+    tb_occasion list_occ;
     ff_model_occasion m;
     real mean;
     mean = 1.0 + real'($urandom_range(100)) / 50.0;
-    flip = dci_occasion(4, 40, 0, 1'b0, mean);
-    m = predict(flip);
+    flip_occ = dci_occasion(4, 40, 0, 1'b0, mean);
+    m = predict(flip_occ);
     if (!m.hyps[0].valid || m.hyps[0].record.status != StatusFailed) continue;
-    list = flip.copy();
-    make_list(list);
-    m = predict_list(list);
+    list_occ = flip_occ.copy();
+    make_list(list_occ);
+    m = predict_list(list_occ);
     if (m.hyps[0].record.status != StatusFound ||
-        m.hyps[0].record.payload != list.word[0][0].payload) continue;
-    $display("SC-flip misses and list mode finds after %0d draws: %s", d + 1, flip.label);
-    list.must_find = 1'b1;
-    plan.push_back(flip);
-    plan.push_back(list);
+        m.hyps[0].record.payload != list_occ.word[0][0].payload)
+      continue;
+    $display("SC-flip misses and list mode finds after %0d draws: %s", d + 1, flip_occ.label);
+    list_occ.must_find = 1'b1;
+    plan.push_back(flip_occ);
+    plan.push_back(list_occ);
     return;
   end
   $fatal(1, "no DCI that only list mode finds in %0d draws", draws);
@@ -3109,9 +3290,9 @@ endfunction
 
 // attempt lengths at N = 512 for L = 4 and L = 8 with the same K, all on clean DCIs
 function automatic tb_occasion list_lengths_occasion();
-  tb_occasion occ;
+  tb_occasion  occ;
   int unsigned levels[4] = '{4, 8, 4, 8};
-  int unsigned sizes[4] = '{140, 140, 40, 40};
+  int unsigned sizes [4] = '{140, 140, 40, 40};
   occ = new();
   occ.enable_rntis(NumRnti);
   occ.set.size[0] = '{valid: 1'b1, a: 8'd140};
@@ -3155,7 +3336,7 @@ task automatic test_list_lengths();
   int unsigned index;
   int seen[4];
   occ = list_lengths_occasion();
-  m = predict_list(occ);
+  m   = predict_list(occ);
   plan.push_back(occ);
   index = monitor.starts.size();
   run_plan(plan, plan_records(plan));
@@ -3167,9 +3348,16 @@ task automatic test_list_lengths();
     i = at_seen(index, h, 0);
     seen[h] = i < 0 ? -1 : int'(monitor.attempts[i].stop - monitor.attempts[i].start + 1);
     if (i >= 0 && seen[h] != list_length(hyp.code, monitor.attempts[i].stop_bit)) begin
-      fail($sformatf("L %0d K %0d: %0d cycles to bit %0d, the walk gives %0d", hyp.level,
-                     hyp.code.k, seen[h], monitor.attempts[i].stop_bit,
-                     list_length(hyp.code, monitor.attempts[i].stop_bit)));
+      fail($sformatf(
+           "L %0d K %0d: %0d cycles to bit %0d, the walk gives %0d",
+           hyp.level,
+           hyp.code.k,
+           seen[h],
+           monitor.attempts[i].stop_bit,
+           list_length(
+               hyp.code, monitor.attempts[i].stop_bit
+           )
+           ));
     end
   end
   for (int pair = 0; pair < 2; pair++) begin
@@ -3183,8 +3371,10 @@ task automatic test_list_lengths();
              monitor.attempts[i8].stop_bit);
     if (monitor.attempts[i4].stop_bit == monitor.attempts[i8].stop_bit &&
         seen[2*pair] != seen[2*pair+1]) begin
-      fail($sformatf("K %0d: L = 4 and L = 8 stop at the same bit after different lengths",
-                     m.hyps[2*pair].code.k));
+      fail($sformatf(
+           "K %0d: L = 4 and L = 8 stop at the same bit after different lengths",
+           m.hyps[2*pair].code.k
+           ));
     end
   end
 endtask
@@ -3208,10 +3398,11 @@ task automatic test_list_deadline();
   hyp = unbounded.hyps.size() - 1;
   start = unbounded.hyps[hyp].attempt_start;
   full = list_full(unbounded.hyps[hyp].code);
-  if (unbounded.hyps[hyp].attempts[0].stop_bit == last_info_bit(unbounded.hyps[hyp].code) &&
-      unbounded.hyps[hyp].attempts[0].length != full) begin
-    fail($sformatf("model: L_full %0d, the walk gives %0d", unbounded.hyps[hyp].attempts[0].length,
-                   full));
+  if (unbounded.hyps[hyp].attempts[0].stop_bit == last_info_bit(
+          unbounded.hyps[hyp].code
+      ) && unbounded.hyps[hyp].attempts[0].length != full) begin
+    fail($sformatf(
+         "model: L_full %0d, the walk gives %0d", unbounded.hyps[hyp].attempts[0].length, full));
   end
   occ.set.deadline = cycle_t'(start + full + slack);
   occ.set.retries = MaxRetries;
@@ -3261,9 +3452,10 @@ task automatic test_list_mode_change();
   int k;
   if (!$value$plusargs("CASE=%s", kind)) kind = "to_list";
   first = null;
-  for (int draws = 0; draws < 200 && first == null; draws++) begin
+  for (int draws = 0; draws < 400 && first == null; draws++) begin
     tb_occasion occ;
-    occ = at_occasion('{2, 4, 1}, '{24, 40, 12}, MaxRetries);
+    if (TbCfg.num_cores == 1) occ = at_occasion('{2, 4, 1}, '{24, 40, 12}, MaxRetries);
+    else occ = at_occasion('{4, 2, 1, 8, 2}, '{40, 24, 12, 64, 40}, MaxRetries);
     if (kind == "to_flip") make_list(occ);
     m = kind == "to_flip" ? predict_list(occ) : predict(occ);
     last = last_attempt_hyp(m);
@@ -3290,10 +3482,10 @@ task automatic test_list_mode_change();
     fail("the attempts at the mode change were not seen");
     return;
   end
-  $display("last attempt in cycles %0d to %0d of occasion %0d, next first attempt from cycle %0d of occasion %0d (starts %0d apart)",
-           monitor.attempts[i].start, monitor.attempts[i].stop, first.number,
-           monitor.attempts[k].start, second.number,
-           monitor.starts[index+1].cycle - monitor.starts[index].cycle);
+  $display(
+      "last attempt in cycles %0d to %0d of occasion %0d, next first attempt from cycle %0d of occasion %0d (starts %0d apart)",
+      monitor.attempts[i].start, monitor.attempts[i].stop, first.number, monitor.attempts[k].start,
+      second.number, monitor.starts[index+1].cycle - monitor.starts[index].cycle);
   if (monitor.attempts[i].core != 0 || monitor.attempts[k].core != 0) begin
     fail("the attempts at the mode change ran on another core");
   end
@@ -3393,7 +3585,8 @@ function automatic void report_list_measure();
   if (levels != 3) fail("the list attempts did not cover L = 8 and L = 16");
   if (scoreboard.started[last_occ].hyps != NumCand) fail("the last occasion is not 64 hypotheses");
   if (worst > 1200) fail($sformatf("N = 512 list attempt took %0d cycles from its LLRs", worst));
-  if (last_write + 1 > target) fail($sformatf("64-hypothesis list occasion past %0d cycles", target));
+  if (last_write + 1 > target)
+    fail($sformatf("64-hypothesis list occasion past %0d cycles", target));
 endfunction
 
 task automatic run_list_test(input string name, inout tb_occasion plan[$]);
@@ -3403,7 +3596,7 @@ task automatic run_list_test(input string name, inout tb_occasion plan[$]);
     "list_noise": plan_list_noise(plan);
     "list_ties": plan_list_ties(plan);
     "list_duplicate": plan_list_duplicate(plan);
-    "list_two_rnti": plan_list_two_rnti(plan);
+    "list_near": plan_list_near(plan);
     "list_flagged": plan_list_flagged(plan);
     "list_rescue": begin
       plan_list_rescue(plan);

@@ -72,6 +72,30 @@ module ff_list_dp
     return stage - 1 > NarrowStage ? SlotPe : 1 << (stage - 1);
   endfunction
 
+  // max(0, -alpha) of one rate-0 llr, from the element's own operands
+  function automatic mag_t rate0_penalty(input logic g, input logic beta, input llr_t a,
+                                         input llr_t b);
+    logic signed [LlrWidth:0] value;
+    mag_t a_mag;
+    mag_t b_mag;
+    a_mag = a[LlrWidth-1] ? mag_t'(-a) : mag_t'(a);
+    b_mag = b[LlrWidth-1] ? mag_t'(-b) : mag_t'(b);
+    if (!g) begin
+      if (a[LlrWidth-1] == b[LlrWidth-1]) begin
+        return '0;
+      end
+      return a_mag < b_mag ? a_mag : b_mag;
+    end
+    value = beta ? (LlrWidth + 1)'(a) - (LlrWidth + 1)'(b) : -(LlrWidth + 1)'(a) - (LlrWidth + 1)'(b);
+    if (value <= 0) begin
+      return '0;
+    end
+    if (value > (LlrWidth + 1)'(LlrMax)) begin
+      return mag_t'(LlrMax);
+    end
+    return value[MagWidth-1:0];
+  endfunction
+
   // rate-matching index n of codeword bit m, the inverse of the sub-block interleaver
   function automatic int unsigned chan_index(input int unsigned m, input int unsigned log_n);
     int unsigned block_len;
@@ -342,6 +366,7 @@ module ff_list_dp
 
   // elements, group p on slot p
   llr_t [NumPe-1:0] pe_out;
+  mag_t [NumPe-1:0] pe_penalty;
 
   for (genvar p = 0; p < NumSlots; p++) begin : g_group
     for (genvar e = 0; e < SlotPe; e++) begin : g_pe
@@ -358,6 +383,10 @@ module ff_list_dp
           .b_i   (b),
           .llr_o (pe_out[p*SlotPe+e])
       );
+
+      // formed beside the element so that the penalty sum waits neither for the element's
+      // output nor for the buffers of its fan-out into the slices
+      assign pe_penalty[p*SlotPe+e] = rate0_penalty(step_g_q, slot_beta[p][e], a, b);
     end
   end
 
@@ -421,11 +450,7 @@ module ff_list_dp
       leaf_llr_o[p] = pe_out[p*SlotPe];
       penalty_o[p]  = '0;
       for (int unsigned e = 0; e < SlotPe; e++) begin
-        llr_t value;
-        value = pe_out[p*SlotPe+e];
-        if (value[LlrWidth-1]) begin
-          penalty_o[p] += penalty_t'(mag_t'(-value));
-        end
+        penalty_o[p] += penalty_t'(pe_penalty[p*SlotPe+e]);
       end
     end
   end
@@ -482,6 +507,12 @@ module ff_list_dp
         select_i && !start_i |=> pointer_q[r] == $past(
         parent_row
     ));
+  end
+
+  for (genvar i = 0; i < NumPe; i++) begin : g_check_pe
+    a_penalty_of_output :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        step_rate0_q |-> pe_penalty[i] == (pe_out[i][LlrWidth-1] ? mag_t'(-pe_out[i]) : '0));
   end
 
   a_leaf_in_step :

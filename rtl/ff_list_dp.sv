@@ -72,25 +72,50 @@ module ff_list_dp
     return stage - 1 > NarrowStage ? SlotPe : 1 << (stage - 1);
   endfunction
 
-  // max(0, -alpha) of one rate-0 llr, from the element's own operands
+  // max(0, -alpha) of one rate-0 llr from the element's operands, with f decided by the same sign
+  // compares as in the element and the negated sums of g formed directly
   function automatic mag_t rate0_penalty(input logic g, input logic beta, input llr_t a,
                                          input llr_t b);
+    logic signed [LlrWidth:0] a_wide;
+    logic signed [LlrWidth:0] b_wide;
+    logic signed [LlrWidth:0] sum;
+    logic signed [LlrWidth:0] diff;
     logic signed [LlrWidth:0] value;
+    logic a_sign;
+    logic b_sign;
+    logic a_smaller;
     mag_t a_mag;
     mag_t b_mag;
-    a_mag = a[LlrWidth-1] ? mag_t'(-a) : mag_t'(a);
-    b_mag = b[LlrWidth-1] ? mag_t'(-b) : mag_t'(b);
+
+    a_wide = (LlrWidth + 1)'(a);
+    b_wide = (LlrWidth + 1)'(b);
+    a_sign = a[LlrWidth-1];
+    b_sign = b[LlrWidth-1];
+    sum = b_wide + a_wide;
+    diff = b_wide - a_wide;
+    a_mag = a_sign ? mag_t'(-a) : mag_t'(a);
+    b_mag = b_sign ? mag_t'(-b) : mag_t'(b);
+    unique case ({
+      a_sign, b_sign
+    })
+      2'b00:   a_smaller = !diff[LlrWidth];
+      2'b01:   a_smaller = sum[LlrWidth];
+      2'b10:   a_smaller = !sum[LlrWidth];
+      default: a_smaller = diff[LlrWidth];
+    endcase
+
     if (!g) begin
-      if (a[LlrWidth-1] == b[LlrWidth-1]) begin
+      if (a_sign == b_sign) begin
         return '0;
       end
-      return a_mag < b_mag ? a_mag : b_mag;
+      return a_smaller ? a_mag : b_mag;
     end
-    value = beta ? (LlrWidth + 1)'(a) - (LlrWidth + 1)'(b) : -(LlrWidth + 1)'(a) - (LlrWidth + 1)'(b);
-    if (value <= 0) begin
+
+    value = beta ? a_wide - b_wide : -a_wide - b_wide;
+    if (value[LlrWidth]) begin
       return '0;
     end
-    if (value > (LlrWidth + 1)'(LlrMax)) begin
+    if (value[LlrWidth-1]) begin
       return mag_t'(LlrMax);
     end
     return value[MagWidth-1:0];
@@ -113,12 +138,13 @@ module ff_list_dp
   endfunction
 
   // step controls, decoded a cycle ahead
+  // narrow read selects are kept once per slice to cut their fan-out into the slice muxes
   logic step_valid_q;
   logic step_g_q;
   logic step_rate0_q;
   logic step_leaf_q;
   logic [BitIdxWidth-1:0] step_leaf_index_q;
-  logic [StoredStages:1][NarrowChunks-1:0] read_narrow_q;
+  logic [NumSlots-1:0][StoredStages:1][NarrowChunks-1:0] read_narrow_q;
   logic [StoredStages:1][WideChunks-1:0] read_wide_q;
   logic [LogNMax:1][NarrowChunks-1:0] read_beta_q;
   logic [StoredStages:1][NarrowChunks-1:0] write_narrow_q;
@@ -153,7 +179,9 @@ module ff_list_dp
       step_leaf_index_q <= next_leaf_index_i;
       for (int unsigned s = 1; s <= StoredStages; s++) begin
         for (int unsigned c = 0; c < NarrowChunks; c++) begin
-          read_narrow_q[s][c]  <= !next_root_i && !next_wide_i && next_src_i[s] && next_chunk[c];
+          for (int unsigned k = 0; k < NumSlots; k++) begin
+            read_narrow_q[k][s][c] <= !next_root_i && !next_wide_i && next_src_i[s] && next_chunk[c];
+          end
           write_narrow_q[s][c] <= next_valid_i && !next_wide_i && next_src_i[s+1] && next_chunk[c];
         end
         for (int unsigned c = 0; c < WideChunks; c++) begin
@@ -270,10 +298,10 @@ module ff_list_dp
         for (int unsigned s = 1; s <= StoredStages; s++) begin
           if (e < narrow_lanes(s)) begin
             for (int unsigned c = 0; c < narrow_chunks(s); c++) begin
-              slice_a[k][e] |= {LlrWidth{read_narrow_q[s][c]}} & slice_q[k][alpha_offset(
+              slice_a[k][e] |= {LlrWidth{read_narrow_q[k][s][c]}} & slice_q[k][alpha_offset(
                   s
               )+c*SlotPe+e];
-              slice_b[k][e] |= {LlrWidth{read_narrow_q[s][c]}} & slice_q[k][alpha_offset(
+              slice_b[k][e] |= {LlrWidth{read_narrow_q[k][s][c]}} & slice_q[k][alpha_offset(
                   s
               )+(1<<(s-1))+c*SlotPe+e];
             end
@@ -500,7 +528,7 @@ module ff_list_dp
 
     a_read_own_pointer :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        read_narrow_q != '0 |-> source_hot_q[r] == NumSlots'(1) << read_slice);
+        read_narrow_q[0] != '0 |-> source_hot_q[r] == NumSlots'(1) << read_slice);
 
     a_row_copied :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

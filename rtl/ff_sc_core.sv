@@ -153,6 +153,12 @@ module ff_sc_core
   end
 
   // step sequencer, one cycle ahead of the datapath
+  // it starts with every attempt and a list attempt halts it in its first step cycle, which keeps
+  // the mode decode off the start's fan-out into the walk registers
+  logic walk_halt;
+
+  assign walk_halt = halt || list_q;
+
   logic next_valid;
   logic next_first;
   logic next_root;
@@ -169,11 +175,11 @@ module ff_sc_core
   ff_sc_ctrl u_ctrl (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .start_i          (start_flip),
+      .start_i          (start),
       .set_i            (attempt_req_i.set),
       .sched_i          (sched),
       .log_n_i          (set_log_n),
-      .halt_i           (halt),
+      .halt_i           (walk_halt),
       .next_valid_o     (next_valid),
       .next_root_o      (next_root),
       .next_src_o       (next_src),
@@ -467,7 +473,8 @@ module ff_sc_core
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       attempt_rsp_o.valid && !list_q |-> info_valid_q);
   a_list_quiet_flip :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) list_q && running |-> !leaf_valid && !walk_busy);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      list_q && running |-> !leaf_valid && (state_q == AttemptFirst || !walk_busy));
   a_list_one_attempt :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_list |-> attempt_req_i.retry == '0);
   a_flip_quiet_list :

@@ -318,11 +318,28 @@ module ff_list_dp
   llr_t [NumSlots-1:0][SlotPe-1:0] slot_a;
   llr_t [NumSlots-1:0][SlotPe-1:0] slot_b;
 
+  // the start's reset of the rows is left out, since the first step reads the channel
+  slot_t [NumSlots-1:0][StoredStages:1] pointer_next;
+
   always_comb begin
+    pointer_next = pointer_q;
+    if (select_i) begin
+      for (int unsigned r = 0; r < NumSlots; r++) begin
+        pointer_next[r] = pointer_q[slot_parent_i[r]];
+      end
+    end else begin
+      for (int unsigned x = 1; x <= StoredStages; x++) begin
+        if (write_stage_q[x]) begin
+          for (int unsigned q = 0; q < NumSlots; q++) begin
+            pointer_next[q][x] = slot_t'(q);
+          end
+        end
+      end
+    end
     for (int unsigned p = 0; p < NumSlots; p++) begin
       source_slice[p] = '0;
       for (int unsigned s = 1; s <= StoredStages; s++) begin
-        source_slice[p] |= {SlotIdxWidth{next_src_i[s]}} & pointer_d[p][s];
+        source_slice[p] |= {SlotIdxWidth{next_src_i[s]}} & pointer_next[p][s];
       end
     end
   end
@@ -442,22 +459,10 @@ module ff_list_dp
 
   // a slot points each stage it writes at its own slice, and takes its parent's row at selection
   always_comb begin
-    pointer_d = pointer_q;
+    pointer_d = pointer_next;
     if (start_i) begin
       for (int unsigned q = 0; q < NumSlots; q++) begin
         pointer_d[q] = {StoredStages{slot_t'(q)}};
-      end
-    end else if (select_i) begin
-      for (int unsigned r = 0; r < NumSlots; r++) begin
-        pointer_d[r] = pointer_q[slot_parent_i[r]];
-      end
-    end else begin
-      for (int unsigned x = 1; x <= StoredStages; x++) begin
-        if (write_stage_q[x]) begin
-          for (int unsigned q = 0; q < NumSlots; q++) begin
-            pointer_d[q][x] = slot_t'(q);
-          end
-        end
       end
     end
   end

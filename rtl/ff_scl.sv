@@ -108,6 +108,7 @@ module ff_scl
   // datapath
   logic [NumSlots-1:0][NMax-2:0] beta;
   logic list_select;
+  logic leaf_select;
   logic [NumSlots-1:0][SlotIdxWidth-1:0] list_parent;
   logic leaf_valid;
   logic [BitIdxWidth-1:0] leaf_index;
@@ -120,7 +121,7 @@ module ff_scl
       .rst_ni            (rst_ni),
       .start_i           (start_i),
       .next_valid_i      (next_valid),
-      .next_first_i      (start_i),
+      .next_first_i      (!walk_busy),
       .next_set_i        (start_set_i),
       .next_wide_i       (next_wide),
       .next_root_i       (next_root),
@@ -136,7 +137,7 @@ module ff_scl
       .log_n_onehot_i    (log_n_onehot),
       .set_log_n_onehot_i(set_log_n_onehot),
       .beta_i            (beta),
-      .select_i          (list_select),
+      .select_i          (leaf_select),
       .slot_parent_i     (list_parent),
       .leaf_valid_o      (leaf_valid),
       .leaf_index_o      (leaf_index),
@@ -181,19 +182,26 @@ module ff_scl
       .winner_o       (list_winner)
   );
 
-  // leaf index and split flag of c, held for c + 2
+  // leaf, split flag and index of c, held for c + 2
+  // row copies follow these registers rather than the selection output, to keep the abort input
+  // off them. A copy in the cycle of an abort is discarded with the attempt.
+  logic [1:0] leaf_pipe_q;
   logic [1:0] split_pipe_q;
   logic [1:0][BitIdxWidth-1:0] index_pipe_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      leaf_pipe_q  <= '0;
       split_pipe_q <= '0;
       index_pipe_q <= '0;
     end else begin
-      split_pipe_q <= {split_pipe_q[0], split_valid};
+      leaf_pipe_q  <= {leaf_pipe_q[0] && !abort_i, leaf_valid && !abort_i};
+      split_pipe_q <= {split_pipe_q[0] && !abort_i, split_valid && !abort_i};
       index_pipe_q <= {index_pipe_q[0], leaf_index};
     end
   end
+
+  assign leaf_select = leaf_pipe_q[1];
 
   ff_list_crc u_crc (
       .clk_i        (clk_i),
@@ -208,7 +216,7 @@ module ff_scl
       .split_i      (split_valid),
       .child_fail_o (child_fail),
       .last_o       (leaf_last),
-      .select_i     (list_select && split_pipe_q[1]),
+      .select_i     (split_pipe_q[1]),
       .slot_parent_i(list_parent),
       .slot_bit_i   (list_bit),
       .winner_i     (list_winner),
@@ -222,7 +230,7 @@ module ff_scl
       .start_i      (start_i),
       .leaf_valid_i (leaf_valid),
       .leaf_index_i (leaf_index),
-      .select_i     (list_select),
+      .select_i     (leaf_select),
       .slot_parent_i(list_parent),
       .slot_bit_i   (list_bit),
       .beta_o       (beta)
@@ -266,6 +274,8 @@ module ff_scl
       leaf_valid && !abort_i |=> !leaf_valid ##1 !leaf_valid && (list_select || abort_i || $past(
       abort_i
   )));
+  a_select_follows_leaf :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) list_select == (leaf_select && !abort_i));
   a_stop_at_split :
   assert property (@(posedge clk_i) disable iff (!rst_ni) list_stop |-> split_pipe_q[1]);
   a_no_step_at_stop :

@@ -72,6 +72,55 @@ module ff_list_dp
     return stage - 1 > NarrowStage ? SlotPe : 1 << (stage - 1);
   endfunction
 
+  // max(0, -alpha) of one rate-0 llr from the element's operands, with f decided by the same sign
+  // compares as in the element and the negated sums of g formed directly
+  function automatic mag_t rate0_penalty(input logic g, input logic beta, input llr_t a,
+                                         input llr_t b);
+    logic signed [LlrWidth:0] a_wide;
+    logic signed [LlrWidth:0] b_wide;
+    logic signed [LlrWidth:0] sum;
+    logic signed [LlrWidth:0] diff;
+    logic signed [LlrWidth:0] value;
+    logic a_sign;
+    logic b_sign;
+    logic a_smaller;
+    mag_t a_mag;
+    mag_t b_mag;
+
+    a_wide = (LlrWidth + 1)'(a);
+    b_wide = (LlrWidth + 1)'(b);
+    a_sign = a[LlrWidth-1];
+    b_sign = b[LlrWidth-1];
+    sum = b_wide + a_wide;
+    diff = b_wide - a_wide;
+    a_mag = a_sign ? mag_t'(-a) : mag_t'(a);
+    b_mag = b_sign ? mag_t'(-b) : mag_t'(b);
+    unique case ({
+      a_sign, b_sign
+    })
+      2'b00:   a_smaller = !diff[LlrWidth];
+      2'b01:   a_smaller = sum[LlrWidth];
+      2'b10:   a_smaller = !sum[LlrWidth];
+      default: a_smaller = diff[LlrWidth];
+    endcase
+
+    if (!g) begin
+      if (a_sign == b_sign) begin
+        return '0;
+      end
+      return a_smaller ? a_mag : b_mag;
+    end
+
+    value = beta ? a_wide - b_wide : -a_wide - b_wide;
+    if (value[LlrWidth]) begin
+      return '0;
+    end
+    if (value[LlrWidth-1]) begin
+      return mag_t'(LlrMax);
+    end
+    return value[MagWidth-1:0];
+  endfunction
+
   // rate-matching index n of codeword bit m, the inverse of the sub-block interleaver
   function automatic int unsigned chan_index(input int unsigned m, input int unsigned log_n);
     int unsigned block_len;
@@ -89,12 +138,13 @@ module ff_list_dp
   endfunction
 
   // step controls, decoded a cycle ahead
+  // narrow read selects are kept once per slice to cut their fan-out into the slice muxes
   logic step_valid_q;
   logic step_g_q;
   logic step_rate0_q;
   logic step_leaf_q;
   logic [BitIdxWidth-1:0] step_leaf_index_q;
-  logic [StoredStages:1][NarrowChunks-1:0] read_narrow_q;
+  logic [NumSlots-1:0][StoredStages:1][NarrowChunks-1:0] read_narrow_q;
   logic [StoredStages:1][WideChunks-1:0] read_wide_q;
   logic [LogNMax:1][NarrowChunks-1:0] read_beta_q;
   logic [StoredStages:1][NarrowChunks-1:0] write_narrow_q;
@@ -129,7 +179,9 @@ module ff_list_dp
       step_leaf_index_q <= next_leaf_index_i;
       for (int unsigned s = 1; s <= StoredStages; s++) begin
         for (int unsigned c = 0; c < NarrowChunks; c++) begin
-          read_narrow_q[s][c]  <= !next_root_i && !next_wide_i && next_src_i[s] && next_chunk[c];
+          for (int unsigned k = 0; k < NumSlots; k++) begin
+            read_narrow_q[k][s][c] <= !next_root_i && !next_wide_i && next_src_i[s] && next_chunk[c];
+          end
           write_narrow_q[s][c] <= next_valid_i && !next_wide_i && next_src_i[s+1] && next_chunk[c];
         end
         for (int unsigned c = 0; c < WideChunks; c++) begin
@@ -246,10 +298,10 @@ module ff_list_dp
         for (int unsigned s = 1; s <= StoredStages; s++) begin
           if (e < narrow_lanes(s)) begin
             for (int unsigned c = 0; c < narrow_chunks(s); c++) begin
-              slice_a[k][e] |= {LlrWidth{read_narrow_q[s][c]}} & slice_q[k][alpha_offset(
+              slice_a[k][e] |= {LlrWidth{read_narrow_q[k][s][c]}} & slice_q[k][alpha_offset(
                   s
               )+c*SlotPe+e];
-              slice_b[k][e] |= {LlrWidth{read_narrow_q[s][c]}} & slice_q[k][alpha_offset(
+              slice_b[k][e] |= {LlrWidth{read_narrow_q[k][s][c]}} & slice_q[k][alpha_offset(
                   s
               )+(1<<(s-1))+c*SlotPe+e];
             end
@@ -266,11 +318,28 @@ module ff_list_dp
   llr_t [NumSlots-1:0][SlotPe-1:0] slot_a;
   llr_t [NumSlots-1:0][SlotPe-1:0] slot_b;
 
+  // the start's reset of the rows is left out, since the first step reads the channel
+  slot_t [NumSlots-1:0][StoredStages:1] pointer_next;
+
   always_comb begin
+    pointer_next = pointer_q;
+    if (select_i) begin
+      for (int unsigned r = 0; r < NumSlots; r++) begin
+        pointer_next[r] = pointer_q[slot_parent_i[r]];
+      end
+    end else begin
+      for (int unsigned x = 1; x <= StoredStages; x++) begin
+        if (write_stage_q[x]) begin
+          for (int unsigned q = 0; q < NumSlots; q++) begin
+            pointer_next[q][x] = slot_t'(q);
+          end
+        end
+      end
+    end
     for (int unsigned p = 0; p < NumSlots; p++) begin
       source_slice[p] = '0;
       for (int unsigned s = 1; s <= StoredStages; s++) begin
-        source_slice[p] |= {SlotIdxWidth{next_src_i[s]}} & pointer_d[p][s];
+        source_slice[p] |= {SlotIdxWidth{next_src_i[s]}} & pointer_next[p][s];
       end
     end
   end
@@ -342,6 +411,7 @@ module ff_list_dp
 
   // elements, group p on slot p
   llr_t [NumPe-1:0] pe_out;
+  mag_t [NumPe-1:0] pe_penalty;
 
   for (genvar p = 0; p < NumSlots; p++) begin : g_group
     for (genvar e = 0; e < SlotPe; e++) begin : g_pe
@@ -358,6 +428,10 @@ module ff_list_dp
           .b_i   (b),
           .llr_o (pe_out[p*SlotPe+e])
       );
+
+      // formed beside the element so that the penalty sum waits neither for the element's
+      // output nor for the buffers of its fan-out into the slices
+      assign pe_penalty[p*SlotPe+e] = rate0_penalty(step_g_q, slot_beta[p][e], a, b);
     end
   end
 
@@ -385,22 +459,10 @@ module ff_list_dp
 
   // a slot points each stage it writes at its own slice, and takes its parent's row at selection
   always_comb begin
-    pointer_d = pointer_q;
+    pointer_d = pointer_next;
     if (start_i) begin
       for (int unsigned q = 0; q < NumSlots; q++) begin
         pointer_d[q] = {StoredStages{slot_t'(q)}};
-      end
-    end else if (select_i) begin
-      for (int unsigned r = 0; r < NumSlots; r++) begin
-        pointer_d[r] = pointer_q[slot_parent_i[r]];
-      end
-    end else begin
-      for (int unsigned x = 1; x <= StoredStages; x++) begin
-        if (write_stage_q[x]) begin
-          for (int unsigned q = 0; q < NumSlots; q++) begin
-            pointer_d[q][x] = slot_t'(q);
-          end
-        end
       end
     end
   end
@@ -421,11 +483,7 @@ module ff_list_dp
       leaf_llr_o[p] = pe_out[p*SlotPe];
       penalty_o[p]  = '0;
       for (int unsigned e = 0; e < SlotPe; e++) begin
-        llr_t value;
-        value = pe_out[p*SlotPe+e];
-        if (value[LlrWidth-1]) begin
-          penalty_o[p] += penalty_t'(mag_t'(-value));
-        end
+        penalty_o[p] += penalty_t'(pe_penalty[p*SlotPe+e]);
       end
     end
   end
@@ -475,13 +533,19 @@ module ff_list_dp
 
     a_read_own_pointer :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        read_narrow_q != '0 |-> source_hot_q[r] == NumSlots'(1) << read_slice);
+        read_narrow_q[0] != '0 |-> source_hot_q[r] == NumSlots'(1) << read_slice);
 
     a_row_copied :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         select_i && !start_i |=> pointer_q[r] == $past(
         parent_row
     ));
+  end
+
+  for (genvar i = 0; i < NumPe; i++) begin : g_check_pe
+    a_penalty_of_output :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        step_rate0_q |-> pe_penalty[i] == (pe_out[i][LlrWidth-1] ? mag_t'(-pe_out[i]) : '0));
   end
 
   a_leaf_in_step :

@@ -676,50 +676,63 @@ regs_wrap_s1                          260 arms and occasions with deadline 0, re
 List mode
 ~~~~~~~~~
 
-List mode is checked by the means that check SC-flip mode. The reference model gains the list attempt
+List mode is checked by the means that check SC-flip mode. The reference model holds the list attempt
 of the interface specification, sections List mode and List attempt timing, and the late prep of list
 occasions. In every cycle the scoreboard compares ``list_select`` with its bit index, and the live flag,
 parent, bit, PM and failed flag of every slot, with the model, beside the attempt starts and stops, the
-records and every other event of the comparison. Every list field must read zero in SC-flip mode, so
-each SC-flip test also checks that the list engine stays quiet. The Python generator gains a
-fixed-point list decoder, written from the same sections apart from the model, and a double-precision
-list decoder with the same rules for the BLER sweep. The tests below make up the plan for list mode.
-Those that are not yet in ``dv/tests.list`` are named in Not yet covered.
+records and every other event of the comparison. Every list field must read zero outside list
+occasions, so each SC-flip test also checks that the list engine stays quiet. For the CRC check of a
+list record the scoreboard follows the parents of the selections back from the winner to the bits of
+its path. The Python generator holds a fixed-point list decoder, written from the same sections apart
+from the model, and a double-precision one with the same rules for the BLER sweep.
 
 ====================================  ==================================================================
 Test                                  What it checks
 ====================================  ==================================================================
-model_selftest_s1, _s2                list cases on the model: the selection example of the
-                                      specification, ties at the edge of the kept eight, frozen list
-                                      leaves at N = 512, Rate-0 penalties after b0, the all-flagged
-                                      stop, the winner at the last bit, and L_list against a literal
-                                      walk of the tree
-model_list_lengths                    for every valid code and every information or CRC bit as the
-                                      stop bit, L_list of the model against the test's own walk, the
-                                      same length at L = 4, 8 and 16 for N = 512, and the L_full(list)
-                                      values of the specification's table
-py_model_trace_list_s1, _s2           the Python list decoder against the model, item by item: channel
-                                      LLRs, every selection with each slot's parent, bit, PM and flag
-                                      and its cycle, the stop bit, the length, pass, RNTI index and
-                                      payload
-list_s1, _s2                          ``ff_list`` against the testbench's own rank rule: random PMs and
-                                      LLRs at every live count, PMs from a narrow range so that ties
-                                      are frequent, flagged parents and failing children, frozen
-                                      leaves, Rate-0 penalties between leaves, the all-flagged stop,
-                                      the last bit with and without an unflagged slot, and an abort in
-                                      c, c + 1 and c + 2
+model_selftest_s1, _s2                also list mode on the model: the list walk against a literal visit
+                                      of the tree and hand-worked cases, an independent list decoder
+                                      written in the test, ties, flagged stops, frozen list leaves and
+                                      the scheduling rules of list occasions
+model_stats_list                      on the model in list mode: L_full(list), the noise-only mean list
+                                      attempt over L_full(list), the 64-hypothesis N = 512 occasion on
+                                      one and two cores, and the largest attempt latency with the late
+                                      prep, over 1,000 draws
+py_model_trace_list_s1, _s2           the Python list decoder against the model, item by item: every
+                                      selection with each slot's parent, bit, PM and flag, the stop
+                                      bit and the outcome of every block
+list_s1, _s2, _s3                     ``ff_list`` against the testbench's own reference of the decoding
+                                      rule: every input style, live count and halt phase, PMs well into
+                                      the upper half of their range, low LLRs so that candidates tie,
+                                      flagged parents and failing children, frozen leaves, Rate-0
+                                      penalties between leaves, the all-flagged stop and the last bit
 list_random_start                     the same from a random initial state of ``ff_list``
-frozen_s1, _s2                        also the L_full(list) of the parameter word for every code
-hyp_sched_list                        late prep on one and two cores with the usable rule met exactly
-                                      and one cycle short, the core choice among usable sets, the
-                                      deadline fit with L_full(list), and no retry or RETRIES_CUT
-sc_core_list                          the whole core in list mode with vectors of ``gen_sc_core.py``:
-                                      every selection and its cycle, the verdict and payload against
-                                      the model and the Python list decoder, SC-flip attempts and then
-                                      list attempts on the same set and the reverse, aborts in the
-                                      step into b0, in each selection cycle and in the last cycle, and
-                                      reset mid-attempt
+list_state_s1, _s2                    ``ff_list_crc`` and ``ff_list_sums`` against a reference that
+                                      recomputes every path from its decided bits: the failure bits of
+                                      every split, the partial sums after every selection, and the RNTI
+                                      index and payload of the winner
+list_state_random_start               the same from a random initial state of ``ff_list_sums``
+frozen_list_s1, _s2                   the preps of ``frozen_s1`` and ``_s2``, three in four in list
+                                      mode, whose parameter word must carry the mode and the
+                                      L_full(list) of the testbench's own walk
+hyp_sched_list_late                   a prep held back by the late-prep rule and one taken exactly when
+                                      the rule allows it, and the deadline fit of a list attempt with
+                                      its L_full
+hyp_sched_list_random_s1, _s2         random list occasions on one core against the testbench's model
+hyp_sched_ue2_list_dual               two cores under the late-prep rule, with a tie between them
+hyp_sched_ue2_list_random             random list occasions on two cores
+sc_core_list                          the whole core with list cases of ``gen_sc_core.py``: every
+                                      selection and its cycle, the verdict and payload against the
+                                      Python list decoder, and aborts of a list attempt in its first
+                                      step cycle, in its last cycle, in a second selection cycle and in
+                                      any other cycle, each followed by an attempt of SC-flip mode on
+                                      the other set and the list attempt again in full
 ====================================  ==================================================================
+
+``make test`` also runs the list lengths of ``test_lengths.py``. For every valid code they check that
+the list length of every information or CRC bit as the stop bit follows the walk of the schedule mask,
+that the walk is the same for every code of one N and K, so that L = 4 and 8 agree at N = 512, and
+that L_full(list) is 325 at A = 12 and 955 at A = 140. A short list BLER
+run of ``bler.py`` follows, with its limits widened as for SC-flip mode.
 
 The top-level tests run in both builds, as ``tb_list_`` and ``tb2_list_``.
 

@@ -902,8 +902,8 @@ marked ``xfail`` is reported as an expected failure. Test folders are under ``bu
 runs ``make lint test elab`` with ``-k`` into ``build/ci.log``. It then runs ``make formal``,
 ``make coverage`` with a test time-out of 600 seconds, ``make noise-stats``, ``make mutants`` for every
 unit of ``MUTANT_UNITS`` and ``make mutant-proofs``. It fails when any of them fails or when the log holds no
-test summary line. ``make synth``, ``make gls``, ``make bler``, ``make noise-stats-list`` and ``make
-format-check`` are not run in CI.
+test summary line. ``make synth``, ``make gls``, ``make bler``, ``make noise-stats-list`` and
+``make format-check`` are not run in CI.
 
 Coverage
 --------

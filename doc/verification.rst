@@ -734,31 +734,46 @@ that the walk is the same for every code of one N and K, so that L = 4 and 8 agr
 that L_full(list) is 325 at A = 12 and 955 at A = 140. A short list BLER
 run of ``bler.py`` follows, with its limits widened as for SC-flip mode.
 
-The top-level tests run in both builds, as ``tb_list_`` and ``tb2_list_``.
+The top-level tests of list mode run in both builds, with the prefix ``tb_list_`` in ``ff_scf_ue`` and
+``tb2_list_`` in ``ff_scf_ue2``. Since every prep start and attempt start is compared with the model
+in its cycle, each of them also checks the late prep of list occasions.
 
 ====================================  ==================================================================
 Test                                  What it checks
 ====================================  ==================================================================
-tb_list_random                        random list occasions of generator DCIs and noise
-tb_list_flagged_parity,               every kept path flagged before the last bit, by a parity of CRC
-tb_list_flagged_mask                  bits 0 to 7 and by empty RNTI masks, so the attempt stops there
-tb_list_noise                         noise-only occasions with eight RNTIs enabled
-tb_list_beats_flip                    a DCI that SC-flip mode with T = 0 misses and list mode finds,
-                                      the same occasion run in both modes
-tb_list_two_rnti                      two unflagged survivors at the last bit under different RNTIs
-tb_list_ties                          equal PMs at the edge of the kept eight and at the last bit
-tb_list_dup_levels                    one DCI at two aggregation levels in list mode, one DUPLICATE
-tb_list_mode_change                   a list occasion whose first attempt starts at the earliest cycle
-                                      on the core and set that the last SC-flip attempt used, and the
-                                      reverse
-tb_list_late_prep                     the prep of a busy core's set at the first usable cycle, and the
-                                      latency from input ready at its largest
-tb_list_abort                         aborts in a step, in each selection cycle and in the last cycle of
-                                      a list attempt, each followed by an SC-flip occasion
-tb_list_fits, tb_list_cut             DEADLINE equal to the start cycle plus L_full(list), and one less
-tb_list_l4_l8                         N = 512 codes of one K at L = 4 and L = 8, whose start and stop
-                                      cycles must follow the model at both levels
+tb_list_n512                          directed DCIs at 20 dB in list mode for L = 4, 8 and 16 and
+                                      A = 12, 40, 64 and 140, each valid one must be found (in
+                                      ``ff_scf_ue2`` on both cores)
+tb_list_n128_n256                     the same for L = 1 and 2 and A = 12, 40, 85 and 140
 tb_list_rep_saturation                L = 8 and 16 at 40 dB, repetition near saturation
+tb_list_random_1, _2                  random list occasions with stalls, a random reader and some
+                                      deadlines on the edge, the first with generator DCIs at 2 dB, and
+                                      in ``ff_scf_ue2`` the second with error and slow write responses
+tb2_list_out_of_order                 ``ff_scf_ue2`` only: verdicts of the two cores out of hypothesis
+                                      order in list mode
+tb_list_noise                         noise-only occasions with every RNTI entry enabled, with at least
+                                      one stop at a parity
+tb_list_flagged_parity,               every kept path flagged before the last bit, by a parity of CRC
+tb_list_flagged_mask                  bits 0 to 7 or by empty RNTI masks, so the attempt stops there
+tb_list_rescue                        a DCI that SC-flip mode with T = 0 misses and list mode finds,
+                                      the same occasion decoded once in each mode
+tb_list_two_rnti                      a DCI under entry 5 with entry 2 one bit away in the RNTI bit of
+                                      the last information or CRC bit, so that two unflagged paths
+                                      under different RNTIs reach the end
+tb_list_tie_end                       the RNTI sent absent and entries 2 and 5 one bit away in the last
+                                      two bits, so that two unflagged paths end with equal PMs
+tb_list_ties                          low channel LLRs, so that many candidates meet with equal PMs
+tb_list_dup_levels                    one DCI at L = 16 and 8 in list mode, exactly one DUPLICATE
+tb_list_abort                         an abort in the middle of a list attempt, then an SC-flip
+                                      occasion and a list occasion
+tb_list_deadline_fits, _cut           DEADLINE equal to the start of a list attempt plus L_full(list),
+                                      and one less, so it starts or is DEADLINE_SKIPPED
+tb_list_from_flip, tb_list_to_flip    an occasion of one mode whose last attempt runs on core 0 and set
+                                      0, then an occasion of the other mode, armed and loaded ahead,
+                                      whose first attempt takes that core and set
+tb_list_lengths                       clean DCIs at N = 512 for L = 4 and 8 with the same K, whose
+                                      start and stop cycles must follow the model at both levels
+tb_measure_list                       the list figures below
 ====================================  ==================================================================
 
 ``ff_list`` also gets SymbiYosys proofs at reduced width: the kept set is the best eight candidates,

@@ -575,9 +575,11 @@ Up to and including the step into b0 all 64 elements work on slot 0, so those st
 SC-flip steps without pairs. From the next step each group of eight elements works on its own slot, and
 a step into stage s takes ``ceil(2^s / 8)`` cycles whether the slot is live or not, because the number
 of live slots depends on the frozen set of the hypothesis and the length must not. For the same reason
-the step into a Rate-0 node after b0 is computed and not skipped. It writes its stage like any other step, and
-each group sums ``max(0, -alpha_i)`` over its eight outputs into ``penalty_i`` of ``ff_list`` (10 bits
-a slot). A stage-0 step gives each slot one leaf LLR, from element 0 of its group, which goes to
+the step into a Rate-0 node after b0 is computed and not skipped. It writes its stage like any other step.
+Each element forms ``max(0, -alpha_i)`` of its output from its own operands, beside the element, so
+that the penalty waits neither for the element's output nor for its fan-out into the slices, and each
+group sums its eight into ``penalty_i`` of ``ff_list`` (10 bits a slot). An assertion compares every
+such penalty with the element's output. A stage-0 step gives each slot one leaf LLR, from element 0 of its group, which goes to
 ``ff_list`` as ``leaf_llr_i`` without being stored. Wide steps read and write slice 0 alone.
 
 The step controls are decoded a cycle ahead into one-hot stage and chunk selects, as in ``ff_sc_dp``.

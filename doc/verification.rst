@@ -710,7 +710,12 @@ list_state_s1, _s2                    ``ff_list_crc`` and ``ff_list_sums`` again
                                       recomputes every path from its decided bits: the failure bits of
                                       every split, the partial sums after every selection, and the RNTI
                                       index and payload of the winner
-list_state_random_start               the same from a random initial state of ``ff_list_sums``
+list_state_random_start,              the same from a random initial state of ``ff_list_sums`` and of
+list_state_random_start_crc           ``ff_list_crc``
+list_chain_s1, _s2                    the three units chained as the engine connects them, on payloads
+                                      with their CRC sent through noise, leaf by leaf against the
+                                      reference: every selection, the state of every path, passes,
+                                      stops with every path flagged and failures at the last bit
 frozen_list_s1, _s2                   the preps of ``frozen_s1`` and ``_s2``, three in four in list
                                       mode, whose parameter word must carry the mode and the
                                       L_full(list) of the testbench's own walk

@@ -781,11 +781,18 @@ tb_list_lengths                       clean DCIs at N = 512 for L = 4 and 8 with
 tb_measure_list                       the list figures below
 ====================================  ==================================================================
 
-``ff_list`` also gets SymbiYosys proofs at reduced width: the kept set is the best eight candidates,
-ties go in candidate order, a flag is inherited, the attempt stops when every kept slot is flagged, and
-each slot takes exactly one candidate. ``make gls`` gains one list occasion in each build, and the
-mutant table gains rows drawn over the list engine by ``make mutants-draw``, without changing the rows
-it holds.
+The property module of the deadline rule, ``ff_deadline_props``, also holds the late prep of list
+occasions. ``a_list_prep_late`` requires that a list prep goes into a core whose other set is held
+only when that set runs an attempt that started before the prep's first cycle and whose latest last
+cycle is no later than the prep's last cycle, and ``a_left_match`` ties the count of ``ff_dispatch`` to
+that attempt. They belong to the deadline task of ``make formal``, beside the cover point
+``c_list_prep_late``, and every RTL test checks them through the bind.
+
+The plan further holds SymbiYosys proofs of ``ff_list`` at reduced width (the kept set is the best
+candidates, ties go in candidate order, a flag is inherited, the attempt stops when every kept slot is
+flagged, and each slot takes exactly one candidate), one list occasion in ``make gls`` for each build,
+rows of the mutant table drawn over the list engine by ``make mutants-draw``, and cover points of list
+mode.
 
 The list mode has these figures. The occasion and latency figures are those of SC-flip mode at T = 0,
 taken as the targets of list mode.
@@ -1475,9 +1482,8 @@ routed netlists or with delays, and a static timing run at corners other than th
 Not yet covered
 ---------------
 
-- The tests, proofs and figures of list mode in section List mode are a plan. None of them is in
-  ``dv/tests.list``, ``make formal``, ``make gls``, ``make bler`` or ``make noise-stats`` yet, and the
-  list engine has no mutant rows and no cover points.
+- List mode has no proof of ``ff_list``, no gate-level test, no mutant rows and no cover points yet,
+  and no run of the list figures is reported here.
 - The specification stops a list attempt early only when every kept path is flagged, so the noise-only
   target of 0.60 is expected to be missed in list mode until a further stop rule is specified.
 

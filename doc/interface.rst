@@ -591,9 +591,9 @@ stage releases the bank in the cycle the stage finishes with it, unless an abort
 In a list occasion the prep of a hypothesis is timed late, so that it does not wait for its core. A
 free set of core c is usable in cycle u for the prep of a hypothesis h, with ``P = P(L)`` of h, when
 the other set of core c is free in u, or when it holds a hypothesis whose attempt started in a cycle
-``t_y < u`` and ``u + P >= t_y + F_y``, with F_y the L_full(list) of that hypothesis. The other set is
-therefore not usable while its hypothesis is in prep, or ready and not started, which can only be the
-cycle in which it starts. In the last branch above, a list occasion needs a usable set rather than a
+``t_y < u`` and ``u + P >= t_y + F_y``, with F_y the L_full(list) of that hypothesis. A free set is
+therefore not usable while the hypothesis of the other set is in prep, or is ready and has not
+started, which can only be the cycle in which it starts or is skipped. In the last branch above, a list occasion needs a usable set rather than a
 free one. Among the cores that have a usable set, the prep goes to the one with more free sets, and to
 core 0 when they have the same number, and within that core into set 0 if it is free and set 1
 otherwise. The prep then ends no earlier than the latest last cycle of the attempt on the other set,

@@ -522,8 +522,10 @@ List engine
 -----------
 
 List mode is decoded by a second engine in the core, ``ff_scl``. The SC-flip units (``ff_sc_ctrl``,
-``ff_sc_dp``, ``ff_psum``, ``ff_crc`` and ``ff_flip``) keep their code, and the core starts them only
-for sets in SC-flip mode. The two engines share the core's two input sets, their setup words (frozen
+``ff_sc_dp``, ``ff_psum``, ``ff_crc`` and ``ff_flip``) keep their code, and the core starts the partial
+sums, the CRC and the flip lists only for sets in SC-flip mode. The SC-flip walk starts with every
+attempt, which keeps the mode decode off the start's fan-out into the walk registers, and a list
+attempt halts it in its first step cycle, before it can reach a leaf. The two engines share the core's two input sets, their setup words (frozen
 mask, schedule mask, roles and parameter word) and the attempt control with its start request, abort
 and response. ``ff_sc_core`` reads the mode of the requested set from ``dec_mode`` of its parameter
 word in the start cycle, gives the start to that engine alone and registers the mode, which then

@@ -530,8 +530,9 @@ mask, schedule mask, roles and parameter word) and the attempt control with its 
 and response. ``ff_sc_core`` reads the mode of the requested set from ``dec_mode`` of its parameter
 word in the start cycle, gives the start to that engine alone and registers the mode, which then
 selects the engine whose stop ends the attempt and whose verdict and monitor fields leave the core. No
-register of either engine is shared, and assertions require the SC-flip walk to stay idle during a
-list attempt and the list engine to stay quiet during an SC-flip attempt.
+register of either engine is shared, and assertions require that the SC-flip walk decides no leaf in
+a list attempt and is idle after its first cycle, and that the list engine shows no selection or stop
+in an SC-flip attempt.
 
 ``ff_scl`` holds five units.
 

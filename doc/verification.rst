@@ -741,7 +741,9 @@ run of ``bler.py`` follows, with its limits widened as for SC-flip mode.
 
 The top-level tests of list mode run in both builds, with the prefix ``tb_list_`` in ``ff_scf_ue`` and
 ``tb2_list_`` in ``ff_scf_ue2``. Since every prep start and attempt start is compared with the model
-in its cycle, each of them also checks the late prep of list occasions.
+in its cycle, each of them also checks the late prep of list occasions. Their vector files are written
+in list mode, so the ``model`` lines come from the Python list decoder and every record is compared
+with them as well.
 
 ====================================  ==================================================================
 Test                                  What it checks
@@ -750,7 +752,8 @@ tb_list_n512                          directed DCIs at 20 dB in list mode for L 
                                       A = 12, 40, 64 and 140, each valid one must be found (in
                                       ``ff_scf_ue2`` on both cores)
 tb_list_n128_n256                     the same for L = 1 and 2 and A = 12, 40, 85 and 140
-tb_list_rep_saturation                L = 8 and 16 at 40 dB, repetition near saturation
+tb_list_rep_saturation                L = 8 and 16 at 40 dB, with at least one channel LLR saturated by
+                                      repetition
 tb_list_random_1, _2                  random list occasions with stalls, a random reader and some
                                       deadlines on the edge, the first with generator DCIs at 2 dB, and
                                       in ``ff_scf_ue2`` the second with error and slow write responses
@@ -761,7 +764,8 @@ tb_list_noise                         noise-only occasions with every RNTI entry
 tb_list_flagged_parity,               every kept path flagged before the last bit, by a parity of CRC
 tb_list_flagged_mask                  bits 0 to 7 or by empty RNTI masks, so the attempt stops there
 tb_list_rescue                        a DCI that SC-flip mode with T = 0 misses and list mode finds,
-                                      the same occasion decoded once in each mode
+                                      from the generator's ``list_rescue`` case, decoded once in each
+                                      mode
 tb_list_two_rnti                      a DCI under entry 5 with entry 2 one bit away in the RNTI bit of
                                       the last information or CRC bit, so that two unflagged paths
                                       under different RNTIs reach the end

@@ -522,14 +522,17 @@ List engine
 -----------
 
 List mode is decoded by a second engine in the core, ``ff_scl``. The SC-flip units (``ff_sc_ctrl``,
-``ff_sc_dp``, ``ff_psum``, ``ff_crc`` and ``ff_flip``) keep their code, and the core starts them only
-for sets in SC-flip mode. The two engines share the core's two input sets, their setup words (frozen
+``ff_sc_dp``, ``ff_psum``, ``ff_crc`` and ``ff_flip``) keep their code, and the core starts the partial
+sums, the CRC and the flip lists only for sets in SC-flip mode. The SC-flip walk starts with every
+attempt, which keeps the mode decode off the start's fan-out into the walk registers, and a list
+attempt halts it in its first step cycle, before it can reach a leaf. The two engines share the core's two input sets, their setup words (frozen
 mask, schedule mask, roles and parameter word) and the attempt control with its start request, abort
 and response. ``ff_sc_core`` reads the mode of the requested set from ``dec_mode`` of its parameter
 word in the start cycle, gives the start to that engine alone and registers the mode, which then
 selects the engine whose stop ends the attempt and whose verdict and monitor fields leave the core. No
-register of either engine is shared, and assertions require the SC-flip walk to stay idle during a
-list attempt and the list engine to stay quiet during an SC-flip attempt.
+register of either engine is shared, and assertions require that the SC-flip walk decides no leaf in
+a list attempt and is idle after its first cycle, and that the list engine shows no selection or stop
+in an SC-flip attempt.
 
 ``ff_scl`` holds five units.
 
@@ -575,9 +578,11 @@ Up to and including the step into b0 all 64 elements work on slot 0, so those st
 SC-flip steps without pairs. From the next step each group of eight elements works on its own slot, and
 a step into stage s takes ``ceil(2^s / 8)`` cycles whether the slot is live or not, because the number
 of live slots depends on the frozen set of the hypothesis and the length must not. For the same reason
-the step into a Rate-0 node after b0 is computed and not skipped. It writes its stage like any other step, and
-each group sums ``max(0, -alpha_i)`` over its eight outputs into ``penalty_i`` of ``ff_list`` (10 bits
-a slot). A stage-0 step gives each slot one leaf LLR, from element 0 of its group, which goes to
+the step into a Rate-0 node after b0 is computed and not skipped. It writes its stage like any other step.
+Each element forms ``max(0, -alpha_i)`` of its output from its own operands, beside the element, so
+that the penalty waits neither for the element's output nor for its fan-out into the slices, and each
+group sums its eight into ``penalty_i`` of ``ff_list`` (10 bits a slot). An assertion compares every
+such penalty with the element's output. A stage-0 step gives each slot one leaf LLR, from element 0 of its group, which goes to
 ``ff_list`` as ``leaf_llr_i`` without being stored. Wide steps read and write slice 0 alone.
 
 The step controls are decoded a cycle ahead into one-hot stage and chunk selects, as in ``ff_sc_dp``.

@@ -80,7 +80,7 @@ module ff_sc_pe
 
 `ifndef SYNTHESIS
   a_no_minimum :
-  assert final ($isunknown({a_i, b_i}) || (llr_o != llr_t'(8'h80)));
+  assert final ($isunknown({g_i, beta_i, a_i, b_i}) || (llr_o != llr_t'(8'h80)));
 `endif
 
 endmodule

@@ -99,7 +99,7 @@ mutant-proofs:
 	scripts/mutant_proof.sh m029 ff_crc rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_crc.sv
 	scripts/mutant_proof.sh --from-reset dv/unit/frozen/frozen_roles_equal.sv m037 ff_frozen_roles \
 	  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_frozen_roles.sv
-	scripts/mutant_proof.sh --observe dv/unit/sc_core/sc_core_observed.sv ff_sc_dp,ff_chan_set m025 ff_sc_core \
+	scripts/mutant_proof.sh --observe dv/unit/sc_core/sc_core_observed.sv ff_sc_dp,ff_chan_set,ff_scl m025 ff_sc_core \
 	  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_psum.sv rtl/ff_sc_ctrl.sv rtl/ff_crc.sv rtl/ff_flip.sv rtl/ff_sc_core.sv
 
 # the full BLER sweep of the measured targets, about ten minutes

@@ -112,7 +112,7 @@ NOISE_DRAWS ?= 200000
 noise-stats: venv
 	$(PYTHON) dv/py/noise_stats.py --draws $(NOISE_DRAWS)
 
-# list mode: reports the mean length, fails on more than 3 FOUND over the 80,000 draws
+# list mode with the early stop at its reset value: the same length rule, and at most 3 FOUND over the 80,000 draws
 .PHONY: noise-stats-list
 NOISE_LIST_DRAWS ?= 20000
 noise-stats-list: venv

@@ -29,9 +29,10 @@ MAX_POINTS = 24
 # sweeps start between the T = 0 and T = 8 crossings and widen until every model is bracketed
 START_DB = {(40, 2): 0.5, (40, 8): -6.0, (64, 2): 1.75, (64, 8): -5.0}
 
-# list mode: both list models, SC-flip with T = 8 and py3gpp's decoder asked for a list of eight, which
-# runs in pure Python and so decodes only the first blocks of each point
-LIST_MODELS = ("double list", "fixed list", "fixed T=8", "py3gpp L=8")
+# list mode: both list models with the early stop, the fixed-point list without it, SC-flip with T = 8
+# and py3gpp's decoder asked for a list of eight, which runs in pure Python and so decodes only the
+# first blocks of each point
+LIST_MODELS = ("double list", "fixed list", "fixed T=8", "fixed no stop", "py3gpp L=8")
 LIST_START_DB = {(40, 2): -0.5, (40, 8): -7.0, (64, 2): 1.0, (64, 8): -5.75}
 PEER_PATHS = 8
 PEER_FULL_BLOCKS = 2000
@@ -115,15 +116,17 @@ def list_blocks(code, esn0_db, seed, chunk, count):
 
 
 def list_chunk(job):
-    a, level, esn0_db, seed, chunk, count, scale = job
+    a, level, esn0_db, seed, chunk, count, scale, list_stop = job
     code = nr_polar.dci_code(a, level)
     rntis, payload, rnti_index, llr = list_blocks(code, esn0_db, seed, chunk, count)
     enabled = np.ones(8, dtype=bool)
     fixed = decoder.rate_recover(code, channel.quantize(llr, scale), fixed=True)
     results = {
-        "double list": decoder.scl(code, decoder.rate_recover(code, llr, fixed=False), rntis, enabled, False),
-        "fixed list": decoder.scl(code, fixed, rntis, enabled, True),
+        "double list": decoder.scl(code, decoder.rate_recover(code, llr, fixed=False), rntis, enabled, False,
+                                   stop_offset=list_stop, llr_scale=scale),
+        "fixed list": decoder.scl(code, fixed, rntis, enabled, True, stop_offset=list_stop),
         "fixed T=8": decoder.sc_flip(code, fixed, rntis, enabled, nr_polar.MAX_RETRIES, True),
+        "fixed no stop": decoder.scl(code, fixed, rntis, enabled, True, stop_offset=decoder.LIST_STOP_OFF),
     }
     errors = {}
     for model, result in results.items():
@@ -144,11 +147,11 @@ def peer_chunk(job):
     return {"py3gpp L=8": (errors, count)}
 
 
-def list_rates(pool, a, level, esn0_db, blocks, peer_blocks, seed, scale):
+def list_rates(pool, a, level, esn0_db, blocks, peer_blocks, seed, scale, list_stop):
     jobs = []
     for chunk, start in enumerate(range(0, blocks, BATCH)):
         count = min(BATCH, blocks - start)
-        jobs.append(pool.submit(list_chunk, (a, level, esn0_db, seed, chunk, count, scale)))
+        jobs.append(pool.submit(list_chunk, (a, level, esn0_db, seed, chunk, count, scale, list_stop)))
         for first in range(0, min(count, peer_blocks - start), PEER_CHUNK):
             share = min(PEER_CHUNK, min(count, peer_blocks - start) - first)
             jobs.append(pool.submit(peer_chunk, (a, level, esn0_db, seed, chunk, first, share)))
@@ -160,12 +163,13 @@ def list_rates(pool, a, level, esn0_db, blocks, peer_blocks, seed, scale):
     return {model: errors / count for model, (errors, count) in totals.items()}
 
 
-def list_sweep(pool, a, level, blocks, peer_blocks, seed, scale, log):
+def list_sweep(pool, a, level, blocks, peer_blocks, seed, scale, list_stop, log):
     models = LIST_MODELS if peer_blocks and level >= 8 else LIST_MODELS[:-1]
     curves = {model: [] for model in models}
     esn0 = LIST_START_DB[(a, level)]
     for _ in range(MAX_POINTS):
-        rates = list_rates(pool, a, level, esn0, blocks, peer_blocks if len(models) == 4 else 0, seed, scale)
+        rates = list_rates(pool, a, level, esn0, blocks, peer_blocks if len(models) == len(LIST_MODELS) else 0, seed,
+                           scale, list_stop)
         for model in models:
             curves[model].append((esn0, rates[model]))
             curves[model].sort()
@@ -183,31 +187,33 @@ def list_sweep(pool, a, level, blocks, peer_blocks, seed, scale, log):
 
 def list_main(args, blocks, slack, log):
     peer_blocks = args.peer_blocks if args.peer_blocks is not None else (PEER_FULL_BLOCKS if args.full else 0)
+    stop = "none" if args.list_stop >= decoder.LIST_STOP_OFF else args.list_stop
     print(f"list mode: Es/N0 in dB at {TARGET:.0%} BLER, {blocks} blocks a point ({peer_blocks} for py3gpp), "
-          f"LLR scale {args.scale}")
-    print(f"{'A':>4} {'L':>3} {'double list':>12} {'fixed list':>11} {'fixed T=8':>10} {'py3gpp L=8':>11} "
-          f"{'fix-dbl':>8} {'list gain':>10}")
+          f"LLR scale {args.scale}, early-stop offset {stop}")
+    print(f"{'A':>4} {'L':>3} {'double list':>12} {'fixed list':>11} {'fixed T=8':>10} {'no stop':>8} "
+          f"{'py3gpp L=8':>11} {'fix-dbl':>8} {'list gain':>10} {'stop cost':>10}")
     began = time.monotonic()
     context = multiprocessing.get_context("fork")
     with concurrent.futures.ProcessPoolExecutor(args.jobs, mp_context=context) as pool:
         with concurrent.futures.ThreadPoolExecutor(len(CASES)) as threads:
             sweeps = [threads.submit(list_sweep, pool, a, level, blocks, peer_blocks, args.seed + 100 * a + level,
-                                     args.scale, log) for a, level in CASES]
+                                     args.scale, args.list_stop, log) for a, level in CASES]
             points = [sweep_job.result() for sweep_job in sweeps]
 
     misses = []
     for (a, level), point in zip(CASES, points):
-        needed = [point[model] for model in LIST_MODELS[:3]]
+        needed = [point[model] for model in LIST_MODELS[:4]]
         if any(value is None for value in needed):
             print(f"{a:4d} {level:3d}  no crossing found")
             misses.append(f"A={a} L={level}: no crossing")
             continue
         gap = point["fixed list"] - point["double list"]
         gain = point["fixed T=8"] - point["fixed list"]
+        cost = point["fixed list"] - point["fixed no stop"]
         peer = point.get("py3gpp L=8")
         peer_text = f"{peer:11.2f}" if peer is not None else f"{'-':>11}"
         print(f"{a:4d} {level:3d} {point['double list']:12.2f} {point['fixed list']:11.2f} {point['fixed T=8']:10.2f} "
-              f"{peer_text} {gap:8.2f} {gain:10.2f}")
+              f"{point['fixed no stop']:8.2f} {peer_text} {gap:8.2f} {gain:10.2f} {cost:10.2f}")
         if gap > GAP_FIXED + slack:
             misses.append(f"A={a} L={level}: fixed-point list {gap:.2f} dB behind double")
         if gain <= -slack:
@@ -230,6 +236,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=multiprocessing.cpu_count())
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--scale", type=float, default=channel.LLR_SCALE, help="input steps per LLR unit")
+    parser.add_argument("--list-stop", type=int, default=decoder.LIST_STOP_RESET,
+                        help=f"early-stop offset of the list mode, {decoder.LIST_STOP_OFF} for none")
     parser.add_argument("--quiet", action="store_true")
     args = parser.parse_args()
 

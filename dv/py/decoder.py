@@ -4,6 +4,7 @@ import numpy as np
 from py3gpp.nrPolarDecode import nrPolarDecode
 from py3gpp.nrRateRecoverPolar import nrRateRecoverPolar
 
+import channel
 import nr_polar
 
 LLR_MAX = 127
@@ -306,6 +307,9 @@ NUM_SLOTS = 8
 SELECT_CYCLES = 2
 SLOT_PE = NUM_PE // NUM_SLOTS
 PM_MAX = (1 << 16) - 1
+# reset value of the early-stop offset, and the value that turns the rule off
+LIST_STOP_RESET = 32
+LIST_STOP_OFF = (1 << 16) - 1
 
 
 class _ListStop(Exception):
@@ -333,9 +337,12 @@ class _ListTree:
         self.position[code.info] = np.arange(code.k)
         self.columns = np.asarray(nr_polar.crc_columns(), dtype=np.int64)
 
-    def decode(self, alpha, rntis, enabled, trace=False):
+    def decode(self, alpha, rntis, enabled, trace=False, stop_offset=LIST_STOP_RESET, llr_scale=channel.LLR_SCALE):
         code = self.code
         batch = alpha.shape[0]
+        # early stop at split b when no unflagged path has PM <= b + offset, in PM units of the 8-bit LLRs
+        self.stop_offset = None if stop_offset >= LIST_STOP_OFF else stop_offset
+        self.stop_unit = 1 if self.fixed else 1.0 / llr_scale
         rntis = np.broadcast_to(np.asarray(rntis, dtype=np.int64), (batch, len(enabled)))
         self.rnti_bits = [(rntis >> (nr_polar.RNTI_BITS - 1 - j)) & 1 for j in range(nr_polar.RNTI_BITS)]
 
@@ -456,9 +463,12 @@ class _ListTree:
                     memory[stage] = _gather(memory[stage], parent)
         self._record(leaf, llr, parent, child_bit)
 
-        # all kept paths flagged, or the last information or CRC bit
+        # no unflagged path within the early-stop bound, or the last information or CRC bit
         live_rows = ~self.done
-        failed = live_rows & self.flag.all(axis=1)
+        beaten = self.flag
+        if self.stop_offset is not None:
+            beaten = beaten | (self.pm > (leaf + self.stop_offset) * self.stop_unit)
+        failed = live_rows & beaten.all(axis=1)
         self.stop_bit[failed] = leaf
         self.done |= failed
         if leaf == self.last_leaf:
@@ -513,10 +523,11 @@ def _list_selections(tree, row):
     return selections
 
 
-def scl(code, alpha, rntis, enabled, fixed, trace=False):
-    # CA-SCL with eight paths by the list-mode rules, one attempt a block
+def scl(code, alpha, rntis, enabled, fixed, trace=False, stop_offset=LIST_STOP_RESET, llr_scale=channel.LLR_SCALE):
+    # CA-SCL with eight paths by the list-mode rules, one attempt a block; the double-precision
+    # model compares its metrics with the early-stop bound divided by the input steps per LLR unit
     tree = _list_tree(code.a, code.level, fixed)
-    tree.decode(alpha, rntis, enabled, trace)
+    tree.decode(alpha, rntis, enabled, trace, stop_offset, llr_scale)
     result = {
         "found": tree.passed.copy(),
         "rnti_index": np.where(tree.passed, tree.rnti_index, 0),

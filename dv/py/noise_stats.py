@@ -27,13 +27,15 @@ def parser():
     p.add_argument("--jobs", type=int, default=min(4, multiprocessing.cpu_count()))
     p.add_argument("--seed", type=int, default=1)
     p.add_argument("--mode", choices=("flip", "list"), default="flip",
-                   help="SC-flip at T = 0, or the list mode, whose length is reported and whose FOUND count is judged")
+                   help="SC-flip at T = 0, or the list mode, whose FOUND count is also judged")
+    p.add_argument("--list-stop", type=int, default=decoder.LIST_STOP_RESET,
+                   help=f"early-stop offset of the list mode, {decoder.LIST_STOP_OFF} for none")
     return p
 
 
 # sums of the attempt length and its square over one chunk of draws, and the FOUND count
 def chunk_sums(job):
-    point, chunk, count, seed, mode = job
+    point, chunk, count, seed, mode, list_stop = job
     a, level = POINTS[point]
     code = nr_polar.dci_code(a, level)
     rng = np.random.default_rng([seed, point, chunk])
@@ -41,7 +43,7 @@ def chunk_sums(job):
     rntis = rng.integers(0, 1 << 16, size=(count, NUM_RNTI))
     alpha = decoder.rate_recover(code, e_llr, True)
     if mode == "list":
-        result = decoder.scl(code, alpha, rntis, [True] * NUM_RNTI, True)
+        result = decoder.scl(code, alpha, rntis, [True] * NUM_RNTI, True, stop_offset=list_stop)
         length = decoder.list_length(code, result["stop_bit"]).astype(np.int64)
     else:
         result = decoder.sc_flip(code, alpha, rntis, [True] * NUM_RNTI, 0, True)
@@ -57,6 +59,7 @@ def list_report(totals, draws):
           f"{verdict}")
     print("   A   L    N  L_full    draws    mean  std err  mean+3se  target  FOUND")
     failed = found > LIST_FOUND_MAX
+    lengths_failed = False
     for point, (a, level) in enumerate(POINTS):
         code = nr_polar.dci_code(a, level)
         full = decoder.list_full_length(code)
@@ -69,10 +72,12 @@ def list_report(totals, draws):
         variance = (squares - count * mean * mean) / (count - 1) if count > 1 else float("inf")
         ratio = mean / full
         error = np.sqrt(variance / count) / full
+        bound = ratio + SIGMAS * error
+        verdict = "ok" if bound <= TARGET else "MISSED"
+        lengths_failed |= not bound <= TARGET
         print(f"{a:4d} {level:3d} {code.n:4d} {full:7d} {count:8d}  {ratio:.4f}   {error:.4f}    "
-              f"{ratio + SIGMAS * error:.4f}    {TARGET:.2f}  {hits:5d}")
-    print(f"the length target of {TARGET:.2f} is reported only in list mode")
-    return 1 if failed else 0
+              f"{bound:.4f}    {TARGET:.2f}  {hits:5d}  {verdict}")
+    return 1 if failed or lengths_failed else 0
 
 
 def main():
@@ -85,7 +90,7 @@ def main():
     jobs = []
     for point in range(len(POINTS)):
         for chunk, start in enumerate(range(0, args.draws, size)):
-            jobs.append((point, chunk, min(size, args.draws - start), args.seed, args.mode))
+            jobs.append((point, chunk, min(size, args.draws - start), args.seed, args.mode, args.list_stop))
 
     began = time.monotonic()
     with multiprocessing.Pool(args.jobs) as pool:
@@ -97,8 +102,9 @@ def main():
         totals[point] += (count, total, squares, found)
 
     if args.mode == "list":
-        print(f"noise-only mean list attempt length over L_full(list), {NUM_RNTI} enabled RNTIs, seed {args.seed}, "
-              f"{seconds:.0f} s on {args.jobs} processes")
+        stop = "none" if args.list_stop >= decoder.LIST_STOP_OFF else args.list_stop
+        print(f"noise-only mean list attempt length over L_full(list), {NUM_RNTI} enabled RNTIs, early-stop offset "
+              f"{stop}, seed {args.seed}, {seconds:.0f} s on {args.jobs} processes")
         return list_report(totals, args.draws)
 
     print(f"noise-only mean attempt length over L_full, T = 0, {NUM_RNTI} enabled RNTIs, seed {args.seed}, "

@@ -131,6 +131,47 @@ class ListLengthTest(unittest.TestCase):
         self.assertEqual(decoder.list_full_length(nr_polar.dci_code(12, 8)), 325)
         self.assertEqual(decoder.list_full_length(nr_polar.dci_code(140, 16)), 955)
 
+    def test_list_early_stop_at_splits(self):
+        # the early stop ends a noise-only attempt at the first split whose unflagged paths all exceed
+        # the bit index plus the offset, and changes no selection before it
+        rng = np.random.default_rng(5)
+        stopped = 0
+        for a, level in ((40, 2), (64, 2), (64, 8), (12, 1)):
+            code = nr_polar.dci_code(a, level)
+            e_llr = rng.integers(-31, 32, size=(40, code.e))
+            rntis = rng.integers(0, 1 << 16, size=(40, 8))
+            alpha = decoder.rate_recover(code, e_llr, True)
+            full = decoder.scl(code, alpha, rntis, [True] * 8, True, trace=True, stop_offset=decoder.LIST_STOP_OFF)
+            early = decoder.scl(code, alpha, rntis, [True] * 8, True, trace=True)
+            for row in range(40):
+                expected = None
+                for sel in full["selections"][row]:
+                    if not sel["split"]:
+                        continue
+                    bound = sel["bit"] + decoder.LIST_STOP_RESET
+                    if all(flag or pm > bound for pm, flag in zip(sel["pm"], sel["flag"])):
+                        expected = sel["bit"]
+                        break
+                stop_bit = int(early["stop_bit"][row])
+                self.assertIn(stop_bit, code.info)
+                self.assertEqual(stop_bit, full["stop_bit"][row] if expected is None else expected)
+                self.assertEqual(early["selections"][row], full["selections"][row][: len(early["selections"][row])])
+                self.assertEqual(early["selections"][row][-1]["bit"], stop_bit)
+                self.assertLessEqual(decoder.list_length(code, stop_bit), decoder.list_full_length(code))
+                stopped += stop_bit < full["stop_bit"][row]
+        self.assertGreater(stopped, 80)
+
+    def test_list_early_stop_in_double_precision(self):
+        # the double-precision decoder compares its metrics with the bound in LLR units
+        code = nr_polar.dci_code(64, 2)
+        rng = np.random.default_rng(6)
+        e_llr = rng.integers(-31, 32, size=(200, code.e))
+        rntis = rng.integers(0, 1 << 16, size=(200, 8))
+        fixed = decoder.scl(code, decoder.rate_recover(code, e_llr, True), rntis, [True] * 8, True)
+        double = decoder.scl(code, decoder.rate_recover(code, e_llr / 4.0, False), rntis, [True] * 8, False,
+                             llr_scale=4.0)
+        self.assertEqual(fixed["stop_bit"].tolist(), double["stop_bit"].tolist())
+
 
 if __name__ == "__main__":
     unittest.main()

@@ -644,6 +644,91 @@ the stages that the leaf opens, so ``beta_o`` is valid from c + 3. The slot copi
 multiplexers of eight inputs in front of every register, driven by the parent indices from the
 registers of ``ff_list``.
 
+List early stop
+~~~~~~~~~~~~~~~
+
+A list attempt also stops as failed at a split of bit index b when every live slot is flagged or has a
+PM above ``b + LIST_STOP``. The bound grows by one PM unit a bit, which at the four measured points
+lies between the slow growth of the correct path's metric and the fast growth of the metrics of
+paths through noise. It is checked at splits only, so the stop bit stays a split and the attempt length keeps depending on N, K and the stop
+bit alone. With ``LIST_STOP`` at 0xFFFF no PM can pass the bound and the early stop is off.
+
+``ff_list`` treats a kept candidate that is above the bound like a flagged one. In c it registers
+``b + LIST_STOP - PM`` of every live slot, and in c + 1 each candidate compares its penalty with the
+difference of its parent, beside the pairwise orders. The stop is then the AND over the kept
+candidates that already forms the all-flagged stop, one gate deeper. The double-precision model uses
+the bound divided by the demapper's four input steps per LLR unit.
+
+The candidates below were compared on the same draws: the 20,000 noise-only draws a point of the
+noise figure, and 5,000 blocks at each of four Es/N0 values around the 1% point for the BLER cost.
+A stop only turns FOUND into FAILED, so no candidate can raise the false FOUND count, which is 0 in
+80,000 draws without a further stop. PM below is the smallest PM of the unflagged live slots, and a
+cost shown as > 0.3 means that 1% BLER was not reached within the measured range.
+
+================================================  ============  ============  ============  ============
+Rule, noise-only mean attempt over L_full(list)   A 40, L 2     A 40, L 8     A 64, L 2     A 64, L 8
+================================================  ============  ============  ============  ============
+all slots flagged (no further rule)               0.720(1)      0.791(1)      0.766(1)      0.825(1)
+PM > 200 at every split                           0.296(0)      0.255(0)      0.477(1)      0.110(0)
+PM > 300 at every split                           0.396(1)      0.255(0)      0.754(1)      0.226(0)
+PM > 200 from the first CRC bit on                0.446(0)      0.555(0)      0.512(0)      0.574(0)
+PM > 24 times the mean channel LLR magnitude      0.435(1)      0.259(0)      0.765(1)      0.254(0)
+PM - A/4 > 32 for every slot (see below)          0.465(2)      0.244(1)      0.750(1)      0.159(1)
+PM > 3 times the count of list leaves decided     0.077(0)      0.073(0)      0.067(0)      0.056(0)
+PM > b                                            0.213(1)      0.255(0)      0.400(1)      0.174(1)
+PM > b + 16                                       0.253(0)      0.255(0)      0.480(1)      0.194(1)
+PM > b + 32 (reset value)                         0.280(0)      0.256(0)      0.567(1)      0.213(0)
+================================================  ============  ============  ============  ============
+
+The figure in parentheses is the standard error in units of the last digit.
+
+================================================  ============  ============  ============  ============
+Rule, BLER cost at 1% of the fixed-point model    A 40, L 2     A 40, L 8     A 64, L 2     A 64, L 8
+================================================  ============  ============  ============  ============
+PM > 200 at every split                           0.01 dB       > 0.3 dB      0.00 dB       > 0.3 dB
+PM > 300 at every split                           0.00 dB       0.07 dB       0.00 dB       > 0.3 dB
+PM > 200 from the first CRC bit on                0.01 dB       > 0.3 dB      0.00 dB       > 0.3 dB
+PM > 24 times the mean channel LLR magnitude      0.34 dB       > 0.3 dB      0.00 dB       > 0.3 dB
+PM - A/4 > 32 for every slot                      0.01 dB       0.04 dB       0.00 dB       0.01 dB
+PM > 3 times the count of list leaves decided     > 0.3 dB      > 0.3 dB      > 0.3 dB      > 0.3 dB
+PM > b                                            0.00 dB       0.00 dB       0.00 dB       0.00 dB
+PM > b + 16                                       0.00 dB       0.00 dB       0.00 dB       0.00 dB
+PM > b + 32                                       0.00 dB       0.00 dB       0.00 dB       0.00 dB
+================================================  ============  ============  ============  ============
+
+A fixed threshold cannot serve all four points. Noise-only metrics at A = 64, L = 2 stay below 250
+until past 60% of the attempt, while correct paths at L = 8 near -7 dB reach 350, because the
+demapper's LLRs there are mostly noise. Scaling by the mean channel LLR magnitude fails at L = 8 for
+the same reason. In the path-relative rule, A is the sum of the magnitudes of the leaf and Rate-0 LLRs
+on the slot's own path. It costs little but never stops A = 64, L = 2, whose metrics are small beside
+the magnitudes of its many information leaves. A bound proportional to the leaves decided is too low
+at the first splits. The bound in the bit index separates noise from the correct path at all four
+points. The offset trades the noise figure at A = 64, L = 2 against a loss at high Es/N0, where a few
+wrong LLRs at full scale can take a correct path of a short or shortened code past a low bound. At
+an offset of 16 the rule stopped 14 of 3,000 correct blocks at A = 64, L = 1 and 6 dB, and none at
+32. Offsets of 48 or more miss 0.60 at A = 64, L = 2 (0.645 at 48).
+
+The reset value of 32 gives these figures, from ``make noise-stats-list`` (20,000 draws a point, 8 s
+on two processes) and from ``bler.py --mode list --full --peer-blocks 0 --jobs 4`` (20,000 blocks a
+point, 315 s). All Es/N0 values are at 1% BLER.
+
+=======  ==========  ===========  ===========  ===========  ============  ========  ==========
+Point    Noise-only  Mean + 3 SE  Fixed list   Without the  Double list   SC-flip   Cost of
+         mean                                  early stop   (same rule)   T = 8     the stop
+=======  ==========  ===========  ===========  ===========  ============  ========  ==========
+40, 2    0.2804      0.2814       -0.88 dB     -0.88 dB     -0.88 dB      -0.17 dB  0.00 dB
+40, 8    0.2555      0.2556       -7.28 dB     -7.28 dB     -7.33 dB      -6.47 dB  0.00 dB
+64, 2    0.5674      0.5709       0.82 dB      0.82 dB      0.83 dB       1.48 dB   0.00 dB
+64, 8    0.2126      0.2139       -5.88 dB     -5.88 dB     -5.90 dB      -5.03 dB  0.00 dB
+=======  ==========  ===========  ===========  ===========  ============  ========  ==========
+
+No noise-only draw of the 80,000 ended FOUND. Away from the four points, 10,000 blocks a point at N =
+128 (A = 12 to 64, L = 1) and at A = 100 and 140 with L = 2 lost at most 6 correct blocks to the rule
+at any of the Es/N0 values measured (2 to 7 dB). The largest loss was at A = 140, L = 2 and 5 dB, where the errors went
+from 52 to 58. The rule acts on loud noise. Noise-only input taken through the demapper at the Es/N0 of
+the 1% point gives LLRs so small that the rule seldom fires, and its mean attempt stays at 0.72 to
+0.83 of L_full(list), as without the rule.
+
 Prep and scheduling in list mode
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -691,8 +691,8 @@ path metrics, flags, live      144         8 slots x (16 + 1 + 1) bits
 =============================  ==========  ==========================================
 
 Pipeline and control registers come on top of these, and the counts of the built units and their
-timing are measured by ``make synth``. A core in ``ff_scf_ue`` thus grows from about 21,100 flops to
-about 60,000, and ``ff_scf_ue2`` holds two such cores. Each slice is under the 4,096-bit macro
+timing are measured by ``make synth``. The arrays alone take a core from about 21,100 flops to about
+59,500, and ``ff_scf_ue2`` holds two such cores. Each slice is under the 4,096-bit macro
 threshold and stays in flops.
 
 ff_dup

@@ -522,17 +522,17 @@ List engine
 -----------
 
 List mode is decoded by a second engine in the core, ``ff_scl``. The SC-flip units (``ff_sc_ctrl``,
-``ff_sc_dp``, ``ff_psum``, ``ff_crc`` and ``ff_flip``) keep their code, and the core starts the partial
-sums, the CRC and the flip lists only for sets in SC-flip mode. The SC-flip walk starts with every
-attempt, which keeps the mode decode off the start's fan-out into the walk registers, and a list
-attempt halts it in its first step cycle, before it can reach a leaf. The two engines share the core's two input sets, their setup words (frozen
-mask, schedule mask, roles and parameter word) and the attempt control with its start request, abort
-and response. ``ff_sc_core`` reads the mode of the requested set from ``dec_mode`` of its parameter
-word in the start cycle, gives the start to that engine alone and registers the mode, which then
-selects the engine whose stop ends the attempt and whose verdict and monitor fields leave the core. No
-register of either engine is shared, and assertions require that the SC-flip walk decides no leaf in
-a list attempt and is idle after its first cycle, and that the list engine shows no selection or stop
-in an SC-flip attempt.
+``ff_sc_dp``, ``ff_psum``, ``ff_crc`` and ``ff_flip``) keep their code, and the core starts the
+partial sums, the CRC and the flip lists only for sets in SC-flip mode. The SC-flip walk starts with
+every attempt, which keeps the mode decode off the start's fan-out into the walk registers, and a
+list attempt halts it in its first step cycle, before it can reach a leaf. The two engines share the
+core's two input sets, their setup words (frozen mask, schedule mask, roles and parameter word) and
+the attempt control with its start request, abort and response. ``ff_sc_core`` reads the mode of the
+requested set from ``dec_mode`` of its parameter word in the start cycle, gives the start to that
+engine alone and registers the mode, which then selects the engine whose stop ends the attempt and
+whose verdict and monitor fields leave the core. No register of either engine is shared, and
+assertions require that the SC-flip walk decides no leaf in a list attempt and is idle after its
+first cycle, and that the list engine shows no selection or stop in an SC-flip attempt.
 
 ``ff_scl`` holds five units.
 
@@ -540,8 +540,8 @@ in an SC-flip attempt.
 Unit                Content
 ==================  ============================================================================
 ``ff_list_ctrl``    the walk of the interface specification, section List attempt timing, with
-                    the Rate-0 flags of the schedule mask, the b0 flag, chunk counts and the wait
-                    for selection
+                    the Rate-0 flags of the schedule mask, the walk mode, chunk counts and the
+                    wait for selection
 ``ff_list_dp``      eight stage slices, the pointer table and 64 f/g elements as eight groups of
                     eight
 ``ff_list``         path metrics and failed flags, the 16 candidates, the kept eight and their
@@ -550,60 +550,61 @@ Unit                Content
 ``ff_list_sums``    per slot the partial sums, laid out as those of ``ff_psum``
 ==================  ============================================================================
 
-The stage memory and the 64 elements of ``ff_sc_dp`` are not shared with the list engine, which has its
-own eight slices and its own elements. This costs the area of a second datapath in every core. It is
-done so that SC-flip mode stays exact by construction: no multiplexer enters the SC-flip step loop,
-which sets the core's timing, and no SC-flip register, step or cycle depends on logic that list mode
-added. Sharing would put the slot select and the pointer read in front of every SC-flip operand and
-leave the exactness of SC-flip to be shown again by test.
+The stage memory and the 64 elements of ``ff_sc_dp`` are not shared with the list engine, which has
+its own eight slices and its own elements. This costs the area of a second datapath in every core.
+It is done so that SC-flip mode stays exact by construction: no multiplexer enters the SC-flip step
+loop, which sets the core's timing, and no SC-flip register, step or cycle depends on logic that
+list mode added. Sharing would put the slot select and the pointer read in front of every SC-flip
+operand and leave the exactness of SC-flip to be shown again by test.
 
 Stage slices and pointers
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``ff_list_dp`` holds eight slices, one per slot, each with the LLRs of stages 1 to 8 of one node per
-stage (``NMax - 2`` = 510 LLRs of 8 bits, 4,080 flops). The pointer table has one row per slot and one
-3-bit entry per stage, naming the slice from which that slot reads the stage. The root operands come
-from the channel set of the attempt, as in ``ff_sc_dp``, and are the same for every slot.
+stage (``NMax - 2`` = 510 LLRs of 8 bits, 4,080 flops). The pointer table has one row per slot and
+one 3-bit entry per stage, naming the slice from which that slot reads the stage. The root operands
+come from the channel set of the attempt, as in ``ff_sc_dp``, and are the same for every slot.
 
 Slot q writes a stage only into its own slice q and sets its entry for that stage to q. It reads a
 stage from the slice that its entry names. At a selection, slot r takes the whole pointer row of its
 parent, so the new paths read their parents' LLRs where they lie, and no LLR is copied. This is safe
 because every live slot takes the same step in the same cycle. A step into stage s reads stage s + 1
-and writes only stage s, and the stage-s LLRs of a node are not written again until the walk has left
-that node. The next write of stage s is therefore a step that every slot takes together, and it
+and writes only stage s, and the stage-s LLRs of a node are not written again until the walk has
+left that node. The next write of stage s is therefore a step that every slot takes together, and it
 points every entry of stage s back to its own slice. A slice area that another slot's entry names is
 never overwritten while that slot can still read it.
 
-Up to and including the step into b0 all 64 elements work on slot 0, so those steps take the cycles of
-SC-flip steps without pairs. From the next step each group of eight elements works on its own slot, and
-a step into stage s takes ``ceil(2^s / 8)`` cycles whether the slot is live or not, because the number
-of live slots depends on the frozen set of the hypothesis and the length must not. For the same reason
-the step into a Rate-0 node after b0 is computed and not skipped. It writes its stage like any other step.
-Each element forms ``max(0, -alpha_i)`` of its output from its own operands, beside the element, so
-that the penalty waits neither for the element's output nor for its fan-out into the slices, and each
-group sums its eight into ``penalty_i`` of ``ff_list`` (10 bits a slot). An assertion compares every
-such penalty with the element's output. A stage-0 step gives each slot one leaf LLR, from element 0 of its group, which goes to
-``ff_list`` as ``leaf_llr_i`` without being stored. Wide steps read and write slice 0 alone.
+Up to and including the step into b0 all 64 elements work on slot 0, so those steps take the cycles
+of SC-flip steps without pairs. From the next step each group of eight elements works on its own
+slot, and a step into stage s takes ``ceil(2^s / 8)`` cycles whether the slot is live or not,
+because the number of live slots depends on the frozen set of the hypothesis and the length must
+not. For the same reason the step into a Rate-0 node after b0 is computed and not skipped. It writes
+its stage like any other step. Each element forms ``max(0, -alpha_i)`` of its output from its own
+operands, beside the element, so that the penalty waits neither for the element's output nor for its
+fan-out into the slices, and each group sums its eight into ``penalty_i`` of ``ff_list`` (10 bits a
+slot). An assertion compares every such penalty with the element's output. A stage-0 step gives each
+slot one leaf LLR, from element 0 of its group, which goes to ``ff_list`` as ``leaf_llr_i`` without
+being stored. Wide steps read and write slice 0 alone.
 
-The step controls are decoded a cycle ahead into one-hot stage and chunk selects, as in ``ff_sc_dp``.
-An operand is read in two levels: each slice picks the stage and chunk, and each slot then picks one
-of the eight slices by its pointer. The root operands are read from the channel set a cycle ahead, and
-those of the first step from both sets in the start cycle, so the set chosen late in that cycle only
-drives the select at the operand registers.
+The step controls are decoded a cycle ahead into one-hot stage and chunk selects, as in
+``ff_sc_dp``. An operand is read in two levels: each slice picks the stage and chunk, and each slot
+then picks one of the eight slices by its pointer. The root operands are read from the channel set a
+cycle ahead, and those of the first step from both sets in the start cycle, so the set chosen late
+in that cycle only drives the select at the operand registers.
 
 Walk
 ~~~~
 
-``ff_list_ctrl`` registers the Rate-0 flags of every node from the schedule mask of the attempt's set at
-start (1,022 bits), as ``ff_sc_ctrl`` does, and needs no Rate-1 flags, since list mode has no pairs.
-Its state is the target node of the current step, its chunk count, the walk mode and a two-cycle gap
-after every list leaf. The walk mode is wide up to and including the step into b0 and narrow after
-it, and it chooses both the chunk width (64 or 8) and whether a Rate-0 child is skipped or stepped
-into. Whether a leaf splits is read from the frozen mask of the running set at the leaf pair that
-holds the walk position. A list leaf raises ``leaf_valid_i`` of ``ff_list`` and
-``ff_list_sums`` in its step cycle c, with ``leaf_split_i`` when the leaf is outside the frozen set of
-the hypothesis, and a split also raises ``split_i`` of ``ff_list_crc``. The walk halts on the stop from
-``ff_list`` and on an abort.
+``ff_list_ctrl`` registers the Rate-0 flags of every node from the schedule mask of the attempt's
+set at start (1,022 bits), as ``ff_sc_ctrl`` does, and needs no Rate-1 flags, since list mode has no
+pairs. Its state is the target node of the current step, its chunk count, the walk mode and a
+two-cycle gap after every list leaf. The walk mode is wide up to and including the step into b0 and
+narrow after it, and it chooses both the chunk width (64 or 8) and whether a Rate-0 child is skipped
+or stepped into. Whether a leaf splits is read from the frozen mask of the running set at the leaf
+pair that holds the walk position. A list leaf raises ``leaf_valid_i`` of ``ff_list`` and
+``ff_list_sums`` in its step cycle c, with ``leaf_split_i`` when the leaf is outside the frozen set
+of the hypothesis, and a split also raises ``split_i`` of ``ff_list_crc``. The walk halts on the
+stop from ``ff_list`` and on an abort.
 
 Selection
 ~~~~~~~~~
@@ -624,56 +625,56 @@ c + 2  drives ``select_o`` and the new slot state from those registers
 Taking the PM differences in c leaves one addition per candidate pair in c + 1: the registered
 difference of the two parents plus the penalty of one child less that of the other, whose sign gives
 the order. Two children of one slot are ordered by the sign of its LLR alone, the child of the hard
-decision first and the child of bit 0 on an LLR of zero. The rank of a candidate is a 16-input count of
-the live candidates ahead of it, and slot r takes the candidate of rank r. At a frozen leaf slot r takes
-its own child of bit 0 instead. The penalty of a Rate-0 step comes from an adder tree at the end of
-its step cycle, so it is registered and added to the PM registers in the next cycle. A leaf stepped in
-that next cycle takes its pair differences from the metrics with the penalty added, and assertions
-keep Rate-0 steps out of the leaf and selection cycles. An abort in c or
-c + 1 keeps the new state from being registered, and one in c + 2 gates ``select_o``, so no selection
-is shown in ta.
+decision first and the child of bit 0 on an LLR of zero. The rank of a candidate is a 16-input count
+of the live candidates ahead of it, and slot r takes the candidate of rank r. At a frozen leaf slot
+r takes its own child of bit 0 instead. The penalty of a Rate-0 step comes from an adder tree at the
+end of its step cycle, so it is registered and added to the PM registers in the next cycle. A leaf
+stepped in that next cycle takes its pair differences from the metrics with the penalty added, and
+assertions keep Rate-0 steps out of the leaf and selection cycles. An abort in c or c + 1 keeps the
+new state from being registered, and one in c + 2 gates ``select_o``, so no selection is shown in
+ta.
 
 The engine uses the outputs of c + 2 to copy the pointer rows, to let ``ff_list_crc`` and
-``ff_list_sums`` take the parent state with the new bit, and to prepare the step of c + 3, which reads
-the new partial sums. A frozen list leaf goes through the same cycles with every slot its own parent
-and bit 0, so the schedule does not depend on whether the leaf splits.
+``ff_list_sums`` take the parent state with the new bit, and to prepare the step of c + 3, which
+reads the new partial sums. A frozen list leaf goes through the same cycles with every slot its own
+parent and bit 0, so the schedule does not depend on whether the leaf splits.
 
 ``ff_list_crc`` keeps, per slot, the syndrome, RNTI mask and payload that ``ff_crc`` keeps for one
 attempt. It fetches the role of the next split through a three-stage pipeline that fills in the two
 cycles after the start and moves on at each selection, and it forms both outcomes of that split for
 every slot from registers, so ``child_fail_o`` is ready in c. At the selection each slot takes its
 parent's syndrome, mask and payload with its bit folded in. The RNTI index and payload of the winner
-are valid in the cycle after the stop and go to the core's response, so D = 1 holds as in SC-flip mode.
-``ff_list_sums`` folds each slot's new bit into its parent's partial sums at the end of c + 2, clearing
-the stages that the leaf opens, so ``beta_o`` is valid from c + 3. The slot copies in both units are
-multiplexers of eight inputs in front of every register, driven by the parent indices from the
-registers of ``ff_list``.
+are valid in the cycle after the stop and go to the core's response, so D = 1 holds as in SC-flip
+mode. ``ff_list_sums`` folds each slot's new bit into its parent's partial sums at the end of c + 2,
+clearing the stages that the leaf opens, so ``beta_o`` is valid from c + 3. The slot copies in both
+units are multiplexers of eight inputs in front of every register, driven by the parent indices from
+the registers of ``ff_list``.
 
 Prep and scheduling in list mode
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-MODE is a field of ``ff_set_t`` and is latched with the shadow set. The scheduler passes it to the prep
-units as ``dec_mode`` of ``ff_prep_req_t``, and ``ff_frozen`` writes it into the parameter word of the
-set, together with L_full of that mode. ``ff_frozen_len`` computes the list length from the same
-schedule words as the SC-flip length. Each leaf of a word weighs its two selection cycles when it is a
-list leaf, plus the cycles at eight LLRs a slot of the steps into the nodes of stages 0 to 5 that start
-at it and whose parent is not Rate-0. Each word gives four sums of these weights (every leaf, the
-leaves after its first list leaf, those up to its last list leaf, and those between the two), and the
-length adds, over the words, the sum that fits the position of b0 and of the last list leaf. The steps
-along the path to b0 at 64 LLRs a cycle, S, D and the selection of b0 are a constant per N, and the
-steps into nodes of stage 6 and up come from the Rate-0 flags of the words. The last list leaf is the
-last information or CRC bit, since the schedule mask is the frozen set below N = 512 and leaf 511 is
-never pre-frozen at N = 512, and an assertion checks this on every prep.
+MODE is a field of ``ff_set_t`` and is latched with the shadow set. The scheduler passes it to the
+prep units as ``dec_mode`` of ``ff_prep_req_t``, and ``ff_frozen`` writes it into the parameter word
+of the set, together with L_full of that mode. ``ff_frozen_len`` computes the list length from the
+same schedule words as the SC-flip length. Each leaf of a word weighs its two selection cycles when
+it is a list leaf, plus the cycles at eight LLRs a slot of the steps into the nodes of stages 0 to 5
+that start at it and whose parent is not Rate-0. Each word gives four sums of these weights (every
+leaf, the leaves after its first list leaf, those up to its last list leaf, and those between the
+two), and the length adds, over the words, the sum that fits the position of b0 and of the last list
+leaf. The steps along the path to b0 at 64 LLRs a cycle, S, D and the selection of b0 are a constant
+per N, and the steps into nodes of stage 6 and up come from the Rate-0 flags of the words. The last
+list leaf is the last information or CRC bit, since the schedule mask is the frozen set below N =
+512 and leaf 511 is never pre-frozen at N = 512, and an assertion checks this on every prep.
 
 In a list occasion the prep stage applies the rule of the interface specification, section Prep
-stage. ``ff_dispatch`` keeps ``left_o``, the number of cycles from the current one to the latest last
-cycle of the running attempt, loaded with L_full - 1 at the launch and counted down to zero. A core
-whose sets are not both free takes a list prep only while it runs an attempt and the prep length of
-the current hypothesis, from a constant table over L, is at least ``left_o``. This is an 11-bit compare
-per core, with no sum of occasion cycles. The core is chosen by the count of free sets of the cores
-that may take the prep, which is the SC-flip choice over the usable sets. Dispatch needs no other
-change for list mode, since a list set never becomes ready for a retry and its L_full is that of its
-parameter word.
+stage. ``ff_dispatch`` keeps ``left_o``, the number of cycles from the current one to the latest
+last cycle of the running attempt, loaded with L_full - 1 at the launch and counted down to zero. A
+core whose sets are not both free takes a list prep only while it runs an attempt and the prep
+length of the current hypothesis, from a constant table over L, is at least ``left_o``. This is an
+11-bit compare per core, with no sum of occasion cycles. The core is chosen by the count of free
+sets of the cores that may take the prep, which is the SC-flip choice over the usable sets. Dispatch
+needs no other change for list mode, since a list set never becomes ready for a retry and its L_full
+is that of its parameter word.
 
 Storage of the list engine
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

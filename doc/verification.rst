@@ -115,6 +115,9 @@ every decision (bit, value, info flag, magnitude) and   ``ff_model_pkg``, steppe
 its cycle, attempt start with hypothesis and retry,
 attempt stop and abort, prep start, record write,
 occasion abort and bank release
+every list selection (bit index, and the live flag,     ``ff_model_pkg``, stepped in lockstep
+parent, bit, PM and failed flag of every slot) and its
+cycle
 retire into the duplicate check, in every cycle         ``ff_model_pkg``, its sink class fed with the
                                                         window reads, AWVALID and the write responses
 STATUS.FIFO_LEVEL in every STATUS read of               the sink class, as it stands in the setup

@@ -3,7 +3,8 @@ Flatfish-SCF verification
 
 Both builds are verified against one bit-accurate and cycle-accurate reference model, the SystemVerilog
 package ``ff_model_pkg`` in ``dv/model``, written from the interface specification. The model covers
-rate recovery, every decoding attempt with its flip list and retries, the scheduler with the
+rate recovery, every decoding attempt with its flip list and retries, every list attempt with its
+selections, the scheduler with the
 alternation rule between the two input sets of a core, one or two cores, abort, the reorder buffer and
 the duplicate check with both sinks. One top-level testbench, ``ff_scf_ue_tb``, runs both builds. Its file list for
 ``ff_scf_ue2`` defines ``FF_TB_UE2`` and connects an AXI4 memory responder with random latency to the

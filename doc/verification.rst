@@ -4,9 +4,9 @@ Flatfish-SCF verification
 Both builds are verified against one bit-accurate and cycle-accurate reference model, the SystemVerilog
 package ``ff_model_pkg`` in ``dv/model``, written from the interface specification. The model covers
 rate recovery, every decoding attempt with its flip list and retries, every list attempt with its
-selections, the scheduler with the
-alternation rule between the two input sets of a core, one or two cores, abort, the reorder buffer and
-the duplicate check with both sinks. One top-level testbench, ``ff_scf_ue_tb``, runs both builds. Its file list for
+selections, the scheduler with the alternation rule between the two input sets of a core and the late
+prep of list occasions, one or two cores, abort, the reorder buffer and the duplicate check with both
+sinks. One top-level testbench, ``ff_scf_ue_tb``, runs both builds. Its file list for
 ``ff_scf_ue2`` defines ``FF_TB_UE2`` and connects an AXI4 memory responder with random latency to the
 manager port, and a ring reader takes the records from memory as software would. The testbench steps
 the model in lockstep with the design and compares every decision, attempt, prep, record write,

@@ -9,8 +9,8 @@ prep of list occasions, one or two cores, abort, the reorder buffer and the dupl
 sinks. One top-level testbench, ``ff_scf_ue_tb``, runs both builds. Its file list for
 ``ff_scf_ue2`` defines ``FF_TB_UE2`` and connects an AXI4 memory responder with random latency to the
 manager port, and a ring reader takes the records from memory as software would. The testbench steps
-the model in lockstep with the design and compares every decision, attempt, prep, record write,
-abort and retire, and every record read from the FIFO or the ring.
+the model in lockstep with the design and compares every decision, list selection, attempt, prep,
+record write, abort and retire, and every record read from the FIFO or the ring.
 
 Test vectors are made at test time by a Python generator that encodes DCIs by TS 38.212 and sends them
 over QPSK in AWGN. Its fixed-point decoder, which gives the BLER figures, is checked bit for bit

@@ -589,8 +589,8 @@ being stored. Wide steps read and write slice 0 alone.
 The step controls are decoded a cycle ahead into one-hot stage and chunk selects, as in
 ``ff_sc_dp``. An operand is read in two levels: each slice picks the stage and chunk, and each slot
 then picks one of the eight slices by its pointer. The root operands are read from the channel set a
-cycle ahead, and those of the first step from both sets in the start cycle, so the set chosen late
-in that cycle only drives the select at the operand registers.
+cycle ahead, and those of the first step from both sets in every cycle in which the walk is idle, so
+the set chosen late in the start cycle only drives the select at the operand registers.
 
 Walk
 ~~~~
@@ -634,10 +634,12 @@ assertions keep Rate-0 steps out of the leaf and selection cycles. An abort in c
 new state from being registered, and one in c + 2 gates ``select_o``, so no selection is shown in
 ta.
 
-The engine uses the outputs of c + 2 to copy the pointer rows, to let ``ff_list_crc`` and
-``ff_list_sums`` take the parent state with the new bit, and to prepare the step of c + 3, which
-reads the new partial sums. A frozen list leaf goes through the same cycles with every slot its own
-parent and bit 0, so the schedule does not depend on whether the leaf splits.
+In c + 2 the engine copies the pointer rows, lets ``ff_list_crc`` and ``ff_list_sums`` take the
+parent state with the new bit, and prepares the step of c + 3, which reads the new partial sums. These
+copies are enabled by the engine's own two-stage leaf pipeline rather than by ``select_o``, which
+keeps the abort input off their enables. A copy in the cycle of an abort is discarded with the
+attempt. A frozen list leaf goes through the same cycles with every slot its own parent and bit 0, so
+the schedule does not depend on whether the leaf splits.
 
 ``ff_list_crc`` keeps, per slot, the syndrome, RNTI mask and payload that ``ff_crc`` keeps for one
 attempt. It fetches the role of the next split through a three-stage pipeline that fills in the two

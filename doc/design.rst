@@ -588,7 +588,9 @@ being stored. Wide steps read and write slice 0 alone.
 
 The step controls are decoded a cycle ahead into one-hot stage and chunk selects, as in
 ``ff_sc_dp``. An operand is read in two levels: each slice picks the stage and chunk, and each slot
-then picks one of the eight slices by its pointer. The root operands are read from the channel set a
+then picks one of the eight slices by a one-hot select, decoded a cycle ahead from the pointer row
+that the slot will hold in the step cycle, which keeps the pointer decode off the path into the
+elements. The root operands are read from the channel set a
 cycle ahead, and those of the first step from both sets in every cycle in which the walk is idle, so
 the set chosen late in the start cycle only drives the select at the operand registers.
 

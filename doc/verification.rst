@@ -3,13 +3,14 @@ Flatfish-SCF verification
 
 Both builds are verified against one bit-accurate and cycle-accurate reference model, the SystemVerilog
 package ``ff_model_pkg`` in ``dv/model``, written from the interface specification. The model covers
-rate recovery, every decoding attempt with its flip list and retries, the scheduler with the
-alternation rule between the two input sets of a core, one or two cores, abort, the reorder buffer and
-the duplicate check with both sinks. One top-level testbench, ``ff_scf_ue_tb``, runs both builds. Its file list for
+rate recovery, every decoding attempt with its flip list and retries, every list attempt with its
+selections, the scheduler with the alternation rule between the two input sets of a core and the late
+prep of list occasions, one or two cores, abort, the reorder buffer and the duplicate check with both
+sinks. One top-level testbench, ``ff_scf_ue_tb``, runs both builds. Its file list for
 ``ff_scf_ue2`` defines ``FF_TB_UE2`` and connects an AXI4 memory responder with random latency to the
 manager port, and a ring reader takes the records from memory as software would. The testbench steps
-the model in lockstep with the design and compares every decision, attempt, prep, record write,
-abort and retire, and every record read from the FIFO or the ring.
+the model in lockstep with the design and compares every decision, list selection, attempt, prep,
+record write, abort and retire, and every record read from the FIFO or the ring.
 
 Test vectors are made at test time by a Python generator that encodes DCIs by TS 38.212 and sends them
 over QPSK in AWGN. Its fixed-point decoder, which gives the BLER figures, is checked bit for bit
@@ -115,6 +116,9 @@ every decision (bit, value, info flag, magnitude) and   ``ff_model_pkg``, steppe
 its cycle, attempt start with hypothesis and retry,
 attempt stop and abort, prep start, record write,
 occasion abort and bank release
+every list selection (bit index, and the live flag,     ``ff_model_pkg``, stepped in lockstep
+parent, bit, PM and failed flag of every slot) and its
+cycle
 retire into the duplicate check, in every cycle         ``ff_model_pkg``, its sink class fed with the
                                                         window reads, AWVALID and the write responses
 STATUS.FIFO_LEVEL in every STATUS read of               the sink class, as it stands in the setup

@@ -132,6 +132,10 @@ package ff_pkg;
 
   typedef logic [PmWidth-1:0] pm_t;
 
+  // early stop of a list attempt: a split stops it unless an unflagged path has a metric of at
+  // most the bit index plus this offset
+  localparam pm_t ListStopReset = pm_t'(32);
+
   // prep takes max(9 L, PrepFloorCycles) + PrepTailCycles cycles
   localparam int unsigned PrepFloorCycles = 64;
   localparam int unsigned PrepTailCycles = 8;
@@ -289,6 +293,7 @@ package ff_pkg;
     logic [RetryWidth-1:0]   retries;
     cycle_t                  deadline;
     mode_e                   mode;
+    pm_t                     list_stop;
   } ff_set_t;
 
   // llr banks to scheduler

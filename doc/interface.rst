@@ -167,7 +167,8 @@ Offset    Name            Access  Fields                                        
 0x020     RETRIES         RW      3:0 T, flip retries per hypothesis (0 to 8)                    0
 0x024     DEADLINE        RW      19:0 deadline in occasion cycles                               0xFFFFF
 0x028     HYP_COUNT       RO      8:0 hypotheses in the working set                              0
-0x02C     MODE            RW      0 decoding mode (0 SC-flip, 1 list)                            0
+0x02C     MODE            RW      0 decoding mode (0 SC-flip, 1 list), 31:16 LIST_STOP,          0x00200000
+                                  early-stop offset of list attempts
 0x030     RING_BASE       RW      31:5 ring base address (``ff_scf_ue2``)                        0
 0x034     RING_SIZE       RW      3:0 log2 of the ring's records, 2 to 12 (``ff_scf_ue2``)       2
 0x038     RING_RD         RW      15:0 read pointer (``ff_scf_ue2``)                             0
@@ -185,8 +186,11 @@ reorder slots) and 0x0208_0006 in ``ff_scf_ue2`` (two cores, ring, 8 reorder slo
 bursts).
 
 MODE chooses the decoding of every hypothesis of the occasion that latches it (see Occasion start and
-List mode). Any value of bit 0 is accepted. RETRIES keeps its write rules in list mode but is not used
-there.
+List mode). LIST_STOP is the offset of the early stop of list attempts and is latched with the rest of
+MODE, so one offset holds for the whole occasion. Any value of bit 0 and of LIST_STOP is accepted, and
+bits 15:1 read as zero and ignore writes. MODE resets to 0x0020_0000, which is SC-flip mode with
+LIST_STOP at 32. LIST_STOP is not used in SC-flip mode, and RETRIES keeps its write rules in list mode
+but is not used there.
 
 ERR bits are set by events and cleared by writing one. An event in the cycle of a clearing write keeps
 the bit set. A stream error is an event in the cycle after the beat that causes it (for a partial CCE,
@@ -425,7 +429,7 @@ slots are always slots 0 to n - 1 for a live count n from 1 to 8. Each slot hold
 a failed flag, the partial sums of its path, a CRC syndrome, an RNTI mask and the payload bits decided
 on its path. At the start of the attempt slot 0 has PM 0, its flag clear, and the syndrome and RNTI
 mask with which an SC-flip attempt starts (see Distributed CRC and stop). PM is an unsigned 16-bit
-value and cannot overflow, because 512 leaves of at most 127 each sum to less than 65,536.
+value and cannot overflow, because 512 leaves of at most 127 each sum to at most 65,024.
 
 Deciding bit d on a leaf whose LLR in that slot is lambda costs a penalty of ``max(0, -lambda)`` for
 d = 0 and ``max(0, lambda)`` for d = 1, which is ``|lambda|`` when d differs from the leaf's hard
@@ -461,13 +465,23 @@ the candidate of rank r becomes slot r, and the live count becomes ``min(8, 2n)`
 therefore stays in the list and keeps splitting, and the list evolves as that of a list decoder which
 checks its CRC only at the end.
 
-After the selection of a split the attempt stops as failed, with this leaf as its stop bit, when every
-live slot is flagged. When the split is the last information or CRC bit in bit order the attempt
-stops at it in any case. It passes when a live slot is unflagged, and the winner is then the lowest
-unflagged slot, which is the unflagged path with the smallest PM, ties going to the earlier candidate.
-The matched RNTI is the lowest index left in the winner's mask, and the payload is the winner's
-``a_0`` to ``a_(A-1)``. With every slot flagged the attempt fails. Leaves after the last information
-or CRC bit are never decided.
+After the selection of a split at bit index b (the index of its leaf, 0 to N - 1), the attempt stops
+as failed, with this leaf as its stop bit, when no live slot is both unflagged and has
+``PM <= b + LIST_STOP``, where the bound is a 17-bit sum that cannot overflow. This early stop
+includes the case in which every live slot is flagged, which stops the attempt whatever the value of
+LIST_STOP. The check is made after the selection of every split, the last one included, and never at
+a list leaf in the frozen set or at a Rate-0 node, so the stop bit is always a split.
+
+When the split is the last information or CRC bit in bit order the attempt stops at it in any case.
+It fails when the check above stops it. Otherwise it passes, and the winner is the lowest unflagged
+slot, which is the unflagged path with the smallest PM, ties going to the earlier candidate. The
+winner's PM is then at most ``b + LIST_STOP``. The matched RNTI is the lowest index left in the
+winner's mask, and the payload is the winner's ``a_0`` to ``a_(A-1)``. Leaves after the last
+information or CRC bit are never decided.
+
+LIST_STOP = 0xFFFF turns the early stop off, because the bound is then at least 65,535 and no PM
+exceeds 65,024. The attempt then stops before the last information or CRC bit only when every live
+slot is flagged.
 
 For example, let two slots be live at CRC bit i < 8, slot 0 with PM 5 and slot 1 with PM 7, both
 unflagged. In slot 0 the leaf's LLR is +3 and the syndrome coefficient of bit i is 0, and in slot 1
@@ -483,8 +497,27 @@ Candidate  Parent, bit   PM    Parity                  Rank  New slot
 =========  ============  ====  ======================  ====  ========
 
 Candidates 1 and 2 tie at PM 8, and candidate 1 takes the lower slot. Four slots are live and two of
-them are unflagged, so the attempt goes on. Had this been the last information or CRC bit, the attempt
-would have passed with slot 0 as the winner.
+them are unflagged. Slot 0 has PM 5, which is within the bound whenever ``b + LIST_STOP`` is 5 or
+more, so the attempt goes on. Had this been the last information or CRC bit, the attempt would have
+passed with slot 0 as the winner.
+
+In a second example the split is CRC bit i < 8 at bit index b = 200, and LIST_STOP is 32, so the
+bound is 232. Two slots are live and unflagged. Slot 0 has PM 220, a leaf LLR of +20 and a syndrome
+coefficient of 1 for bit i, and slot 1 has PM 228, an LLR of -9 and a coefficient of 0.
+
+=========  ============  ====  ======================  ====  ========
+Candidate  Parent, bit   PM    Parity                  Rank  New slot
+=========  ============  ====  ======================  ====  ========
+0          0, 0          220   1, flagged              0     0
+1          0, 1          240   0                       3     3
+2          1, 0          237   0                       2     2
+3          1, 1          228   1, flagged              1     1
+=========  ============  ====  ======================  ====  ========
+
+Slots 2 and 3 are unflagged, but their PMs of 237 and 240 exceed 232, so the attempt stops as failed
+with bit 200 as its stop bit. With LIST_STOP at 37 or more, slot 2 is within the bound and the attempt
+goes on. Had bit 200 been the last information or CRC bit, the attempt would have failed at
+LIST_STOP = 32 and passed with slot 2 as the winner at 37 or more.
 
 List attempt timing
 ~~~~~~~~~~~~~~~~~~~
@@ -524,6 +557,10 @@ order up to the step into the stop bit, plus two for every list leaf up to and i
 The verdict is taken at the end of cycle ``t + q``, the attempt's last cycle is ``t + q + 1`` (D = 1)
 and its length is ``L_list(N, K, stop) = q + 2``. No leaf after the stop bit is selected. The full
 length L_full(list) is L_list with the last information or CRC bit as the stop bit.
+
+The early stop adds no cycle and changes no length. Its stop bit is the split at which it is checked,
+and its verdict is taken at the end of that split's second selection cycle, as for an attempt that
+stops with every live slot flagged, so its length is L_list with that split as the stop bit.
 
 Every rule of list timing refers to the schedule mask and never to the frozen set of the hypothesis,
 so L_list depends on N, K and the stop bit only. At N = 512 it is the same for L = 4, 8 and 16, and

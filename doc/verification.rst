@@ -797,10 +797,10 @@ that attempt. They belong to the deadline task of ``make formal``, beside the co
 ``c_list_prep_late``, and every RTL test checks them through the bind.
 
 The plan further holds SymbiYosys proofs of ``ff_list`` at reduced width (the kept set is the best
-candidates, ties go in candidate order, a flag is inherited, the attempt stops when every kept slot is
-flagged, and each slot takes exactly one candidate), one list occasion in ``make gls`` for each build,
-rows of the mutant table drawn over the list engine by ``make mutants-draw``, and cover points of list
-mode.
+candidates, ties go in candidate order, a flag is inherited, the attempt stops exactly when no kept
+slot is unflagged and within the early-stop bound, and each slot takes exactly one candidate), one
+list occasion in ``make gls`` for each build, rows of the mutant table drawn over the list engine by
+``make mutants-draw``, and cover points of list mode.
 
 The list mode has these figures. The occasion and latency figures are those of SC-flip mode at T = 0,
 taken as the targets of list mode.
@@ -824,16 +824,65 @@ FOUND on noise-only input, eight RNTIs     at most 3 in 80,000 draws over the   
 enabled                                    four points
 =========================================  ======================================  ==========================
 
-``make bler`` runs the list sweep after the SC-flip one, and py3gpp's list decoder only at L = 8. It
-checks its CRC at the end and not bit by bit, so its figure shows the cost of the distributed CRC and
-bounds no result. ``make noise-stats-list`` decodes 20,000 draws a point (``NOISE_LIST_DRAWS``) with
-the Python list decoder, as ``make noise-stats`` does for SC-flip mode, and fails on more than three
-FOUND over the four points or on a point with fewer draws than asked for. It prints the mean list
-attempt over L_full(list) with its standard error beside the 0.60 target but does not fail on it,
-because with the stop rules of the specification alone the mean is not expected to reach 0.60: no
-path is flagged before the first CRC bit. A further stop rule on the decoded state, taken only at a
-split so that the timing keeps depending on N, K and the stop bit, is needed to meet it.
-``model_stats_list`` does fail on that target.
+Every list figure is taken with LIST_STOP at its reset value. ``make bler`` runs the list sweep after
+the SC-flip one, and beside it the fixed-point list decoder with the early stop off, which gives the
+cost of the stop. It runs py3gpp's list decoder only at L = 8. That decoder checks its CRC at the end
+and not bit by bit, so its figure shows the cost of the distributed CRC and bounds no result.
+``make noise-stats-list`` decodes 20,000 draws a point (``NOISE_LIST_DRAWS``) with the Python list
+decoder, as ``make noise-stats`` does for SC-flip mode. It fails when the mean list attempt over
+L_full(list) plus three standard errors exceeds 0.60 at any point, on more than three FOUND over the
+four points, and on a point with fewer draws than asked for.
+
+List early stop
+~~~~~~~~~~~~~~~
+
+The early stop of the interface specification, section List mode, is checked in every list test,
+because the model applies it and the scoreboard compares every selection, stop bit and record. A list
+test that does not name LIST_STOP runs at its reset value, and so do the list cases of
+``sc_core_list``, which come from the Python list decoder. The earlier unit tests of the list engine
+(``list_``, ``list_chain_``) run with the early stop off, so that they keep reaching the last bit. A
+stop by the rule is told apart from the all-flagged stop by the last selection that the monitor
+shows, in which some live slot is still unflagged. The tests below aim at the rule itself.
+
+====================================  ==================================================================
+Test                                  What it checks
+====================================  ==================================================================
+list_stop_s1, _s2                     ``ff_list`` against the testbench's reference with
+                                      ``leaf_index_i`` and ``list_stop_i``: LIST_STOP of 0, 32, random
+                                      values and 0xFFFF, bit 511 with 0xFFFF so that the sum needs 17
+                                      bits, the smallest unflagged PM equal to the bound and one above
+                                      it, a bound passed through frozen-leaf and Rate-0 penalties,
+                                      which stops nothing until the next split, the rule and the
+                                      all-flagged stop at one split, and at the last split a fail by the
+                                      rule beside a pass with LIST_STOP one higher
+model_selftest_s1, _s2                also the early stop on the model: the examples of List mode in the
+                                      interface specification, the bound met exactly and missed by one,
+                                      a fail by the rule at the last split, no stop at a frozen list
+                                      leaf or a Rate-0 node, LIST_STOP = 0xFFFF against the all-flagged
+                                      rule alone, and lengths equal to L_list of the stop bit
+py_model_trace_list_s1, _s2           the list trace also holds blocks of uniform noise, drawn as in
+                                      ``make noise-stats-list``, which the rule stops. The test fails
+                                      unless some block of the trace is stopped by the rule
+tb_stop_noise, tb2_stop_noise         noise-only list occasions of uniform LLRs with eight RNTIs
+                                      enabled, at the reset value. At least one attempt must stop by the
+                                      rule before the first CRC bit, and every stop must fall in the
+                                      cycle that L_list gives
+tb_stop_off, tb2_stop_off             the same occasions with LIST_STOP = 0xFFFF. No attempt may stop
+                                      before the last information or CRC bit with an unflagged slot
+tb_stop_edge, tb2_stop_edge           LIST_STOP set from the model to the smallest value at which the
+                                      first hypothesis of a noise occasion runs as with the early stop
+                                      off, then the same LLRs with one less, written while the first
+                                      occasion runs. The first attempt must stop where it stops with the
+                                      early stop off, and the second must stop by the rule at the split
+                                      that set the value
+====================================  ==================================================================
+
+``regs_map_s1`` and ``_s2`` check the reset value of MODE with LIST_STOP, every bit of LIST_STOP as
+part of the working set, and bits 15:1 reading zero. ``model_stats_list`` is the regression of the
+noise-only target. It runs in ``make test`` at the reset value and fails when the mean list attempt
+over L_full(list) exceeds 0.60 at any of the four points on its 1,000 draws. ``make noise-stats-list``
+gives the figure with its margin and runs in CI. Its figures are in the design description, section
+List early stop.
 
 Measured targets
 ~~~~~~~~~~~~~~~~
@@ -923,8 +972,8 @@ Target                      What it does
 ``make bler``               the full BLER sweep of the fixed-point against the double-precision decoder
 ``make noise-stats``        the noise-only mean attempt length at the four points with the Python
                             decoder, against 0.60 with a margin of three standard errors
-``make noise-stats-list``   the same for list mode, which fails on the FOUND count only (see List
-                            mode)
+``make noise-stats-list``   the same for list mode at the reset value of LIST_STOP, which also fails
+                            on the FOUND count (see List mode)
 ``make format-check``       the Verible format check of the RTL and the testbenches
 ==========================  ==========================================================================
 
@@ -935,9 +984,9 @@ marked ``xfail`` is reported as an expected failure. Test folders are under ``bu
 
 ``.ci/run`` installs the packages that the flow needs, checks that the open tools are present, and
 runs ``make lint test elab`` with ``-k`` into ``build/ci.log``. It then runs ``make formal``,
-``make coverage`` with a test time-out of 600 seconds, ``make noise-stats``, ``make mutants`` for every
-unit of ``MUTANT_UNITS`` and ``make mutant-proofs``. It fails when any of them fails or when the log holds no
-test summary line. ``make synth``, ``make gls``, ``make bler``, ``make noise-stats-list`` and
+``make coverage`` with a test time-out of 600 seconds, ``make noise-stats``, ``make noise-stats-list``,
+``make mutants`` for every unit of ``MUTANT_UNITS`` and ``make mutant-proofs``. It fails when any of them
+fails or when the log holds no test summary line. ``make synth``, ``make gls``, ``make bler`` and
 ``make format-check`` are not run in CI.
 
 Coverage
@@ -1491,9 +1540,11 @@ Not yet covered
 ---------------
 
 - List mode has no proof of ``ff_list``, no gate-level test, no mutant rows and no cover points yet,
-  and no run of the list figures is reported here.
-- The specification stops a list attempt early only when every kept path is flagged, so the noise-only
-  target of 0.60 is expected to be missed in list mode until a further stop rule is specified.
+  and of the list figures only ``make noise-stats-list`` has been run.
+- The early stop of list attempts is applied by the Python decoders alone, on which
+  ``make noise-stats-list`` passed at the reset value of LIST_STOP. The reference model and the RTL do
+  not apply it yet, and none of the tests of List early stop has been run, so ``model_stats_list`` and
+  a list test at the reset value can fail until they do.
 
 - The scheduler proof abstracts the hypothesis iterator by rules (``m_iter_rules``) that the proof of
   the iterator does not derive. The unit tests check them against the real iterator, and the cores'

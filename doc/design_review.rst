@@ -354,3 +354,122 @@ them.
      - ``tb_at_first_fits``, ``tb_at_first_cut``, ``tb_at_retry_fits``, ``tb_at_retry_cut``,
        ``tb2_at_first_fits``, ``tb2_at_first_cut``, ``tb2_at_retry_fits``, ``tb2_at_retry_cut``,
        ``hyp_sched_deadline``
+
+Review of the list mode plan
+----------------------------
+
+The plan of the list mode of eight paths was reviewed before design by a reviewer who took no part in
+it and had the requirements, the release 1.0 specification and the plan. The reviewer worked cases
+through it with a short list decoder written to the plan's rules. The plan was changed for each
+finding before the specification's List mode and List attempt timing sections were written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - LM-1
+     - A = 40, L = 8 on noise. CRC bits 3 to 23 come last with no payload bit between them. Once four
+       paths or fewer remain, keeping eight children and dropping those that fail keeps one passing
+       child of every parent at every CRC bit, so the list never empties and the best path passes the
+       full CRC. 91 to 99 of 100 noise draws ended FOUND at the four points.
+     - high
+     - Failing children are flagged, not dropped, and flags are inherited. Selection uses the path
+       metric alone, the attempt stops when every kept path is flagged, and the winner is the
+       unflagged path with the smallest metric.
+     - ``make noise-stats-list`` (false FOUND count over 80,000 draws), ``tb_list_noise``,
+       ``tb2_list_noise``, ``tb_list_flagged_parity``, ``tb_list_flagged_mask``,
+       ``tb2_list_flagged_parity``, ``tb2_list_flagged_mask``
+   * - LM-2
+     - ``ff_scf_ue``, list occasion, A = 140, L = 8. Hypothesis 1 is prepared into the second set while
+       hypothesis 0 runs, then waits for its core and ends some 1,820 cycles after its input was ready,
+       against the 1,200-cycle bound.
+     - high
+     - In a list occasion the prep into a set of a busy core is timed so that it ends no earlier than
+       the latest last cycle of the running attempt (Prep stage).
+     - ``tb_measure_list``, ``tb2_measure_list``, ``hyp_sched_list_late``,
+       ``hyp_sched_ue2_list_dual``, the late-prep property of ``make formal``
+   * - LM-3
+     - The noise-only ratio target was only reported for list mode. With the flag rule alone the
+       noise-only mean list attempt is 0.72 to 0.83 of L_full(list), because no path is flagged
+       before the first CRC bit.
+     - medium
+     - The 0.60 target holds for list mode with the same margin. The early stop of List mode (PM of
+       every unflagged path above the bit index plus LIST_STOP) brings it to 0.21 to 0.57.
+     - ``make noise-stats-list``, ``model_stats_list``, ``tb_stop_noise``, ``tb2_stop_noise``
+   * - LM-4
+     - A = 140, K = 164, N = 512. The first leaf outside the schedule mask is an information bit at
+       L = 8 and pre-frozen at L = 4. Steps of 64 elements while one slot is live would make the
+       attempt length depend on L.
+     - medium
+     - Steps take 64 LLRs a cycle only up to and including the first leaf outside the schedule mask,
+       and 8 a slot after it whatever the live count. Every timing rule refers to the schedule mask.
+     - ``tb_list_lengths``, ``tb2_list_lengths``, ``test_lengths`` of ``make py-check``,
+       ``frozen_list_s1``, ``frozen_list_s2``
+   * - LM-5
+     - The plan's test of sets of both modes held on one core cannot be built, because an occasion
+       starts only after the previous one has finished. The real risk is stale flip lists, flags,
+       path metrics and pointer rows at a mode change.
+     - low
+     - The claim was dropped. Mode changes are tested as back-to-back occasions.
+     - ``tb_list_from_flip``, ``tb_list_to_flip``, ``tb2_list_from_flip``, ``tb2_list_to_flip``,
+       ``tb_list_abort``, ``tb2_list_abort``
+
+Review of the list early stop
+-----------------------------
+
+The early stop of list attempts and its LIST_STOP field were reviewed by a reviewer who took no part
+in them and had only the requirements and the changed sections of the specification (Registers, List
+mode, List attempt timing). The reviewer worked cases through the text by hand.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - ES-1
+     - The text gave no figure for the rule, and the bound grows by one LLR unit a bit whatever the
+       input scale. The same channel realisation with every LLR doubled gets another stop bit, so a
+       correct path can be stopped at one scale and decoded at another.
+     - high
+     - The offset was chosen on paired draws at the four points (design description, List early
+       stop), where it costs no BLER at 1% and meets the noise-only target. Registers now says that
+       LIST_STOP counts in input LLR units and that its reset value assumes inputs that use the 6-bit
+       range. A bound counted from b0 was not taken, since the measured figures meet their targets.
+       The dependence on the input scale is in the known issues.
+     - ``make noise-stats-list``, ``make bler``, ``model_stats_list``
+   * - ES-2
+     - A driver that writes MODE = 0x0000_0001 to select list mode also writes LIST_STOP = 0, because
+       a write must carry all four bytes, and the bound becomes b.
+     - medium
+     - Registers says that every MODE write sets LIST_STOP and that software changing the mode alone
+       reads MODE first. The register header gives both fields.
+     - ``regs_mode_s1``, ``tb_registers``
+   * - ES-3
+     - "When MODE of the shadow set is 1" can be read as a compare of the whole register, which fails
+       for MODE = 0x0020_0001.
+     - low
+     - List mode now names bit 0 of MODE.
+     - ``tb_list_n512``, ``tb2_list_n512`` (MODE written with LIST_STOP set)
+   * - ES-4
+     - Both worked examples show two live slots at a parity bit and a last bit that is a parity bit,
+       states that cannot occur, since eight slots are live at every CRC bit and the last bit is CRC
+       bit 23.
+     - low
+     - The examples now say that they show two of the live slots, and the sentences about a last
+       parity bit are gone.
+     - none needed, the rule itself is covered by ``list_stop_s1`` and ``model_selftest_s1``
+   * - ES-5
+     - "The cycles of every step up to the step into the stop bit" can be read as leaving that step
+       out, which makes L_list one cycle shorter.
+     - low
+     - List attempt timing now says "up to and including".
+     - ``tb_list_lengths``, ``tb2_list_lengths``, ``py_model_trace_list_s1``

@@ -190,7 +190,11 @@ List mode). LIST_STOP is the offset of the early stop of list attempts and is la
 MODE, so one offset holds for the whole occasion. Any value of bit 0 and of LIST_STOP is accepted, and
 bits 15:1 read as zero and ignore writes. MODE resets to 0x0020_0000, which is SC-flip mode with
 LIST_STOP at 32. LIST_STOP is not used in SC-flip mode, and RETRIES keeps its write rules in list mode
-but is not used there.
+but is not used there. A write must carry all 32 bits (PSTRB 4'b1111), so every write of MODE sets
+LIST_STOP too, and software that changes the mode alone must read MODE first and write LIST_STOP back.
+LIST_STOP counts in units of the input LLR, like PM. Its reset value was chosen for inputs that use
+the full 6-bit range, as in the noise-only measure of the design description, and a demapper that
+scales its LLRs differently needs another value.
 
 ERR bits are set by events and cleared by writing one. An event in the cycle of a clearing write keeps
 the bit set. A stream error is an event in the cycle after the beat that causes it (for a partial CCE,
@@ -418,7 +422,7 @@ attempt (see List mode).
 List mode
 ~~~~~~~~~
 
-When MODE of the shadow set is 1, every hypothesis of the occasion is decoded by one list attempt. The
+When bit 0 of MODE in the shadow set is 1, every hypothesis of the occasion is decoded by one list attempt. The
 code parameters, the channel LLRs, the schedule mask, the f and g arithmetic and the rules of the
 distributed CRC are those of the sections above. The attempt follows up to eight decoding paths in
 slots 0 to 7 and keeps the eight best candidates at every information or CRC bit.
@@ -483,8 +487,10 @@ LIST_STOP = 0xFFFF turns the early stop off, because the bound is then at least 
 exceeds 65,024. The attempt then stops before the last information or CRC bit only when every live
 slot is flagged.
 
-For example, let two slots be live at CRC bit i < 8, slot 0 with PM 5 and slot 1 with PM 7, both
-unflagged. In slot 0 the leaf's LLR is +3 and the syndrome coefficient of bit i is 0, and in slot 1
+The two examples below show two of the live slots only, to keep them short. In a real attempt eight
+slots are live at every CRC bit, because the first CRC bit comes after at least five splits, and the
+last information or CRC bit is always CRC bit 23. For example, let two slots be live at CRC bit i < 8,
+slot 0 with PM 5 and slot 1 with PM 7, both unflagged. In slot 0 the leaf's LLR is +3 and the syndrome coefficient of bit i is 0, and in slot 1
 they are -1 and 1. The candidates rank as follows.
 
 =========  ============  ====  ======================  ====  ========
@@ -498,8 +504,7 @@ Candidate  Parent, bit   PM    Parity                  Rank  New slot
 
 Candidates 1 and 2 tie at PM 8, and candidate 1 takes the lower slot. Four slots are live and two of
 them are unflagged. Slot 0 has PM 5, which is within the bound whenever ``b + LIST_STOP`` is 5 or
-more, so the attempt goes on. Had this been the last information or CRC bit, the attempt would have
-passed with slot 0 as the winner.
+more, so the attempt goes on.
 
 In a second example the split is CRC bit i < 8 at bit index b = 200, and LIST_STOP is 32, so the
 bound is 232. Two slots are live and unflagged. Slot 0 has PM 220, a leaf LLR of +20 and a syndrome
@@ -516,8 +521,7 @@ Candidate  Parent, bit   PM    Parity                  Rank  New slot
 
 Slots 2 and 3 are unflagged, but their PMs of 237 and 240 exceed 232, so the attempt stops as failed
 with bit 200 as its stop bit. With LIST_STOP at 37 or more, slot 2 is within the bound and the attempt
-goes on. Had bit 200 been the last information or CRC bit, the attempt would have failed at
-LIST_STOP = 32 and passed with slot 2 as the winner at 37 or more.
+goes on.
 
 List attempt timing
 ~~~~~~~~~~~~~~~~~~~
@@ -553,7 +557,7 @@ An attempt that starts in cycle t has its setup cycle in t (S = 1), as in Attemp
 steps follow from t + 1 with no gap other than the selection cycles. The first step is the f step into
 the root's left child, so no leaf is decided before t + 4. Let q be the number of cycles from t + 1 up
 to and including the second selection cycle of the stop bit, that is, the cycles of every step in visit
-order up to the step into the stop bit, plus two for every list leaf up to and including the stop bit.
+order up to and including the step into the stop bit, plus two for every list leaf up to and including the stop bit.
 The verdict is taken at the end of cycle ``t + q``, the attempt's last cycle is ``t + q + 1`` (D = 1)
 and its length is ``L_list(N, K, stop) = q + 2``. No leaf after the stop bit is selected. The full
 length L_full(list) is L_list with the last information or CRC bit as the stop bit.

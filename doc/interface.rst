@@ -422,10 +422,10 @@ attempt (see List mode).
 List mode
 ~~~~~~~~~
 
-When bit 0 of MODE in the shadow set is 1, every hypothesis of the occasion is decoded by one list attempt. The
-code parameters, the channel LLRs, the schedule mask, the f and g arithmetic and the rules of the
-distributed CRC are those of the sections above. The attempt follows up to eight decoding paths in
-slots 0 to 7 and keeps the eight best candidates at every information or CRC bit.
+When bit 0 of MODE in the shadow set is 1, every hypothesis of the occasion is decoded by one list
+attempt. The code parameters, the channel LLRs, the schedule mask, the f and g arithmetic and the
+rules of the distributed CRC are those of the sections above. The attempt follows up to eight decoding
+paths in slots 0 to 7 and keeps the eight best candidates at every information or CRC bit.
 
 A list leaf is a leaf outside the schedule mask, and b0 is the first list leaf in bit order, which is
 the first leaf that the attempt decides. Only slot 0 is live until b0 has been decided, and the live
@@ -490,8 +490,8 @@ slot is flagged.
 The two examples below show two of the live slots only, to keep them short. In a real attempt eight
 slots are live at every CRC bit, because the first CRC bit comes after at least five splits, and the
 last information or CRC bit is always CRC bit 23. For example, let two slots be live at CRC bit i < 8,
-slot 0 with PM 5 and slot 1 with PM 7, both unflagged. In slot 0 the leaf's LLR is +3 and the syndrome coefficient of bit i is 0, and in slot 1
-they are -1 and 1. The candidates rank as follows.
+slot 0 with PM 5 and slot 1 with PM 7, both unflagged. In slot 0 the leaf's LLR is +3 and the syndrome
+coefficient of bit i is 0, and in slot 1 they are -1 and 1. The candidates rank as follows.
 
 =========  ============  ====  ======================  ====  ========
 Candidate  Parent, bit   PM    Parity                  Rank  New slot
@@ -556,11 +556,12 @@ leaf, a split or a leaf in the frozen set, b0 included.
 An attempt that starts in cycle t has its setup cycle in t (S = 1), as in Attempt timing, and its
 steps follow from t + 1 with no gap other than the selection cycles. The first step is the f step into
 the root's left child, so no leaf is decided before t + 4. Let q be the number of cycles from t + 1 up
-to and including the second selection cycle of the stop bit, that is, the cycles of every step in visit
-order up to and including the step into the stop bit, plus two for every list leaf up to and including the stop bit.
-The verdict is taken at the end of cycle ``t + q``, the attempt's last cycle is ``t + q + 1`` (D = 1)
-and its length is ``L_list(N, K, stop) = q + 2``. No leaf after the stop bit is selected. The full
-length L_full(list) is L_list with the last information or CRC bit as the stop bit.
+to and including the second selection cycle of the stop bit, that is, the cycles of every step in
+visit order up to and including the step into the stop bit, plus two for every list leaf up to and
+including the stop bit. The verdict is taken at the end of cycle ``t + q``, the attempt's last cycle
+is ``t + q + 1`` (D = 1) and its length is ``L_list(N, K, stop) = q + 2``. No leaf after the stop bit
+is selected. The full length L_full(list) is L_list with the last information or CRC bit as the stop
+bit.
 
 The early stop adds no cycle and changes no length. Its stop bit is the split at which it is checked,
 and its verdict is taken at the end of that split's second selection cycle, as for an attempt that

@@ -737,11 +737,14 @@ sc_core_list                          the whole core with list cases of ``gen_sc
                                       the other set and the list attempt again in full
 ====================================  ==================================================================
 
-``make test`` also runs the list lengths of ``test_lengths.py``. For every valid code they check that
+``make test`` also runs the list checks of ``test_lengths.py``. For every valid code they check that
 the list length of every information or CRC bit as the stop bit follows the walk of the schedule mask,
 that the walk is the same for every code of one N and K, so that L = 4 and 8 agree at N = 512, and
-that L_full(list) is 325 at A = 12 and 955 at A = 140. A short list BLER
-run of ``bler.py`` follows, with its limits widened as for SC-flip mode.
+that L_full(list) is 325 at A = 12 and 955 at A = 140. On noise-only draws they check that the early
+stop ends an attempt at the first split at which every unflagged path is above the bound, that it
+changes no selection before that split, and that the double-precision decoder stops at the same bits
+with the bound in its own units. A short list BLER run of ``bler.py`` follows, with its limits
+widened as for SC-flip mode.
 
 The top-level tests of list mode run in both builds, with the prefix ``tb_list_`` in ``ff_scf_ue`` and
 ``tb2_list_`` in ``ff_scf_ue2``. Since every prep start and attempt start is compared with the model

@@ -586,13 +586,14 @@ slot). An assertion compares every such penalty with the element's output. A sta
 slot one leaf LLR, from element 0 of its group, which goes to ``ff_list`` as ``leaf_llr_i`` without
 being stored. Wide steps read and write slice 0 alone.
 
-The step controls are decoded a cycle ahead into one-hot stage and chunk selects, as in
-``ff_sc_dp``. An operand is read in two levels: each slice picks the stage and chunk, and each slot
-then picks one of the eight slices by a one-hot select, decoded a cycle ahead from the pointer row
-that the slot will hold in the step cycle, which keeps the pointer decode off the path into the
-elements. The root operands are read from the channel set a
-cycle ahead, and those of the first step from both sets in every cycle in which the walk is idle, so
-the set chosen late in the start cycle only drives the select at the operand registers.
+The operands of every step are fetched in the cycle before it into operand registers, so the
+elements start from flops. A read goes in two levels: each slice picks the stage and chunk, and each
+slot then picks one of the eight slices by the pointer entry that the next step will find, after the
+row copy or the stage write of the current cycle. When the next step reads LLRs that the current step
+writes, which happens only for the first chunk of a step out of the node just stepped into, the
+operand is taken from the element outputs instead. The root operands come from the channel set of the
+attempt, and those of the first step from both sets in every cycle in which the walk is idle, so the
+set chosen late in the start cycle only drives the select at the operand registers.
 
 Walk
 ~~~~

@@ -507,7 +507,7 @@ module ff_hyp_sched
 
   // fields read by other units
   logic unused_inputs;
-  assign unused_inputs = ^{shadow_i.rnti, iter_cand.size_mask, iter_size.valid};
+  assign unused_inputs = ^{shadow_i.rnti, shadow_i.list_stop, iter_cand.size_mask, iter_size.valid};
 
   // observation points, with one record write shown a cycle in the order verdict, dispatch end
   // and prep stage, core 0 first

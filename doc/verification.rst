@@ -1521,3 +1521,110 @@ Not yet covered
   is tied to that decoder through the reference model, against which ``py_model_trace_s1`` and
   ``py_model_trace_s2`` check the decoder bit for bit, and through the per-record comparison of the
   vector tests.
+
+
+Deliberate faults of the list-mode tests
+----------------------------------------
+
+The faults below are deliberate test bugs, each a one-line change applied to a scratch copy of
+``rtl/`` and never to the product RTL.
+
+Every top-level list test of both builds was run against at least one fault: the ``tb_list_*`` and
+``tb_measure_list`` lines of ``dv/tb/tests.list`` and the ``tb2_list_*`` and ``tb2_measure_list`` lines
+of ``dv/tb/tests_ue2.list``, 41 tests in all. Each fault was applied to a copy of the tree, and the
+tests of its row were run there with ``scripts/run_tests.sh`` through ``ROOT``. A test kills a fault
+when the simulator reports a failed assertion or the testbench fails on its own check or cycle
+watchdog. Every faulty copy compiled, and no run reached the wall-clock limit. A test named without
+its prefix in the table was run in both builds, as ``tb_list_*`` and ``tb2_list_*`` (``measure_list``
+stands for ``tb_measure_list`` and ``tb2_measure_list``), and "all 41" names the whole set.
+
+The campaign was run on main at commit ``1ce95ee``, where all 41 tests pass without a fault. At
+``75f1d19``, the head of main when the campaign started, the Python decoder of the vector generator
+already stops list attempts early and the RTL does not yet, so eight tests fail there without a fault
+(``n512``, ``n128_n256``, ``rep_saturation`` and ``random_1``, in both builds) while the other 33 pass.
+The RTL of the two commits differs only in a package constant and a field of the register set that
+nothing reads yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 36 22 28
+
+   * - File
+     - Change
+     - Tests run
+     - Result
+   * - ``ff_list.sv``
+     - A tie between two slots goes to the higher slot (one subtracted from ``total``)
+     - ties, tie_end, two_rnti
+     - All 6 killed by the list observer, on the slot order
+   * - ``ff_list.sv``
+     - A child no longer inherits its parent's flag (``flag_q[p]`` dropped from ``child_flag``)
+     - rescue, random_1, random_2, noise
+     - All 8 killed by the list observer, on a lost flag
+   * - ``ff_list.sv``
+     - The Rate-0 penalty is dropped (``pm_charged`` keeps ``pm_q``)
+     - n512, n128_n256, rep_saturation, measure_list
+     - All 8 killed by the scoreboard, on a selection
+   * - ``ff_list.sv``
+     - The winner is always slot 0 (``winner_d`` set to 0)
+     - All 41
+     - tie_end killed in both builds by ``a_winner_open`` and the scoreboard's record check, the other
+       39 survived
+   * - ``ff_list_crc.sv``
+     - A parity fail is ignored (``child_fail_o`` held low on plain CRC bits)
+     - flagged_parity, noise
+     - All 4 killed by the scoreboard, on a selection
+   * - ``ff_list_crc.sv``
+     - An empty RNTI mask is ignored (``child_fail_o`` held low on RNTI bits)
+     - flagged_mask, two_rnti
+     - All 4 killed by the scoreboard, on a selection
+   * - ``ff_list_ctrl.sv``
+     - One selection cycle instead of two (``gap_q`` loaded with ``SelectCycles - 1``)
+     - lengths, deadline_fits, deadline_cut, abort
+     - All 8 killed by ``a_leaf_then_selection``
+   * - ``ff_list_ctrl.sv``
+     - The walk runs on through a halt (``halt_i`` dropped from its stop condition)
+     - abort
+     - Both killed by ``a_split_in_run`` of ``ff_list_crc``
+   * - ``ff_list_sums.sv``
+     - The parent's row is not copied (``beta_q[r]`` read in place of the parent's row)
+     - dup_levels, rescue, tb2_list_out_of_order
+     - All 5 killed by the scoreboard, on a selection
+   * - ``ff_scl.sv``
+     - An abort no longer cancels the row copies (``!abort_i`` dropped from ``leaf_pipe_q``)
+     - All 41
+     - All 41 survived
+   * - ``ff_sc_core.sv``
+     - The list engine's abort input is tied low
+     - abort
+     - Both killed by the scoreboard, on a selection after the abort
+   * - ``ff_hyp_sched.sv``
+     - A late prep is taken one cycle early (one added to the prep length in ``late_ok``)
+     - All 41
+     - 25 killed by the scoreboard, on a prep start. Survived in both builds: flagged_mask,
+       flagged_parity, rescue, tie_end, two_rnti. Survived in ue2 alone: n512, n128_n256,
+       rep_saturation, abort, from_flip. Survived in ue alone: to_flip
+   * - ``ff_frozen.sv``
+     - MODE is not latched into the set (``dec_mode_q`` keeps its old value)
+     - from_flip, to_flip
+     - All 4 killed by the list observer, on a decision in a list attempt
+   * - ``ff_frozen_len.sv``
+     - The list L_full is one cycle short (one subtracted from ``l_list``)
+     - lengths, deadline_fits, deadline_cut
+     - All 6 killed by the scoreboard, on a prep start
+   * - ``ff_frozen_len.sv``
+     - The list L_full is one cycle long (one added to ``l_list``)
+     - lengths, deadline_fits, deadline_cut
+     - All 6 killed by the scoreboard, on a prep start
+
+Each of the 41 tests kills at least one fault. The flagged tests are killed by their own fault alone
+(``flagged_parity`` by the ignored parity fail and ``flagged_mask`` by the ignored empty mask), as are
+``tb2_list_n512``, ``tb2_list_n128_n256`` and ``tb2_list_rep_saturation`` (by the dropped Rate-0
+penalty) and the mode change tests of one build each (``tb_list_to_flip`` and ``tb2_list_from_flip``,
+by the unlatched MODE).
+
+Two faults show gaps in the suite. The fault in ``ff_scl`` survives every list test because the one
+abort of the ``abort`` tests never falls in a list leaf's cycle or the cycle after it, where
+``a_select_follows_leaf`` would see a selection without its leaf. The winner fault is caught only in
+the ``tie_end`` tests, because no other test ends a passing list attempt with slot 0 flagged. The unit
+tests of ``dv/unit/list`` and ``dv/unit/sc_core`` were not run against these faults.

@@ -126,6 +126,8 @@ regs-check:
 	  '_Static_assert(FF_SCF_FIELD_SET(FF_SCF_CAND_SIZE_MASK, 0xFu) == 0x000F0000u, "size mask");' \
 	  '_Static_assert(FF_SCF_FIELD_GET(0x80000000u, FF_SCF_RNTI_ENABLE) == 1u, "rnti enable");' \
 	  '_Static_assert(FF_SCF_MODE == 0x02Cu && FF_SCF_FIELD_SET(FF_SCF_MODE_DECODE, FF_SCF_MODE_DECODE_LIST) == 1u, "mode");' \
+	  '_Static_assert(FF_SCF_MODE_RESET == FF_SCF_FIELD_SET(FF_SCF_MODE_LIST_STOP, FF_SCF_MODE_LIST_STOP_RESET), "list stop reset");' \
+	  '_Static_assert(FF_SCF_FIELD_GET(0xFFFFFFFFu, FF_SCF_MODE_LIST_STOP) == FF_SCF_MODE_LIST_STOP_OFF, "list stop width");' \
 	  '_Static_assert(FF_SCF_RING_WR == 0x03Cu, "ring write pointer");' \
 	  '_Static_assert(FF_SCF_ERR_RING_ERROR == 0x80u, "ring error");' \
 	  '_Static_assert(FF_SCF_FIELD_SET(FF_SCF_RING_SIZE_LOG, FF_SCF_RING_SIZE_LOG_MAX) == 0xCu, "ring size");' \

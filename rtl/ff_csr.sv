@@ -204,7 +204,10 @@ module ff_csr
       RegRetries:   read_word = 32'(working_q.retries);
       RegDeadline:  read_word = 32'(working_q.deadline);
       RegHypCount:  read_word = 32'(hyp_count_q);
-      RegMode:      read_word = 32'(working_q.mode);
+      RegMode: begin
+        read_word[0] = working_q.mode;
+        read_word[31-:PmWidth] = working_q.list_stop;
+      end
       RegRingBase:  read_word = {ring_base_q, RecordBytesLog'(0)};
       RegRingSize:  read_word = 32'(ring_log_size_q);
       RegRingRd:    read_word = 32'(ring_rd_q);
@@ -381,11 +384,15 @@ module ff_csr
     if (!rst_ni) begin
       working_q <= '0;
       working_q.deadline <= '1;
+      working_q.list_stop <= ListStopReset;
     end else if (write_ok && working_reg) begin
       unique case (reg_sel)
         RegRetries: working_q.retries <= apb_req_i.pwdata[RetryWidth-1:0];
         RegDeadline: working_q.deadline <= apb_req_i.pwdata[CycleWidth-1:0];
-        RegMode: working_q.mode <= mode_e'(apb_req_i.pwdata[0]);
+        RegMode: begin
+          working_q.mode <= mode_e'(apb_req_i.pwdata[0]);
+          working_q.list_stop <= apb_req_i.pwdata[31-:PmWidth];
+        end
         RegSize: begin
           working_q.size[size_idx].valid <= apb_req_i.pwdata[31];
           working_q.size[size_idx].a <= pwdata_a;

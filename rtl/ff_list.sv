@@ -12,8 +12,10 @@ module ff_list
     input  logic                                      leaf_valid_i,
     input  logic                                      leaf_split_i,
     input  logic                                      leaf_last_i,
+    input  logic [ BitIdxWidth-1:0]                   leaf_index_i,
     input  llr_t [    NumSlots-1:0]                   leaf_llr_i,
     input  logic [    NumSlots-1:0][             1:0] child_fail_i,
+    input  pm_t                                       list_stop_i,
     output logic                                      select_o,
     output logic [    NumSlots-1:0]                   slot_live_o,
     output logic [    NumSlots-1:0][SlotIdxWidth-1:0] slot_parent_o,
@@ -30,10 +32,12 @@ module ff_list
   localparam int unsigned RankWidth = ChildIdxWidth + 1;
   localparam int unsigned NumPairs = NumSlots * (NumSlots - 1) / 2;
   localparam int unsigned DiffWidth = PmWidth + 2;
+  localparam int unsigned BoundWidth = PmWidth + 1;
 
   typedef logic [MagWidth:0] penalty_t;
   typedef logic [DiffWidth-1:0] diff_t;
   typedef logic [RankWidth-1:0] rank_t;
+  typedef logic [BoundWidth-1:0] bound_t;
 
   // population count as an adder tree
   function automatic rank_t count_ones(input logic [NumChildren-1:0] votes);
@@ -67,6 +71,7 @@ module ff_list
   llr_t [NumSlots-1:0] llr_q;
   logic [NumSlots-1:0][1:0] fail_q;
   diff_t [NumPairs-1:0] diff_q;
+  diff_t [NumSlots-1:0] margin_q;
 
   // penalties of rate-0 steps
   // a penalty is registered as it arrives and added a cycle later, which keeps the adder off the
@@ -107,6 +112,18 @@ module ff_list
     end
   end
 
+  // room of each slot under the early-stop bound b + LIST_STOP, negative when already above it
+  bound_t bound;
+  diff_t [NumSlots-1:0] margin_d;
+
+  assign bound = bound_t'(leaf_index_i) + bound_t'(list_stop_i);
+
+  always_comb begin
+    for (int p = 0; p < NumSlots; p++) begin
+      margin_d[p] = diff_t'(bound) - diff_t'(pm_charged[p]);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       leaf_q  <= 1'b0;
@@ -115,6 +132,7 @@ module ff_list
       llr_q   <= '0;
       fail_q  <= '0;
       diff_q  <= '0;
+      margin_q <= '0;
     end else begin
       leaf_q <= leaf_valid_i && !halt_i && !start_i;
       if (leaf_valid_i) begin
@@ -123,6 +141,7 @@ module ff_list
         llr_q   <= leaf_llr_i;
         fail_q  <= child_fail_i;
         diff_q  <= diff_d;
+        margin_q <= margin_d;
       end
     end
   end
@@ -132,6 +151,7 @@ module ff_list
   pm_t [NumChildren-1:0] child_pm;
   logic [NumChildren-1:0] child_flag;
   logic [NumChildren-1:0] child_live;
+  logic [NumChildren-1:0] child_open;
 
   always_comb begin
     for (int p = 0; p < NumSlots; p++) begin
@@ -143,9 +163,12 @@ module ff_list
         penalty[p][1] = penalty_t'(llr_q[p]);
       end
       for (int d = 0; d < 2; d++) begin
+        diff_t room;
+        room = margin_q[p] - diff_t'(penalty[p][d]);
         child_pm[2*p+d]   = pm_q[p] + pm_t'(penalty[p][d]);
         child_flag[2*p+d] = flag_q[p] || (split_q && fail_q[p][d]);
         child_live[2*p+d] = live_q[p];
+        child_open[2*p+d] = !child_flag[2*p+d] && !room[DiffWidth-1];
       end
     end
   end
@@ -204,16 +227,19 @@ module ff_list
   pm_t [NumSlots-1:0] pm_d;
   logic [NumSlots-1:0][SlotIdxWidth-1:0] parent_d;
   logic [NumSlots-1:0] bit_d;
+  logic [NumSlots-1:0] open_d;
 
   always_comb begin
     for (int r = 0; r < NumSlots; r++) begin
       live_d[r] = |place[r];
       flag_d[r] = 1'b0;
+      open_d[r] = 1'b0;
       pm_d[r] = '0;
       parent_d[r] = '0;
       bit_d[r] = 1'b0;
       for (int x = 0; x < NumChildren; x++) begin
         flag_d[r] = flag_d[r] | (place[r][x] & child_flag[x]);
+        open_d[r] = open_d[r] | (place[r][x] & child_open[x]);
         pm_d[r] = pm_d[r] | ({PmWidth{place[r][x]}} & child_pm[x]);
         parent_d[r] = parent_d[r] | ({SlotIdxWidth{place[r][x]}} & SlotIdxWidth'(x >> 1));
         bit_d[r] = bit_d[r] | (place[r][x] & x[0]);
@@ -222,19 +248,21 @@ module ff_list
   end
 
   // stop and winner
-  logic [NumSlots-1:0] open_d;
+  // a slot above the bound counts as flagged for the stop only, and the winner is still the lowest
+  // unflagged slot, which has the smallest metric and so is within the bound whenever any slot is
+  logic [NumSlots-1:0] clear_d;
   logic stop_d;
   logic pass_d;
   logic [SlotIdxWidth-1:0] winner_d;
 
-  assign open_d = live_d & ~flag_d;
+  assign clear_d = live_d & ~flag_d;
   assign stop_d = split_q && (last_q || (open_d == '0));
   assign pass_d = split_q && last_q && (open_d != '0);
 
   always_comb begin
     winner_d = '0;
     for (int r = NumSlots - 1; r >= 0; r--) begin
-      if (open_d[r]) winner_d = SlotIdxWidth'(r);
+      if (clear_d[r]) winner_d = SlotIdxWidth'(r);
     end
   end
 
@@ -330,6 +358,35 @@ module ff_list
   a_winner_open :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pass_o |-> slot_live_o[winner_o] && !slot_flag_o[winner_o]);
+
+  // early-stop bound of the leaf, held for the selection
+  bound_t check_bound_q;
+  logic [NumSlots-1:0] check_open;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_bound_q <= '0;
+    end else if (leaf_valid_i) begin
+      check_bound_q <= bound;
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < NumSlots; r++) begin
+      check_open[r] = slot_live_o[r] && !slot_flag_o[r] && (bound_t'(slot_pm_o[r]) <= check_bound_q);
+    end
+  end
+
+  a_winner_within_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pass_o |-> check_open[winner_o]);
+  a_stop_rule :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      select_o && split_q |-> stop_o == (last_q || (check_open == '0)));
+  a_pass_rule :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stop_o |-> pass_o == (split_q && last_q && (check_open != '0)));
+  a_no_stop_at_frozen :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) select_o && !split_q |-> !stop_o);
 
   // every slot takes at most one candidate and every candidate goes to at most one slot
   for (genvar r = 0; r < NumSlots; r++) begin : g_slot_checks

@@ -183,6 +183,7 @@ module ff_scf
           .setup_wr_i   (setup_wr),
           .rnti_i       (shadow.rnti),
           .retries_i    (shadow.retries),
+          .list_stop_i  (shadow.list_stop),
           .attempt_req_i(attempt_req[c]),
           .abort_i      (abort),
           .attempt_rsp_o(attempt_rsp[c]),

@@ -124,6 +124,11 @@
 #define FF_SCF_MODE_DECODE_MASK           0x00000001u
 #define FF_SCF_MODE_DECODE_FLIP           0u
 #define FF_SCF_MODE_DECODE_LIST           1u
+#define FF_SCF_MODE_LIST_STOP_SHIFT       16u
+#define FF_SCF_MODE_LIST_STOP_MASK        0xFFFF0000u
+#define FF_SCF_MODE_LIST_STOP_RESET       32u
+#define FF_SCF_MODE_LIST_STOP_OFF         0xFFFFu
+#define FF_SCF_MODE_RESET                 0x00200000u
 
 /* RING_BASE, RING_SIZE, RING_RD and RING_WR, in ff_scf_ue2 only */
 #define FF_SCF_RING_BASE_ADDR_SHIFT       5u

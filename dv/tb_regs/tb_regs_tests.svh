@@ -911,8 +911,9 @@ task automatic test_random_start();
   test_window();
 endtask
 
-// MODE: reset value, the one field bit, refused writes and the latch at occasion start
-task automatic expect_mode(input logic [31:0] value, input mode_e latched, input string where);
+// MODE: reset value, the decoding bit and LIST_STOP, refused writes and the latch at occasion start
+task automatic expect_mode(input logic [31:0] value, input mode_e latched, input int latched_stop,
+                           input string where);
   logic [31:0] data;
   logic        error;
   rd(AddrMode, data, error);
@@ -923,58 +924,66 @@ task automatic expect_mode(input logic [31:0] value, input mode_e latched, input
     fail($sformatf("%s: shadow mode %b, expected %b", where, dut.u_scf.u_csr.shadow_o.mode, latched
          ));
   end
+  // the shadow offset is checked once an occasion has latched it
+  if (latched_stop >= 0 && dut.u_scf.u_csr.shadow_o.list_stop !== pm_t'(latched_stop)) begin
+    fail($sformatf("%s: shadow LIST_STOP 0x%04h, expected 0x%04h", where,
+                   dut.u_scf.u_csr.shadow_o.list_stop, latched_stop));
+  end
 endtask
 
 task automatic test_mode();
   logic [31:0] values[$];
+  logic [31:0] reset_value;
   logic        error;
 
-  expect_mode(32'h0, ModeFlip, "reset");
+  reset_value = 32'(ListStopReset) << ModeListStopShift;
+  expect_mode(reset_value, ModeFlip, -1, "reset");
 
-  // bit 0 is kept, the other bits read zero
-  values = '{32'h1, 32'hFFFF_FFFE, 32'hFFFF_FFFF, 32'h8000_0000, 32'h0000_0003, 32'h0};
+  // bit 0 and bits 31:16 are kept, bits 15:1 read zero
+  values = '{32'h1, 32'hFFFF_FFFE, 32'hFFFF_FFFF, 32'h8000_0000, 32'h0000_0003, 32'h1234_5679,
+             32'h0001_FFFE, 32'h0};
   foreach (values[i]) begin
     wr(AddrMode, values[i]);
-    expect_mode({31'b0, values[i][0]}, ModeFlip, "write");
+    expect_mode(values[i] & ModeMask, ModeFlip, -1, "write");
   end
 
   // any strobe but 4'b1111 is refused
   for (int strb = 0; strb < 15; strb++) begin
-    write_strb(AddrMode, 32'h1, 4'(strb), error);
+    write_strb(AddrMode, 32'hFFFF_0001, 4'(strb), error);
     if (!error) fail($sformatf("MODE write with strobe %b without PSLVERR", 4'(strb)));
   end
-  expect_mode(32'h0, ModeFlip, "strobes");
+  expect_mode(32'h0, ModeFlip, -1, "strobes");
   clear_flags();
 
   // refused while armed, latched at occasion start, free again once the occasion has started
   setup_basic(32'hF_FFFF);
   program_cands('{cand(3, 0, 1), cand(3, 1, 3)});
-  wr(AddrMode, 32'h1);
+  wr(AddrMode, 32'h0040_0001);
   wr(AddrCtrl, 32'h1);
   wr(AddrMode, 32'h0);
-  wr(AddrMode, 32'h1);
-  expect_mode(32'h1, ModeFlip, "armed");
+  wr(AddrMode, 32'hFFFF_0001);
+  expect_mode(32'h0040_0001, ModeFlip, -1, "armed");
   send_occasion(beats_of(2));
   wait_quiet();
-  expect_mode(32'h1, ModeList, "first occasion");
-  wr(AddrMode, 32'h0);
-  expect_mode(32'h0, ModeList, "after the first occasion");
+  expect_mode(32'h0040_0001, ModeList, 'h40, "first occasion");
+  wr(AddrMode, 32'h0007_0000);
+  expect_mode(32'h0007_0000, ModeList, 'h40, "after the first occasion");
   drain_and_check("mode occasion");
   wr(AddrCtrl, 32'h1);
   send_occasion(beats_of(2));
   wait_quiet();
-  expect_mode(32'h0, ModeFlip, "second occasion");
+  expect_mode(32'h0007_0000, ModeFlip, 'h7, "second occasion");
   drain_and_check("mode occasion");
   rd_check(AddrErr, "mode occasions");
 
-  // reset clears the register and the shadow set
-  wr(AddrMode, 32'h1);
+  // reset returns the register to its reset value
+  wr(AddrMode, 32'hFFFF_0001);
   wr(AddrCtrl, 32'h1);
   send_occasion(beats_of(2));
   wait_quiet();
-  expect_mode(32'h1, ModeList, "third occasion");
+  expect_mode(32'hFFFF_0001, ModeList, 'hFFFF, "third occasion");
   drain_and_check("mode occasion");
   do_reset();
-  expect_mode(32'h0, ModeFlip, "second reset");
+  expect_mode(reset_value, ModeFlip, -1, "second reset");
   check_all_regs("second reset");
 endtask

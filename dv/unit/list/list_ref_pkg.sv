@@ -3,6 +3,7 @@ package list_ref_pkg;
   import ff_pkg::*;
 
   localparam int unsigned CrcPoly = 24'hb2b117;
+  localparam int ListStopOff = 16'hffff;
 
   typedef logic [RntiWidth-1:0] rnti_values_t[NumRnti];
 
@@ -49,9 +50,11 @@ package list_ref_pkg;
     end
   endfunction
 
-  // candidates are taken smallest first by (metric, index), one at a time
+  // candidates are taken smallest first by (metric, index), one at a time; after a split the
+  // attempt goes on only while some kept slot is unflagged with a metric of at most index + list_stop
   function automatic outcome_t select_leaf(inout metrics_t metrics, input bit split, input bit last,
-                                           input int llr[NumSlots], input bit [1:0] fail[NumSlots]);
+                                           input int llr[NumSlots], input bit [1:0] fail[NumSlots],
+                                           input int index, input int list_stop);
     outcome_t out;
     int cand_pm[2*NumSlots];
     bit cand_flag[2*NumSlots];
@@ -111,7 +114,7 @@ package list_ref_pkg;
     out.stop   = last;
     out.winner = -1;
     for (int r = kept - 1; r >= 0; r--) begin
-      if (!out.flag[r]) out.winner = r;
+      if (!out.flag[r] && out.pm[r] <= index + list_stop) out.winner = r;
     end
     if (out.winner < 0) out.stop = 1'b1;
     out.pass = last && out.winner >= 0;

@@ -25,6 +25,8 @@ module tb_list;
   logic leaf_last;
   llr_t [NumSlots-1:0] leaf_llr;
   logic [NumSlots-1:0][1:0] child_fail;
+  logic [BitIdxWidth-1:0] leaf_index;
+  pm_t list_stop;
   logic select;
   logic [NumSlots-1:0] slot_live;
   logic [NumSlots-1:0][SlotIdxWidth-1:0] slot_parent;
@@ -45,8 +47,10 @@ module tb_list;
       .leaf_valid_i   (leaf_valid),
       .leaf_split_i   (leaf_split),
       .leaf_last_i    (leaf_last),
+      .leaf_index_i   (leaf_index),
       .leaf_llr_i     (leaf_llr),
       .child_fail_i   (child_fail),
+      .list_stop_i    (list_stop),
       .select_o       (select),
       .slot_live_o    (slot_live),
       .slot_parent_o  (slot_parent),
@@ -140,6 +144,19 @@ module tb_list;
   int halts[3];
   int dead_slot_garbage;
 
+  // early stop: the offset of the running attempt, the index of the next leaf and its split count
+  int stop_offset;
+  int next_index;
+  int split_count;
+  int rule_stops_first;
+  int rule_stops_mid;
+  int rule_stops_last;
+  int edge_passes;
+  int edge_continues;
+  int edge_stops;
+  int frozen_above;
+  int wide_bound_selections;
+
   task automatic idle_inputs();
     start = 1'b0;
     halt = 1'b0;
@@ -149,6 +166,7 @@ module tb_list;
     leaf_split = 1'b0;
     leaf_last = 1'b0;
     leaf_llr = '0;
+    leaf_index = '0;
     child_fail = '0;
   endtask
 
@@ -203,16 +221,42 @@ module tb_list;
                            output bit ended);
     int llr[NumSlots];
     bit [1:0] fail[NumSlots];
-    outcome_t want;
-    int tied;
 
     for (int p = 0; p < NumSlots; p++) begin
       llr[p]  = draw_llr(style);
       fail[p] = '0;
       for (int d = 0; d < 2; d++) fail[p][d] = $urandom_range(99) < fail_percent;
+    end
+    drive_leaf(llr, fail, split, last, halt_at, ended);
+  endtask
+
+  // smallest metric of the unflagged live slots of an outcome, -1 when every slot is flagged
+  function automatic int open_minimum(outcome_t want);
+    int least;
+    least = -1;
+    for (int r = 0; r < NumSlots; r++) begin
+      if (want.live[r] && !want.flag[r] && (least < 0 || want.pm[r] < least)) least = want.pm[r];
+    end
+    return least;
+  endfunction
+
+  task automatic drive_leaf(int llr[NumSlots], bit [1:0] fail[NumSlots], bit split, bit last,
+                            int halt_at, output bit ended);
+    outcome_t want;
+    int tied;
+    int index;
+    int bound;
+    int least;
+
+    for (int p = 0; p < NumSlots; p++) begin
       leaf_llr[p]   = llr_t'(llr[p]);
       child_fail[p] = fail[p];
     end
+    index = next_index;
+    next_index = index + 1 + int'($urandom_range(2));
+    if (next_index > NMax - 1) next_index = NMax - 1;
+    leaf_index = BitIdxWidth'(index);
+    list_stop = pm_t'(stop_offset);
     leaf_valid = 1'b1;
     leaf_split = split;
     leaf_last = last;
@@ -235,7 +279,7 @@ module tb_list;
       frozen_leaves++;
     end
 
-    want = select_leaf(paths, split, last, llr, fail);
+    want = select_leaf(paths, split, last, llr, fail, index, stop_offset);
     want.cycle = cycle + 2;
     if (halt_at == 0) halt = 1'b1;
     if (halt_at < 0) due.push_back(want);
@@ -252,20 +296,45 @@ module tb_list;
     end
     if (tied) tie_selections++;
     if (want.stop && want.pass) passes++;
-    if (want.stop && !want.pass && !last) all_flagged_stops++;
-    if (want.stop && !want.pass && last) failed_last++;
+    least = open_minimum(want);
+    if (want.stop && !want.pass && !last && least < 0) all_flagged_stops++;
+    if (want.stop && !want.pass && last && least < 0) failed_last++;
     if (last && want.pass) begin
       for (int r = 0; r < paths.count; r++) begin
         if (r != want.winner && !want.flag[r] && want.pm[r] == want.pm[want.winner]) end_ties++;
       end
     end
+
+    // early-stop cases
+    bound = index + stop_offset;
+    if (!split && (least < 0 || least > bound)) frozen_above++;
+    if (split && want.stop && !want.pass && least >= 0) begin
+      if (last) rule_stops_last++;
+      else if (split_count == 0) rule_stops_first++;
+      else rule_stops_mid++;
+    end
+    if (split && want.pass && want.pm[want.winner] == bound) edge_passes++;
+    if (split && !want.stop && least == bound) edge_continues++;
+    if (split && want.stop && !want.pass && least == bound + 1) edge_stops++;
+    if (split && (!want.stop || want.pass) && least > (bound & ListStopOff)) begin
+      wide_bound_selections++;
+    end
+    if (split) split_count++;
   endtask
 
-  task automatic attempt(style_e style, int splits, int halt_split);
+  task automatic begin_attempt(int offset, int first_index);
+    start_metrics(paths);
+    stop_offset = offset;
+    next_index = first_index;
+    split_count = 0;
+    start = 1'b1;
+    list_stop = pm_t'(offset);
+  endtask
+
+  task automatic attempt(style_e style, int splits, int halt_split, int offset);
     bit ended;
     int fail_percent;
-    start_metrics(paths);
-    start = 1'b1;
+    begin_attempt(offset, $urandom_range(60));
     next_cycle();
     repeat ($urandom_range(3)) next_cycle();
     for (int k = 0; k < splits; k++) begin
@@ -303,15 +372,119 @@ module tb_list;
     end
   endtask
 
+  // rate-0 penalty on slot 0 alone
+  task automatic send_slot0_penalty(int amount);
+    penalty_valid = 1'b1;
+    penalty[0] = PenaltyWidth'(amount);
+    paths.pm[0] += amount;
+    next_cycle();
+  endtask
+
+  // one split with the same llr in every slot and fail flags on slot 0 only
+  task automatic send_edge_split(int index, int llr, bit [1:0] fail0, bit last, output bit ended);
+    int llrs[NumSlots];
+    bit [1:0] fails[NumSlots];
+    for (int p = 0; p < NumSlots; p++) begin
+      llrs[p]  = llr;
+      fails[p] = p == 0 ? fail0 : 2'b00;
+    end
+    next_index = index;
+    drive_leaf(llrs, fails, 1'b1, last, -1, ended);
+  endtask
+
+  task automatic expect_running(bit ended, string name);
+    if (ended) begin
+      $error("directed case %s ended the attempt", name);
+      errors++;
+    end
+  endtask
+
+  task automatic expect_end(bit ended, string name);
+    if (!ended) begin
+      $error("directed case %s did not end where it should", name);
+      errors++;
+    end
+    repeat (2) next_cycle();
+  endtask
+
+  // metrics placed on and next to the bound b + LIST_STOP; every case ends at its last leaf
+  task automatic edge_cases();
+    bit ended;
+    int llrs[NumSlots];
+    bit [1:0] fails[NumSlots];
+
+    // above the bound from the first split on; the frozen leaf before it must not stop
+    begin_attempt(32, 10);
+    next_cycle();
+    send_slot0_penalty(73);
+    for (int p = 0; p < NumSlots; p++) begin
+      llrs[p]  = 20;
+      fails[p] = 2'b00;
+    end
+    drive_leaf(llrs, fails, 1'b0, 1'b0, -1, ended);
+    expect_running(ended, "frozen leaf above the bound");
+    send_edge_split(40, 20, 2'b00, 1'b0, ended);
+    expect_end(ended, "first split");
+
+    // on the bound at a split, one above it at the next
+    begin_attempt(5, 0);
+    next_cycle();
+    send_slot0_penalty(15);
+    send_edge_split(10, 9, 2'b00, 1'b0, ended);
+    expect_running(ended, "metric on the bound");
+    penalty_valid = 1'b1;
+    penalty[0] = PenaltyWidth'(2);
+    penalty[1] = PenaltyWidth'(2);
+    paths.pm[0] += 2;
+    paths.pm[1] += 2;
+    next_cycle();
+    send_edge_split(11, 9, 2'b00, 1'b0, ended);
+    expect_end(ended, "one above the bound");
+
+    // last split on the bound and one above it
+    for (int above = 0; above < 2; above++) begin
+      begin_attempt(100, 0);
+      next_cycle();
+      send_slot0_penalty(300 + above);
+      send_edge_split(200, 50, 2'b00, 1'b1, ended);
+      expect_end(ended, "last split");
+    end
+
+    // the flagged candidate is within the bound, the clear one on it or just above it
+    for (int above = 0; above < 2; above++) begin
+      begin_attempt(100, 0);
+      next_cycle();
+      send_slot0_penalty(250);
+      send_edge_split(200, 50 + above, 2'b01, 1'b1, ended);
+      expect_end(ended, "flagged below the bound");
+    end
+
+    // the smallest bound there is
+    begin_attempt(0, 0);
+    next_cycle();
+    send_edge_split(0, 5, 2'b00, 1'b1, ended);
+    expect_end(ended, "zero bound");
+
+    // rule off with the largest index, where a 16-bit bound would wrap
+    begin_attempt(ListStopOff, 0);
+    next_cycle();
+    repeat (60) send_slot0_penalty(1000);
+    send_edge_split(NMax - 1, -100, 2'b00, 1'b1, ended);
+    expect_end(ended, "rule off");
+  endtask
+
   // every input style, every halt phase and every final live count is asked for at least once
   initial begin
     style_e style;
     int splits;
     int halt_split;
+    int offset;
+    int random_peak;
 
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
     idle_inputs();
+    list_stop = '0;
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
     #0.1;
@@ -324,9 +497,16 @@ module tb_list;
       halt_split = -1;
       if (n >= 20 && n < 26) halt_split = 0;
       else if ($urandom_range(15) == 0) halt_split = $urandom_range(splits - 1);
-      attempt(style, splits, halt_split);
+      case (n % 3)
+        0: offset = ListStopOff;
+        1: offset = $urandom_range(ListStopOff);
+        default: offset = $urandom_range(256);
+      endcase
+      attempt(style, splits, halt_split, offset);
       repeat ($urandom_range(2)) next_cycle();
     end
+    random_peak = peak_pm;
+    edge_cases();
     repeat (4) next_cycle();
 
     if (due.size() != 0) begin
@@ -341,12 +521,18 @@ module tb_list;
              tie_selections, end_ties);
     $display("frozen leaves %0d, penalty right before a leaf %0d, halts in c %0d, c+1 %0d, c+2 %0d",
              frozen_leaves, penalty_before_leaf, halts[0], halts[1], halts[2]);
-    $display("largest path metric %0d", peak_pm);
+    $display("largest path metric %0d, %0d before the directed cases", peak_pm, random_peak);
+    $display("early stops at the first split %0d, later %0d, at the last %0d, frozen leaves above %0d",
+             rule_stops_first, rule_stops_mid, rule_stops_last, frozen_above);
+    $display("on the bound: passes %0d, kept on %0d, one above %0d; bound past 16 bits %0d",
+             edge_passes, edge_continues, edge_stops, wide_bound_selections);
     if (counts_at_split[1] == 0 || counts_at_split[2] == 0 || counts_at_split[4] == 0 ||
         counts_at_split[8] == 0 || tie_selections == 0 || end_ties == 0 || passes == 0 ||
         all_flagged_stops == 0 || failed_last == 0 || frozen_leaves == 0 ||
         penalty_before_leaf == 0 || halts[0] == 0 || halts[1] == 0 || halts[2] == 0 ||
-        dead_slot_garbage == 0 || peak_pm < PeakTarget) begin
+        dead_slot_garbage == 0 || random_peak < PeakTarget || rule_stops_first == 0 ||
+        rule_stops_mid == 0 || rule_stops_last == 0 || frozen_above == 0 || edge_passes == 0 ||
+        edge_continues == 0 || edge_stops == 0 || wide_bound_selections == 0) begin
       $error("a case of the test plan was not reached");
       errors++;
     end

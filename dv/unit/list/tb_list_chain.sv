@@ -57,8 +57,10 @@ module tb_list_chain;
       .leaf_valid_i   (leaf_valid),
       .leaf_split_i   (leaf_split),
       .leaf_last_i    (last && leaf_split),
+      .leaf_index_i   (leaf_index),
       .leaf_llr_i     (leaf_llr),
       .child_fail_i   (child_fail),
+      .list_stop_i    (pm_t'(ListStopOff)),
       .select_o       (select),
       .slot_live_o    (slot_live),
       .slot_parent_o  (slot_parent),
@@ -305,7 +307,8 @@ module tb_list_chain;
       leaf_index = BitIdxWidth'(index);
       if (is_split && metrics.count == NumSlots) splits_at_eight++;
 
-      want = select_leaf(metrics, is_split, is_split && order_idx == attempt_k - 1, llr, fail);
+      want = select_leaf(metrics, is_split, is_split && order_idx == attempt_k - 1, llr, fail,
+                         index, ListStopOff);
       for (int r = 0; r < metrics.count; r++) begin
         next[r] = child_path(paths[want.parent[r]], attempt_a, rnti_value, is_split, role, index,
                              want.decided[r]);

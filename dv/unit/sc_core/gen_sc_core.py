@@ -53,21 +53,26 @@ FLIP_TRIES = 20
 LEVELS = (1, 2, 4, 8, 16)
 KINDS = ("dci", "stranger", "noise")
 
-# list mode cases, same columns; kind list_win is a DCI that SC-flip with T = 0 misses and the list
-# decoder finds
+# list mode cases, same columns and the early-stop offset; kind list_win is a DCI that SC-flip with
+# T = 0 misses and the list decoder finds, and uniform is noise drawn evenly over the input range,
+# which the early stop ends at its reset value
 LIST_CASES = [
-    (1, 12, "dci", 4.0),
-    (1, 40, "dci", 2.0),
-    (2, 40, "noise", 0.0),
-    (2, 64, "dci", 1.0),
-    (4, 64, "dci", -1.0),
-    (4, 140, "dci", 1.0),
-    (8, 40, "noise", 0.0),
-    (8, 64, "stranger", 2.0),
-    (16, 140, "dci", 6.0),
-    (16, 20, "noise", 0.0),
-    (2, 40, "list_win", 1.0),
-    (8, 64, "list_win", -4.0),
+    (1, 12, "dci", 4.0, decoder.LIST_STOP_RESET),
+    (1, 40, "dci", 2.0, decoder.LIST_STOP_RESET),
+    (2, 40, "noise", 0.0, decoder.LIST_STOP_RESET),
+    (2, 64, "dci", 1.0, decoder.LIST_STOP_RESET),
+    (4, 64, "dci", -1.0, decoder.LIST_STOP_OFF),
+    (4, 140, "dci", 1.0, decoder.LIST_STOP_RESET),
+    (8, 40, "noise", 0.0, decoder.LIST_STOP_OFF),
+    (8, 64, "stranger", 2.0, decoder.LIST_STOP_RESET),
+    (16, 140, "dci", 6.0, 0),
+    (16, 20, "noise", 0.0, decoder.LIST_STOP_RESET),
+    (2, 40, "list_win", 1.0, decoder.LIST_STOP_OFF),
+    (8, 64, "list_win", -4.0, decoder.LIST_STOP_RESET),
+    (2, 40, "uniform", 0.0, decoder.LIST_STOP_RESET),
+    (8, 64, "uniform", 0.0, decoder.LIST_STOP_RESET),
+    (2, 64, "uniform", 0.0, 8),
+    (1, 84, "uniform", 0.0, decoder.LIST_STOP_OFF),
 ]
 
 
@@ -100,7 +105,7 @@ def flip_case(code, rntis, enabled, target, esn0, rng, retries, deep):
     raise RuntimeError(f"no retry win for L {code.level} A {code.a}")
 
 
-def list_win_case(code, rntis, enabled, target, esn0, rng):
+def list_win_case(code, rntis, enabled, target, esn0, rng, stop_offset):
     """Searches noisy codewords for one that the list decoder finds and SC with T = 0 misses."""
     for _ in range(FLIP_TRIES):
         payload = rng.integers(0, 2, (FLIP_BATCH, code.a)).astype(np.uint8)
@@ -108,19 +113,19 @@ def list_win_case(code, rntis, enabled, target, esn0, rng):
         llr = channel.quantize(channel.transmit(bits, esn0, rng))
         alpha = decoder.rate_recover(code, llr, True)
         flip = decoder.sc_flip(code, alpha, rntis, enabled, 0, True)
-        listed = decoder.scl(code, alpha, rntis, enabled, True)
+        listed = decoder.scl(code, alpha, rntis, enabled, True, stop_offset=stop_offset)
         wins = np.flatnonzero(listed["found"] & ~flip["found"])
         if wins.size:
             return llr[wins[0]]
     raise RuntimeError(f"no list win for L {code.level} A {code.a}")
 
 
-def list_lines(code, llr, rntis, enabled):
+def list_lines(code, llr, rntis, enabled, stop_offset):
     """The list attempt: pass, stop bit, RNTI index, payload, length, full length and the number
     of selections, then one line a selection with its bit, its cycle offset from the start and
     parent, bit, path metric and flag of every live slot."""
     alpha = decoder.rate_recover(code, llr, True)
-    result = decoder.scl(code, alpha, rntis, enabled, True, trace=True)
+    result = decoder.scl(code, alpha, rntis, enabled, True, trace=True, stop_offset=stop_offset)
     passed = bool(result["found"][0])
     stop = int(result["stop_bit"][0])
     payload = 0
@@ -175,14 +180,21 @@ def main():
     rng = np.random.default_rng(args.seed)
 
     lines = [f"retries {args.retries}"]
-    cases = [(*case, False) for case in CASES + random_cases(rng, args.random)]
+    cases = [(*case, decoder.LIST_STOP_RESET, False) for case in CASES + random_cases(rng, args.random)]
     if args.list >= 0:
-        listed = [(*case, True) for case in LIST_CASES + random_cases(rng, args.list)]
+        # offsets of the random list cases from a stream of their own, which leaves the other
+        # draws of a seed as they were
+        offset_rng = np.random.default_rng([args.seed, 1])
+        offsets = [int(offset_rng.choice([decoder.LIST_STOP_RESET, decoder.LIST_STOP_OFF,
+                                          int(offset_rng.integers(0, 200))]))
+                   for _ in range(args.list)]
+        randoms = [(*case, offset) for case, offset in zip(random_cases(rng, args.list), offsets)]
+        listed = [(*case, True) for case in LIST_CASES + randoms]
         mixed = []
         for i in range(max(len(cases), len(listed))):
             mixed.extend(group[i] for group in (listed, cases) if i < len(group))
         cases = mixed
-    for level, a, kind, esn0, list_mode in cases:
+    for level, a, kind, esn0, stop_offset, list_mode in cases:
         code = nr_polar.dci_code(a, level)
         rntis = [int(value) for value in rng.integers(0, 1 << 16, NUM_RNTI)]
         enabled = [bool(on) for on in rng.integers(0, 2, NUM_RNTI)]
@@ -190,8 +202,10 @@ def main():
         enabled[target] = True
         if kind == "noise":
             quantized = channel.quantize(channel.noise_only((code.e,), esn0, rng))
+        elif kind == "uniform":
+            quantized = rng.integers(channel.LLR_IN_MIN + 1, channel.LLR_IN_MAX + 1, code.e)
         elif kind == "list_win":
-            quantized = list_win_case(code, rntis, enabled, target, esn0, rng)
+            quantized = list_win_case(code, rntis, enabled, target, esn0, rng, stop_offset)
         elif kind in ("flip", "deep"):
             quantized = flip_case(code, rntis, enabled, target, esn0, rng, args.retries,
                                   kind == "deep")
@@ -203,10 +217,10 @@ def main():
                 rntis = [value if value != rnti else value ^ 1 for value in rntis]
             quantized = channel.quantize(channel.transmit(code.encode(payload, rnti), esn0, rng))
         table = " ".join(f"{int(on)} {value:04x}" for on, value in zip(enabled, rntis))
-        lines.append(f"case {level} {a} {int(list_mode)} {table}")
+        lines.append(f"case {level} {a} {int(list_mode)} {stop_offset} {table}")
         lines.append(" ".join(str(int(v)) for v in quantized))
         if list_mode:
-            lines.extend(list_lines(code, quantized, rntis, enabled))
+            lines.extend(list_lines(code, quantized, rntis, enabled, stop_offset))
         else:
             lines.extend(attempt_lines(code, quantized, rntis, enabled, args.retries))
     lines.append("end")

@@ -11,6 +11,7 @@ module tb_sc_core;
   ff_setup_wr_t setup_wr;
   ff_rnti_t [NumRnti-1:0] rnti;
   logic [RetryWidth-1:0] retries;
+  pm_t list_stop_offset;
   ff_attempt_req_t attempt_req;
   logic abort;
   ff_attempt_rsp_t attempt_rsp;
@@ -25,6 +26,7 @@ module tb_sc_core;
       .setup_wr_i   (setup_wr),
       .rnti_i       (rnti),
       .retries_i    (retries),
+      .list_stop_i  (list_stop_offset),
       .attempt_req_i(attempt_req),
       .abort_i      (abort),
       .attempt_rsp_o(attempt_rsp),
@@ -69,6 +71,7 @@ module tb_sc_core;
 
   // list cases: the generator's one attempt and every selection, slots of selection i at 8 i + r
   bit case_list[$];
+  int case_stop_offset[$];
   bit list_pass[$];
   int list_stop[$];
   int list_rnti[$];
@@ -106,8 +109,9 @@ module tb_sc_core;
         int level;
         int a;
         int list_mode;
+        int offset;
         ff_rnti_t [NumRnti-1:0] table_entries;
-        count = $fscanf(fd, "%d %d %d", level, a, list_mode);
+        count = $fscanf(fd, "%d %d %d %d", level, a, list_mode, offset);
         for (int r = 0; r < NumRnti; r++) begin
           int enable;
           int value;
@@ -118,6 +122,7 @@ module tb_sc_core;
         case_level.push_back(level);
         case_a.push_back(a);
         case_list.push_back(list_mode[0]);
+        case_stop_offset.push_back(offset);
         list_pass.push_back(1'b0);
         list_stop.push_back(0);
         list_rnti.push_back(0);
@@ -413,6 +418,7 @@ module tb_sc_core;
     expect_abort.push_back(abort_at);
     if (!chained) @(posedge clk);
     rnti <= case_rnti[c];
+    list_stop_offset <= pm_t'(case_stop_offset[c]);
     attempt_req <= '0;
     attempt_req.valid <= 1'b1;
     attempt_req.set <= set;
@@ -605,6 +611,19 @@ module tb_sc_core;
   int next_decision;
   int passes;
   int early_stops;
+  int bound_stops;
+
+  // a failed list attempt whose last selection still holds an unflagged slot was ended by the
+  // early-stop bound
+  function automatic bit bound_stop(input int c);
+    int last;
+    last = sel_base[c] + sel_count[c] - 1;
+    if (sel_count[c] == 0) return 1'b0;
+    for (int r = 0; r < sel_live[last]; r++) begin
+      if (sel_flag[NumSlots*last+r] == 0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
   int checked_decisions;
   int next_select;
   int checked_selections;
@@ -751,6 +770,7 @@ module tb_sc_core;
                      (", rnti %0d", list_rnti[current]) : "");
             if (list_pass[current]) passes++;
             if (list_length[current] < list_full[current]) early_stops++;
+            if (!list_pass[current] && bound_stop(current)) bound_stops++;
             list_attempts++;
             active = 1'b0;
             finished++;
@@ -914,6 +934,7 @@ module tb_sc_core;
     active = 1'b0;
     passes = 0;
     early_stops = 0;
+    bound_stops = 0;
     checked_decisions = 0;
     checked_selections = 0;
     list_attempts = 0;
@@ -923,6 +944,7 @@ module tb_sc_core;
     chan_wr = '0;
     setup_wr = '0;
     rnti = '0;
+    list_stop_offset = '0;
     abort = 1'b0;
     attempt_req = '0;
 
@@ -984,6 +1006,7 @@ module tb_sc_core;
     expect_abort.push_back(-1);
     @(posedge clk);
     rnti <= case_rnti[0];
+    list_stop_offset <= pm_t'(case_stop_offset[0]);
     attempt_req <= '0;
     attempt_req.valid <= 1'b1;
     attempt_req.hyp <= '0;
@@ -1010,9 +1033,10 @@ module tb_sc_core;
         "%0d attempts (%0d retries, %0d aborted), %0d decisions checked, %0d passes, %0d early stops",
         finished, retries_done, aborts_done, checked_decisions, passes, early_stops);
     if (case_list.sum() with (int'(item)) > 0) begin
-      $display("%0d list attempts, %0d selections checked", list_attempts, checked_selections);
-      if (list_attempts == 0 || checked_selections == 0) begin
-        $error("list cases given but no list attempt or selection checked");
+      $display("%0d list attempts, %0d selections checked, %0d ended by the early-stop bound",
+               list_attempts, checked_selections, bound_stops);
+      if (list_attempts == 0 || checked_selections == 0 || bound_stops == 0) begin
+        $error("list cases given but no list attempt, selection or stop by the bound checked");
         errors++;
       end
     end

@@ -33,11 +33,14 @@ module ff_list
   localparam int unsigned NumPairs = NumSlots * (NumSlots - 1) / 2;
   localparam int unsigned DiffWidth = PmWidth + 2;
   localparam int unsigned BoundWidth = PmWidth + 1;
+  localparam int unsigned SlackWidth = MagWidth + 2;
 
   typedef logic [MagWidth:0] penalty_t;
   typedef logic [DiffWidth-1:0] diff_t;
   typedef logic [RankWidth-1:0] rank_t;
   typedef logic [BoundWidth-1:0] bound_t;
+  typedef logic [SlackWidth-1:0] slack_t;
+  typedef logic [SlackWidth:0] room_t;
 
   // population count as an adder tree
   function automatic rank_t count_ones(input logic [NumChildren-1:0] votes);
@@ -71,7 +74,7 @@ module ff_list
   llr_t [NumSlots-1:0] llr_q;
   logic [NumSlots-1:0][1:0] fail_q;
   diff_t [NumPairs-1:0] diff_q;
-  diff_t [NumSlots-1:0] margin_q;
+  slack_t [NumSlots-1:0] slack_q;
 
   // penalties of rate-0 steps
   // a penalty is registered as it arrives and added a cycle later, which keeps the adder off the
@@ -112,15 +115,26 @@ module ff_list
     end
   end
 
-  // room of each slot under the early-stop bound b + LIST_STOP, negative when already above it
+  // slack of each slot under the early-stop bound b + LIST_STOP
+  // a leaf penalty is at most 128, so the slack is clamped to -1 to 255 to keep the compare in
+  // c + 1 short
   bound_t bound;
-  diff_t [NumSlots-1:0] margin_d;
+  slack_t [NumSlots-1:0] slack_d;
 
   assign bound = bound_t'(leaf_index_i) + bound_t'(list_stop_i);
 
   always_comb begin
     for (int p = 0; p < NumSlots; p++) begin
-      margin_d[p] = diff_t'(bound) - diff_t'(pm_charged[p]);
+      diff_t slack;
+
+      slack = diff_t'(bound) - diff_t'(pm_charged[p]);
+      if (slack[DiffWidth-1]) begin
+        slack_d[p] = '1;
+      end else if (|slack[DiffWidth-2:SlackWidth-1]) begin
+        slack_d[p] = {1'b0, {(SlackWidth - 1) {1'b1}}};
+      end else begin
+        slack_d[p] = slack_t'(slack);
+      end
     end
   end
 
@@ -132,7 +146,7 @@ module ff_list
       llr_q   <= '0;
       fail_q  <= '0;
       diff_q  <= '0;
-      margin_q <= '0;
+      slack_q <= '0;
     end else begin
       leaf_q <= leaf_valid_i && !halt_i && !start_i;
       if (leaf_valid_i) begin
@@ -141,7 +155,7 @@ module ff_list
         llr_q   <= leaf_llr_i;
         fail_q  <= child_fail_i;
         diff_q  <= diff_d;
-        margin_q <= margin_d;
+        slack_q <= slack_d;
       end
     end
   end
@@ -163,12 +177,14 @@ module ff_list
         penalty[p][1] = penalty_t'(llr_q[p]);
       end
       for (int d = 0; d < 2; d++) begin
-        diff_t room;
-        room = margin_q[p] - diff_t'(penalty[p][d]);
-        child_pm[2*p+d]   = pm_q[p] + pm_t'(penalty[p][d]);
+        room_t room;
+
+        room = {slack_q[p][SlackWidth-1], slack_q[p]} - room_t'(penalty[p][d]);
+
+        child_pm[2*p+d] = pm_q[p] + pm_t'(penalty[p][d]);
         child_flag[2*p+d] = flag_q[p] || (split_q && fail_q[p][d]);
         child_live[2*p+d] = live_q[p];
-        child_open[2*p+d] = !child_flag[2*p+d] && !room[DiffWidth-1];
+        child_open[2*p+d] = !child_flag[2*p+d] && !room[SlackWidth];
       end
     end
   end
@@ -256,8 +272,8 @@ module ff_list
   logic [SlotIdxWidth-1:0] winner_d;
 
   assign clear_d = live_d & ~flag_d;
-  assign stop_d = split_q && (last_q || (open_d == '0));
-  assign pass_d = split_q && last_q && (open_d != '0);
+  assign stop_d  = split_q && (last_q || (open_d == '0));
+  assign pass_d  = split_q && last_q && (open_d != '0);
 
   always_comb begin
     winner_d = '0;

@@ -926,13 +926,17 @@ task automatic expect_mode(input logic [31:0] value, input mode_e latched, input
   end
   // the shadow offset is checked once an occasion has latched it
   if (latched_stop >= 0 && dut.u_scf.u_csr.shadow_o.list_stop !== pm_t'(latched_stop)) begin
-    fail($sformatf("%s: shadow LIST_STOP 0x%04h, expected 0x%04h", where,
-                   dut.u_scf.u_csr.shadow_o.list_stop, latched_stop));
+    fail($sformatf(
+         "%s: shadow LIST_STOP 0x%04h, expected 0x%04h",
+         where,
+         dut.u_scf.u_csr.shadow_o.list_stop,
+         latched_stop
+         ));
   end
 endtask
 
 task automatic test_mode();
-  logic [31:0] values[$];
+  logic [31:0] values      [$];
   logic [31:0] reset_value;
   logic        error;
 
@@ -940,8 +944,16 @@ task automatic test_mode();
   expect_mode(reset_value, ModeFlip, -1, "reset");
 
   // bit 0 and bits 31:16 are kept, bits 15:1 read zero
-  values = '{32'h1, 32'hFFFF_FFFE, 32'hFFFF_FFFF, 32'h8000_0000, 32'h0000_0003, 32'h1234_5679,
-             32'h0001_FFFE, 32'h0};
+  values = '{
+      32'h1,
+      32'hFFFF_FFFE,
+      32'hFFFF_FFFF,
+      32'h8000_0000,
+      32'h0000_0003,
+      32'h1234_5679,
+      32'h0001_FFFE,
+      32'h0
+  };
   foreach (values[i]) begin
     wr(AddrMode, values[i]);
     expect_mode(values[i] & ModeMask, ModeFlip, -1, "write");

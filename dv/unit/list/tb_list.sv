@@ -156,6 +156,7 @@ module tb_list;
   int edge_stops;
   int frozen_above;
   int wide_bound_selections;
+  outcome_t last_outcome;
 
   task automatic idle_inputs();
     start = 1'b0;
@@ -320,6 +321,7 @@ module tb_list;
       wide_bound_selections++;
     end
     if (split) split_count++;
+    last_outcome = want;
   endtask
 
   task automatic begin_attempt(int offset, int first_index);
@@ -399,9 +401,10 @@ module tb_list;
     end
   endtask
 
-  task automatic expect_end(bit ended, string name);
-    if (!ended) begin
-      $error("directed case %s did not end where it should", name);
+  task automatic expect_end(bit ended, bit passed, string name);
+    if (!ended || last_outcome.pass != passed) begin
+      $error("directed case %s: ended %0d pass %0d, expected an end with pass %0d", name, ended,
+             last_outcome.pass, passed);
       errors++;
     end
     repeat (2) next_cycle();
@@ -424,7 +427,7 @@ module tb_list;
     drive_leaf(llrs, fails, 1'b0, 1'b0, -1, ended);
     expect_running(ended, "frozen leaf above the bound");
     send_edge_split(40, 20, 2'b00, 1'b0, ended);
-    expect_end(ended, "first split");
+    expect_end(ended, 1'b0, "first split");
 
     // on the bound at a split, one above it at the next
     begin_attempt(5, 0);
@@ -439,7 +442,7 @@ module tb_list;
     paths.pm[1] += 2;
     next_cycle();
     send_edge_split(11, 9, 2'b00, 1'b0, ended);
-    expect_end(ended, "one above the bound");
+    expect_end(ended, 1'b0, "one above the bound");
 
     // last split on the bound and one above it
     for (int above = 0; above < 2; above++) begin
@@ -447,7 +450,7 @@ module tb_list;
       next_cycle();
       send_slot0_penalty(300 + above);
       send_edge_split(200, 50, 2'b00, 1'b1, ended);
-      expect_end(ended, "last split");
+      expect_end(ended, above == 0, "last split");
     end
 
     // the flagged candidate is within the bound, the clear one on it or just above it
@@ -456,21 +459,21 @@ module tb_list;
       next_cycle();
       send_slot0_penalty(250);
       send_edge_split(200, 50 + above, 2'b01, 1'b1, ended);
-      expect_end(ended, "flagged below the bound");
+      expect_end(ended, above == 0, "flagged below the bound");
     end
 
     // the smallest bound there is
     begin_attempt(0, 0);
     next_cycle();
     send_edge_split(0, 5, 2'b00, 1'b1, ended);
-    expect_end(ended, "zero bound");
+    expect_end(ended, 1'b1, "zero bound");
 
     // rule off with the largest index, where a 16-bit bound would wrap
     begin_attempt(ListStopOff, 0);
     next_cycle();
     repeat (60) send_slot0_penalty(1000);
     send_edge_split(NMax - 1, -100, 2'b00, 1'b1, ended);
-    expect_end(ended, "rule off");
+    expect_end(ended, 1'b1, "rule off");
   endtask
 
   // every input style, every halt phase and every final live count is asked for at least once
@@ -497,6 +500,7 @@ module tb_list;
       halt_split = -1;
       if (n >= 20 && n < 26) halt_split = 0;
       else if ($urandom_range(15) == 0) halt_split = $urandom_range(splits - 1);
+      // early stop off, anywhere in its range, or close to the metrics
       case (n % 3)
         0: offset = ListStopOff;
         1: offset = $urandom_range(ListStopOff);
@@ -522,8 +526,9 @@ module tb_list;
     $display("frozen leaves %0d, penalty right before a leaf %0d, halts in c %0d, c+1 %0d, c+2 %0d",
              frozen_leaves, penalty_before_leaf, halts[0], halts[1], halts[2]);
     $display("largest path metric %0d, %0d before the directed cases", peak_pm, random_peak);
-    $display("early stops at the first split %0d, later %0d, at the last %0d, frozen leaves above %0d",
-             rule_stops_first, rule_stops_mid, rule_stops_last, frozen_above);
+    $display(
+        "early stops at the first split %0d, later %0d, at the last %0d, frozen leaves above %0d",
+        rule_stops_first, rule_stops_mid, rule_stops_last, frozen_above);
     $display("on the bound: passes %0d, kept on %0d, one above %0d; bound past 16 bits %0d",
              edge_passes, edge_continues, edge_stops, wide_bound_selections);
     if (counts_at_split[1] == 0 || counts_at_split[2] == 0 || counts_at_split[4] == 0 ||

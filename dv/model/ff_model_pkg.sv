@@ -26,6 +26,17 @@ package ff_model_pkg;
     int                                    step;
   } ff_model_select_t;
 
+  // why a list attempt stopped
+  typedef enum int {
+    ListStopNone,
+    ListStopLast,
+    ListStopFlagged,
+    ListStopOffset
+  } ff_model_list_stop_e;
+
+  // list_stop value that turns the early stop off
+  localparam pm_t ModelListStopOff = pm_t'('1);
+
   typedef struct packed {
     logic [TdataWidth-1:0] tdata;
     logic                  tuser;
@@ -388,6 +399,8 @@ package ff_model_pkg;
     mode_e mode;
     ff_model_select_t selects[$];
     int winner;
+    pm_t list_stop;
+    ff_model_list_stop_e stop_reason;
 
     // filled by the scheduler
     int retry;
@@ -409,6 +422,8 @@ package ff_model_pkg;
       flip_bit = -1;
       mode = ModeFlip;
       winner = -1;
+      list_stop = ListStopReset;
+      stop_reason = ListStopNone;
       retry = 0;
       core = 0;
       ready_cycle = -1;
@@ -567,7 +582,8 @@ package ff_model_pkg;
 
   // one list attempt of CA-SCL with eight slots, failing children flagged and kept
   function automatic ff_model_attempt ff_model_decode_list(
-      input ff_model_code code, input ff_model_llrs_t y, input ff_rnti_t [NumRnti-1:0] rnti);
+      input ff_model_code code, input ff_model_llrs_t y, input ff_rnti_t [NumRnti-1:0] rnti,
+      input pm_t list_stop = ListStopReset);
     ff_model_attempt at;
     int alpha[NumSlots][LogNMax+1][NMax];
     bit left_sums[NumSlots][LogNMax+1][NMax];
@@ -585,6 +601,7 @@ package ff_model_pkg;
 
     at = new();
     at.mode = ModeList;
+    at.list_stop = list_stop;
     n = code.n;
     log_n = code.log_n;
     if (!code.valid) return at;
@@ -771,13 +788,19 @@ package ff_model_pkg;
       // stop after the selection of a split
       if (list_leaf && !code.frozen[i]) begin
         bit all_flagged;
+        bit in_bound;
         all_flagged = 1'b1;
-        for (int p = 0; p < live; p++) if (!flag[p]) all_flagged = 1'b0;
-        if (all_flagged || info_count == code.k) begin
+        in_bound = 1'b0;
+        for (int p = 0; p < live; p++) begin
+          if (!flag[p]) all_flagged = 1'b0;
+          if (!flag[p] && pm[p] <= i + int'(list_stop)) in_bound = 1'b1;
+        end
+        if (!in_bound || info_count == code.k) begin
           at.stop_bit = i;
           at.steps = code.list_step[i] + SelectCycles;
           at.length = ModelSetup + at.steps + ModelDrain;
-          at.pass = !all_flagged;
+          at.pass = in_bound;
+          at.stop_reason = all_flagged ? ListStopFlagged : !in_bound ? ListStopOffset : ListStopLast;
           if (at.pass) begin
             for (int p = live - 1; p >= 0; p--) if (!flag[p]) at.winner = p;
             at.rnti_mask = mask[at.winner];
@@ -842,12 +865,12 @@ package ff_model_pkg;
     endfunction
 
     // first attempt, then retry j with list entry j up to a pass, T retries or the end of the list
-    function void plan(ff_rnti_t [NumRnti-1:0] rnti, int depth);
+    function void plan(ff_rnti_t [NumRnti-1:0] rnti, int depth, pm_t list_stop);
       attempts.delete();
 
       // a list hypothesis has one attempt
       if (mode == ModeList) begin
-        first = ff_model_decode_list(code, y, rnti);
+        first = ff_model_decode_list(code, y, rnti, list_stop);
         attempts.push_back(first);
         outcome = first.pass ? StatusFound : StatusFailed;
         return;
@@ -922,7 +945,7 @@ package ff_model_pkg;
             byte e_llrs[$];
             for (int i = 0; i < h.code.e; i++) e_llrs.push_back(llr[CceLlrs*h.start_cce+i]);
             ff_model_rate_recover(h.code, e_llrs, h.y);
-            h.plan(set.rnti, retries());
+            h.plan(set.rnti, retries(), set.list_stop);
           end
           hyps.push_back(h);
         end

@@ -1820,7 +1820,8 @@ module tb_model_selftest;
   endfunction
 
   function automatic ff_model_attempt ref_list_decode(
-      input ff_model_code code, input ff_model_llrs_t y, input ff_rnti_t [NumRnti-1:0] rnti);
+      input ff_model_code code, input ff_model_llrs_t y, input ff_rnti_t [NumRnti-1:0] rnti,
+      input pm_t list_stop);
     ff_model_attempt at;
     ff_model_llrs_t root;
     ref_path_t paths[$];
@@ -1929,12 +1930,18 @@ module tb_model_selftest;
 
       begin
         int winner;
+        bit unflagged;
         winner = -1;
-        foreach (paths[r]) if (winner < 0 && !paths[r].flag) winner = r;
+        unflagged = 1'b0;
+        foreach (paths[r]) begin
+          if (!paths[r].flag) unflagged = 1'b1;
+          if (winner < 0 && !paths[r].flag && paths[r].pm <= i + int'(list_stop)) winner = r;
+        end
         if (winner < 0 || splits == code.k) begin
           at.stop_bit = i;
           at.pass = winner >= 0;
           at.winner = winner;
+          at.stop_reason = !unflagged ? ListStopFlagged : winner < 0 ? ListStopOffset : ListStopLast;
           if (at.pass) begin
             at.rnti_mask = paths[winner].mask;
             for (int r = NumRnti - 1; r >= 0; r--) if (at.rnti_mask[r]) at.rnti_idx = r;
@@ -1987,17 +1994,20 @@ module tb_model_selftest;
     end
     if (ok) begin
       ok = model.stop_bit == other.stop_bit && model.pass == other.pass &&
+          model.stop_reason == other.stop_reason &&
           model.winner == other.winner && model.rnti_idx == other.rnti_idx &&
           model.rnti_mask == other.rnti_mask && model.payload == other.payload;
       check(ok, $sformatf(
-            "%s: outcome stop %0d pass %0d winner %0d, independent %0d %0d %0d",
+            "%s: outcome stop %0d pass %0d winner %0d %s, independent %0d %0d %0d %s",
             tag,
             model.stop_bit,
             model.pass,
             model.winner,
+            model.stop_reason.name(),
             other.stop_bit,
             other.pass,
-            other.winner
+            other.winner,
+            other.stop_reason.name()
             ));
     end
     return ok;
@@ -2038,8 +2048,8 @@ module tb_model_selftest;
       if (trial % 4 == 3) foreach (e_llrs[k]) e_llrs[k] = byte'($urandom_range(0, 62) - 31);
       else add_noise(e_llrs);
       ff_model_rate_recover(code, e_llrs, y);
-      at = ff_model_decode_list(code, y, rnti);
-      other = ref_list_decode(code, y, rnti);
+      at = ff_model_decode_list(code, y, rnti, ModelListStopOff);
+      other = ref_list_decode(code, y, rnti, ModelListStopOff);
       tag = $sformatf("list trial %0d L = %0d A = %0d", trial, level, a);
       void'(same_list(at, other, tag));
       check(at.mode == ModeList && at.decisions.size() == 0 && at.flip_idx.size() == 0, {
@@ -2090,7 +2100,7 @@ module tb_model_selftest;
             s.slot_bit[r]
             ));
     end
-    void'(same_list(at, ref_list_decode(code, y, rnti), "tie case"));
+    void'(same_list(at, ref_list_decode(code, y, rnti, ListStopReset), "tie case"));
 
     // the hard decision of a zero LLR is 0, so d = 1 costs nothing either: equal PMs at the end
     check(at.pass ? at.winner == 0 || at.selects[$].slot_flag[0] : 1'b1,
@@ -2116,7 +2126,7 @@ module tb_model_selftest;
       random_table(rnti, 1 + draw % 8);
       for (int k = 0; k < code.e; k++) e_llrs.push_back(byte'($urandom_range(0, 62) - 31));
       ff_model_rate_recover(code, e_llrs, y);
-      at = ff_model_decode_list(code, y, rnti);
+      at = ff_model_decode_list(code, y, rnti, ModelListStopOff);
       if (at.pass || at.stop_bit == code.info_bits[code.k-1]) continue;
       crc_bit = code.role[at.stop_bit] - code.a;
       kind = crc_bit < 0 ? 2 : crc_bit < 8 ? 0 : 1;
@@ -2140,7 +2150,7 @@ module tb_model_selftest;
         if (last.slot_live[r])
           check(previous.slot_flag[last.slot_parent[r]], {tag, " parent flagged"});
       end
-      void'(same_list(at, ref_list_decode(code, y, rnti), tag));
+      void'(same_list(at, ref_list_decode(code, y, rnti, ModelListStopOff), tag));
       seen[kind] = 1'b1;
     end
     check(seen[0] && seen[1], "flagged stops by parity and by an empty mask");
@@ -2170,7 +2180,7 @@ module tb_model_selftest;
         encode(code, payload, rnti[2].rnti, u, e_llrs, 2);
         add_noise(e_llrs);
         ff_model_rate_recover(code, e_llrs, y);
-        at = ff_model_decode_list(code, y, rnti);
+        at = ff_model_decode_list(code, y, rnti, ModelListStopOff);
         for (int k = 1; k < at.selects.size(); k++) begin
           ff_model_select_t s;
           ff_model_select_t earlier;
@@ -2192,7 +2202,8 @@ module tb_model_selftest;
           seen++;
         end
         void'(same_list(
-            at, ref_list_decode(code, y, rnti), $sformatf("frozen L = %0d A = %0d", level, a)
+            at, ref_list_decode(code, y, rnti, ModelListStopOff), $sformatf(
+            "frozen L = %0d A = %0d", level, a)
         ));
       end
     end
@@ -2236,6 +2247,7 @@ module tb_model_selftest;
     ff_model_occasion occ;
     occ = new_occasion(NumCce, a, 8, deadline);
     occ.set.mode = ModeList;
+    occ.set.list_stop = ModelListStopOff;
     for (int i = 0; i < CceLlrs * NumCce; i++) occ.llr[i] = byte'($urandom_range(0, 62) - 31);
     for (int c = 0; c < count; c++)
     occ.set.cand[c] = '{

@@ -7,9 +7,13 @@ module tb_model_stats;
   localparam int OccasionTarget = 78000;
   localparam int OccasionTargetDual = 40000;
   localparam int LatencyTarget = 1200;
+  localparam real Sigmas = 3.0;
+  localparam int ListFoundMax = 3;
 
   string misses[$];
   mode_e dec_mode;
+  pm_t list_stop;
+  int list_found;
 
   task automatic print_full_lengths();
     $display("L_full in cycles by A and L");
@@ -31,12 +35,16 @@ module tb_model_stats;
     for (int r = 0; r < NumRnti; r++) rnti[r] = '{enable: 1'b1, rnti: 16'($urandom())};
   endfunction
 
-  // mean attempt length over noise-only LLRs, as a share of L_full
-  function automatic real noise_ratio(int a, int level, int draws);
+  // mean attempt length over noise-only LLRs and its standard error, as shares of L_full
+  function automatic real noise_ratio(input int a, input int level, input int draws,
+                                      output real error);
     ff_model_code code;
     longint total;
-    code  = new(level, a);
+    real squares;
+    real mean;
+    code = new(level, a);
     total = 0;
+    squares = 0.0;
     for (int d = 0; d < draws; d++) begin
       ff_rnti_t [NumRnti-1:0] rnti;
       byte e_llrs[$];
@@ -45,11 +53,16 @@ module tb_model_stats;
       random_rntis(rnti);
       for (int k = 0; k < code.e; k++) e_llrs.push_back(byte'(int'($urandom_range(0, 62)) - 31));
       ff_model_rate_recover(code, e_llrs, y);
-      if (dec_mode == ModeList) at = ff_model_decode_list(code, y, rnti);
+      if (dec_mode == ModeList) at = ff_model_decode_list(code, y, rnti, list_stop);
       else at = ff_model_decode(code, y, rnti, -1, 0);
       total += longint'(at.length);
+      squares += real'(at.length) * real'(at.length);
+      if (at.pass) list_found++;
     end
-    return real'(total) / draws / code.full(dec_mode);
+    mean = real'(total) / draws;
+    error = draws > 1 ? (squares - draws * mean * mean) / (draws - 1) : 0.0;
+    error = error > 0.0 ? $sqrt(error / draws) / code.full(dec_mode) : 0.0;
+    return mean / code.full(dec_mode);
   endfunction
 
   // 64 hypotheses of N = 512 at K = 164 over noise, no deadline
@@ -64,6 +77,7 @@ module tb_model_stats;
     occ.set.deadline = cycle_t'(ModelCycleMax);
     occ.set.retries  = RetryWidth'(retries);
     occ.set.mode     = dec_mode;
+    occ.set.list_stop = list_stop;
     occ.set.size[0]  = '{valid: 1'b1, a: 8'(AMax)};
     for (int r = 0; r < NumRnti; r++) occ.set.rnti[r] = '{enable: 1'b1, rnti: 16'($urandom())};
     for (int c = 0; c < MaxHyp; c++) begin
@@ -99,9 +113,13 @@ module tb_model_stats;
     int draws;
     int cycles;
     int latency;
+    int stop_offset;
     if (!$value$plusargs("draws=%d", draws)) draws = 4000;
+    if (!$value$plusargs("list_stop=%d", stop_offset)) stop_offset = int'(ListStopReset);
+    list_stop = pm_t'(stop_offset);
+    list_found = 0;
     dec_mode = $test$plusargs("list") ? ModeList : ModeFlip;
-    if (dec_mode == ModeList) $display("list mode");
+    if (dec_mode == ModeList) $display("list mode, early-stop offset %0d", list_stop);
     print_full_lengths();
 
     $display("noise-only mean attempt length over L_full, T = 0, %0d draws, 8 enabled RNTIs",
@@ -110,18 +128,32 @@ module tb_model_stats;
       int  a;
       int  level;
       real ratio;
+      real error;
+      real bound;
       a = i < 2 ? 40 : 64;
       level = (i % 2) != 0 ? 8 : 2;
-      ratio = noise_ratio(a, level, draws);
-      $display("  A = %3d  L = %0d  ratio %.3f  target %.2f", a, level, ratio, RatioTarget);
-      if (ratio > RatioTarget)
+      ratio = noise_ratio(a, level, draws, error);
+
+      // the list figure is judged with its sampling error, as the Python figure is
+      bound = dec_mode == ModeList ? ratio + Sigmas * error : ratio;
+      $display("  A = %3d  L = %0d  ratio %.3f  std err %.4f  target %.2f", a, level, ratio, error,
+               RatioTarget);
+      if (bound > RatioTarget)
         misses.push_back($sformatf(
-                         "noise-only mean attempt length %.3f of L_full at A = %0d, L = %0d misses the %.2f target",
+                         "noise-only mean attempt length %.3f (%.3f with %.0f standard errors) of L_full at A = %0d, L = %0d misses the %.2f target",
                          ratio,
+                         bound,
+                         dec_mode == ModeList ? Sigmas : 0.0,
                          a,
                          level,
                          RatioTarget
                          ));
+    end
+    if (dec_mode == ModeList) begin
+      $display("  %0d FOUND in %0d noise-only list attempts, at most %0d", list_found, 4 * draws,
+               ListFoundMax);
+      if (list_found > ListFoundMax)
+        misses.push_back($sformatf("%0d FOUND in noise-only list attempts", list_found));
     end
 
     for (int cores = 1; cores <= 2; cores++) begin

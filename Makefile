@@ -42,6 +42,7 @@ help:
 	@echo "make test          every test of $(TEST_LIST)"
 	@echo "make bler          full BLER sweep of the fixed-point against the double-precision model"
 	@echo "make noise-stats   noise-only mean attempt length over L_full at the four points, with the Python decoder"
+	@echo "make noise-stats-list  the same figure and the false finds of the list mode at its reset early-stop offset"
 	@echo "make synth         synthesis and timing at the slow corner"
 	@echo "make gls           top-level tests of the netlists of make synth"
 	@echo "make pnr           layout of both tops at both corners, then the equivalence check"

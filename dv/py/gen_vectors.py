@@ -34,6 +34,11 @@ LIST_TRACE_POINTS = (
     (12, 4, -4.0), (140, 16, -6.5), (24, 1, 1.5), (70, 2, 1.0),
 )
 LIST_TRACE_BLOCKS = {"dci": 4, "noise": 2, "wrong": 2}
+# input LLRs drawn uniformly as for the noise-only figure, which the early stop ends at most offsets
+LIST_STOP_CODES = ((40, 2), (40, 8), (64, 2), (64, 8), (12, 4), (140, 16))
+LIST_STOP_OFFSETS = (decoder.LIST_STOP_RESET, 0, 96, decoder.LIST_STOP_OFF)
+LIST_STOP_BLOCKS = 2
+UNIFORM_MAX = 31
 
 # directed cases
 CLEAN_DB = 10.0
@@ -452,11 +457,13 @@ def write_trace(args):
     return blocks
 
 
-def list_trace_batch(code, kind, esn0_db, rng):
+def list_trace_batch(code, kind, esn0_db, rng, list_stop=decoder.LIST_STOP_RESET):
     table = random_table(rng)
     enabled_entries = [index for index, (_, on) in enumerate(table) if on]
-    draws = LIST_TRACE_BLOCKS[kind]
-    if kind == "noise":
+    draws = LIST_STOP_BLOCKS if kind == "uniform" else LIST_TRACE_BLOCKS[kind]
+    if kind == "uniform":
+        llrs = rng.integers(-UNIFORM_MAX, UNIFORM_MAX + 1, size=(draws, code.e))
+    elif kind == "noise":
         soft = channel.noise_only((draws, code.e), esn0_db, rng)
     else:
         payload = rng.integers(0, 2, (draws, code.a)).astype(np.uint8)
@@ -466,11 +473,20 @@ def list_trace_batch(code, kind, esn0_db, rng):
             rntis = [table[int(rng.choice(enabled_entries))][0] for _ in range(draws)]
         bits = np.array([code.encode(payload[b], rntis[b]) for b in range(draws)])
         soft = channel.transmit(bits, esn0_db, rng)
-    llrs = channel.quantize(soft)
-    result = decoder.scl(code, decoder.rate_recover(code, llrs, True), *rnti_arrays(table), True, trace=True)
+    if kind != "uniform":
+        llrs = channel.quantize(soft)
+    result = decoder.scl(code, decoder.rate_recover(code, llrs, True), *rnti_arrays(table), True, trace=True,
+                         stop_offset=list_stop)
     for row in range(draws):
-        yield {"code": code, "kind": kind, "table": table, "llrs": llrs[row],
+        yield {"code": code, "kind": kind, "table": table, "llrs": llrs[row], "list_stop": list_stop,
                "result": {key: value[row] for key, value in result.items()}}
+
+
+def list_stop_reason(result):
+    # read from the decoder's own last selection, not from its stop rule
+    if result["found"]:
+        return "last"
+    return "flagged" if all(result["selections"][-1]["flag"]) else "offset"
 
 
 def list_trace_text(blocks):
@@ -481,7 +497,7 @@ def list_trace_text(blocks):
         cycles = decoder.list_cycles(code.n, code.k)
         y = decoder.channel_llrs(code, block["llrs"], True)[0]
         leaves = [leaf for leaf in np.flatnonzero(~code.schedule) if leaf <= code.info[-1]]
-        lines.append(f"block {index} {code.a} {code.level} {block['kind']}")
+        lines.append(f"block {index} {code.a} {code.level} {block['kind']} {block['list_stop']}")
         lines += [f"rnti {i} {int(on)} {value:04x}" for i, (value, on) in enumerate(block["table"])]
         lines.append(f"e {code.e} " + " ".join(str(int(v)) for v in block["llrs"]))
         lines.append(f"y {code.n} " + " ".join(str(int(v)) for v in y))
@@ -498,7 +514,8 @@ def list_trace_text(blocks):
         mask = sum(1 << r for r, on in enumerate(result["winner_mask"]) if on)
         lines.append(
             f"stop {stop_bit} {cycles[stop_bit]} {decoder.list_length(code, stop_bit)} {int(result['found'])} "
-            f"{result['winner']} {mask:02x} {result['rnti_index']} {payload_hex(result['payload'])}"
+            f"{result['winner']} {mask:02x} {result['rnti_index']} {payload_hex(result['payload'])} "
+            f"{list_stop_reason(result)}"
         )
     lines.append("end")
     return "\n".join(lines) + "\n"
@@ -512,6 +529,11 @@ def write_list_trace(args):
         code = nr_polar.dci_code(a, level)
         for kind in LIST_TRACE_BLOCKS:
             blocks += list(list_trace_batch(code, kind, esn0_db, rng))
+    rng = np.random.default_rng([args.seed, 2])
+    for a, level in LIST_STOP_CODES:
+        code = nr_polar.dci_code(a, level)
+        for list_stop in LIST_STOP_OFFSETS:
+            blocks += list(list_trace_batch(code, "uniform", None, rng, list_stop))
     (args.out / "trace_list.txt").write_text(list_trace_text(blocks))
     selections = sum(len(block["result"]["selections"]) for block in blocks)
     print(f"list trace: {len(blocks)} blocks, {selections} selections")

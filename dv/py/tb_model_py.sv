@@ -59,6 +59,7 @@ module tb_model_py;
     int a;
     int level;
     string kind;
+    int list_stop;
     ff_rnti_t [NumRnti-1:0] rnti;
     byte e_llrs[$];
     int y[$];
@@ -74,6 +75,7 @@ module tb_model_py;
     int rnti_mask;
     int rnti_idx;
     bit [AMax-1:0] payload;
+    string reason;
   } py_list_block_t;
 
   int fd;
@@ -96,6 +98,8 @@ module tb_model_py;
   int num_frozen_leaves;
   int equal_pms;
   int late_winners;
+  int offset_stops[int];
+  int offset_last_stops;
 
   function automatic void differ(string item, int python, int model);
     $display("first difference at %s: %s is %0d in the Python trace and %0d in the model", where,
@@ -284,6 +288,7 @@ module tb_model_py;
     b.a = read_int();
     b.level = read_int();
     void'($fscanf(fd, "%s", b.kind));
+    b.list_stop = read_int();
     where = $sformatf("list block %0d", b.index);
 
     for (int r = 0; r < NumRnti; r++) begin
@@ -338,6 +343,18 @@ module tb_model_py;
     void'($fscanf(fd, "%h", b.rnti_mask));
     b.rnti_idx = read_int();
     void'($fscanf(fd, "%h", b.payload));
+    if ($fscanf(fd, "%s", b.reason) != 1)
+      $fatal(1, "trace %s: stop reason missing at %s", path, where);
+  endfunction
+
+  function automatic int reason_code(string reason);
+    case (reason)
+      "last": return int'(ListStopLast);
+      "flagged": return int'(ListStopFlagged);
+      "offset": return int'(ListStopOffset);
+      default: $fatal(1, "trace %s: unknown stop reason %s at %s", path, reason, where);
+    endcase
+    return -1;
   endfunction
 
   // every selection's slots, then the stop, winner and outcome
@@ -361,15 +378,16 @@ module tb_model_py;
     foreach (b.walk_leaf[j]) begin
       int leaf;
       leaf = b.walk_leaf[j];
-      if (j > 0) same($sformatf("list leaf %0d after list leaf %0d", leaf, b.walk_leaf[j-1]), 1,
-                      int'(leaf > b.walk_leaf[j-1]));
+      if (j > 0)
+        same($sformatf("list leaf %0d after list leaf %0d", leaf, b.walk_leaf[j-1]), 1,
+             int'(leaf > b.walk_leaf[j-1]));
       same($sformatf("list leaf %0d in the schedule mask", leaf), 0, int'(code.sched[leaf]));
       same($sformatf("step of list leaf %0d", leaf), b.walk_step[j],
            code.list_step[leaf] + int'(SelectCycles));
       same($sformatf("length at list leaf %0d", leaf), b.walk_step[j] + 2, code.list_length(leaf));
     end
 
-    at = ff_model_decode_list(code, y, b.rnti);
+    at = ff_model_decode_list(code, y, b.rnti, pm_t'(b.list_stop));
     for (int j = 0; j < b.selects.size() && j < at.selects.size(); j++) begin
       py_select_t p;
       ff_model_select_t m;
@@ -405,11 +423,18 @@ module tb_model_py;
     same("RNTI mask", b.rnti_mask, int'(at.pass ? at.rnti_mask : '0));
     same("RNTI index", b.rnti_idx, at.pass ? at.rnti_idx : 0);
     same_payload("payload", b.payload, at.pass ? at.payload : '0);
+    same($sformatf("stop reason (%s in the Python trace)", b.reason), reason_code(b.reason),
+         int'(at.stop_reason));
 
     num_selects += at.selects.size();
     if (at.pass) num_found++;
     if (at.pass && at.winner != 0) late_winners++;
-    if (!at.pass && at.stop_bit != code.info_bits[code.k-1]) begin
+    if (at.stop_reason == ListStopOffset) begin
+      if (offset_stops.exists(b.list_stop)) offset_stops[b.list_stop]++;
+      else offset_stops[b.list_stop] = 1;
+      if (at.stop_bit == code.info_bits[code.k-1]) offset_last_stops++;
+    end
+    if (at.stop_reason == ListStopFlagged && at.stop_bit != code.info_bits[code.k-1]) begin
       if (code.role[at.stop_bit] - b.a < int'(CrcPlainBits)) parity_stops++;
       else mask_stops++;
     end
@@ -432,15 +457,22 @@ module tb_model_py;
     $fclose(fd);
     same("number of blocks", expected, num_blocks);
 
-    $display("%0d list blocks, %0d selections compared, %0d of them at frozen list leaves", num_blocks,
-             num_selects, num_frozen_leaves);
-    $display("%0d found, %0d won by a slot other than 0; %0d parity stops, %0d mask stops", num_found,
-             late_winners, parity_stops, mask_stops);
+    $display("%0d list blocks, %0d selections compared, %0d of them at frozen list leaves",
+             num_blocks, num_selects, num_frozen_leaves);
+    $display("%0d found, %0d won by a slot other than 0; %0d parity stops, %0d mask stops",
+             num_found, late_winners, parity_stops, mask_stops);
     $display("%0d equal path metrics among kept slots", equal_pms);
+    foreach (offset_stops[offset])
+      $display("%0d stops by the early-stop offset %0d", offset_stops[offset], offset);
+    $display("%0d of them at the last information or CRC bit", offset_last_stops);
     foreach (kind_count[kind]) $display("  %0d blocks of kind %s", kind_count[kind], kind);
     if (num_frozen_leaves == 0 || late_winners == 0 || equal_pms == 0 || parity_stops == 0 ||
         mask_stops == 0)
       $fatal(1, "trace %s misses a kind of selection or stop", path);
+    if (!offset_stops.exists(int'(ListStopReset)) || offset_stops.size() < 2)
+      $fatal(
+          1, "trace %s misses stops by the early-stop offset at its reset value and another", path
+      );
     $display("TEST PASSED");
     $finish;
   endtask

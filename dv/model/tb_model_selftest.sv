@@ -2164,6 +2164,7 @@ module tb_model_selftest;
       for (int level = 4; level <= 16; level = 2 * level) begin
         ff_model_code code;
         ff_model_attempt at;
+        ff_model_attempt other;
         ff_rnti_t [NumRnti-1:0] rnti;
         bit [AMax-1:0] payload;
         bit u[NMax];
@@ -2201,10 +2202,8 @@ module tb_model_selftest;
           end
           seen++;
         end
-        void'(same_list(
-            at, ref_list_decode(code, y, rnti, ModelListStopOff), $sformatf(
-            "frozen L = %0d A = %0d", level, a)
-        ));
+        other = ref_list_decode(code, y, rnti, ModelListStopOff);
+        void'(same_list(at, other, $sformatf("frozen L = %0d A = %0d", level, a)));
       end
     end
     check(seen > 0, "a frozen list leaf at N = 512");

@@ -59,7 +59,7 @@ module tb_model_stats;
       squares += real'(at.length) * real'(at.length);
       if (at.pass) list_found++;
     end
-    mean = real'(total) / draws;
+    mean  = real'(total) / draws;
     error = draws > 1 ? (squares - draws * mean * mean) / (draws - 1) : 0.0;
     error = error > 0.0 ? $sqrt(error / draws) / code.full(dec_mode) : 0.0;
     return mean / code.full(dec_mode);
@@ -74,11 +74,11 @@ module tb_model_stats;
     occ = new();
     occ.num_cce = NumCce;
     foreach (occ.llr[i]) occ.llr[i] = byte'(int'($urandom_range(0, 62)) - 31);
-    occ.set.deadline = cycle_t'(ModelCycleMax);
-    occ.set.retries  = RetryWidth'(retries);
-    occ.set.mode     = dec_mode;
+    occ.set.deadline  = cycle_t'(ModelCycleMax);
+    occ.set.retries   = RetryWidth'(retries);
+    occ.set.mode      = dec_mode;
     occ.set.list_stop = list_stop;
-    occ.set.size[0]  = '{valid: 1'b1, a: 8'(AMax)};
+    occ.set.size[0]   = '{valid: 1'b1, a: 8'(AMax)};
     for (int r = 0; r < NumRnti; r++) occ.set.rnti[r] = '{enable: 1'b1, rnti: 16'($urandom())};
     for (int c = 0; c < MaxHyp; c++) begin
       int level;
@@ -116,9 +116,9 @@ module tb_model_stats;
     int stop_offset;
     if (!$value$plusargs("draws=%d", draws)) draws = 4000;
     if (!$value$plusargs("list_stop=%d", stop_offset)) stop_offset = int'(ListStopReset);
-    list_stop = pm_t'(stop_offset);
+    list_stop  = pm_t'(stop_offset);
     list_found = 0;
-    dec_mode = $test$plusargs("list") ? ModeList : ModeFlip;
+    dec_mode   = $test$plusargs("list") ? ModeList : ModeFlip;
     if (dec_mode == ModeList) $display("list mode, early-stop offset %0d", list_stop);
     print_full_lengths();
 

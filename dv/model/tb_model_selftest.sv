@@ -2460,6 +2460,243 @@ module tb_model_selftest;
           "list attempt cut in ta");
   endtask
 
+  // every list leaf up to the stop bit selected alike, and the same stop
+  function automatic bit same_prefix(ff_model_attempt x, ff_model_attempt z, int count);
+    if (x.selects.size() < count || z.selects.size() < count) return 1'b0;
+    for (int k = 0; k < count; k++) if (x.selects[k] != z.selects[k]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // y = +100 everywhere: the all-zero path has leaf LLR 100 at bit 0 and 127 elsewhere, and PM 0 until
+  // the first plain CRC bit b whose zero-payload value is 1, where its only unflagged child costs 127;
+  // any path that left it earlier already paid 127, so the rule acts first at b for LIST_STOP < 127 - b
+  task automatic test_list_stop_edge();
+    int cases;
+    cases = 0;
+    for (int a = AMin; a <= 84 && cases < 4; a++) begin
+      ff_model_code code;
+      ff_model_attempt at;
+      ff_rnti_t [NumRnti-1:0] rnti;
+      ff_model_llrs_t y;
+      bit [23:0] crc;
+      int b;
+      int reach;
+      int offsets[3];
+      bit passed;
+      string tag;
+      code = new(1, a);
+      if (!code.valid || code.n != 128) continue;
+      crc = crc_of(a, '0);
+      b   = -1;
+      for (int j = 0; j < code.k && b < 0; j++) begin
+        int i;
+        i = code.info_bits[j];
+        if (code.role[i] >= a + int'(CrcPlainBits) || code.role[i] < a) continue;
+        if (crc[code.role[i]-a]) b = i;
+      end
+      if (b < 0 || b > 120) continue;
+      reach = 127 - b;
+      tag = $sformatf("stop edge A = %0d, first forced parity at bit %0d", a, b);
+
+      // one RNTI that the all-zero path keeps
+      rnti = '0;
+      rnti[0].enable = 1'b1;
+      for (int i = CrcPlainBits; i < CrcLen; i++) rnti[0].rnti[15-(i-int'(CrcPlainBits))] = crc[i];
+      foreach (y[n]) y[n] = n < code.n ? 8'sd100 : 8'sd0;
+
+      // PM = b + LIST_STOP keeps the attempt going
+      at = ff_model_decode_list(code, y, rnti, pm_t'(reach));
+      passed = at.stop_bit > b || at.stop_reason == ListStopLast;
+      check(passed, {tag, ": PM = b + LIST_STOP passes"});
+      void'(same_list(at, ref_list_decode(code, y, rnti, pm_t'(reach)), {tag, " at the edge"}));
+
+      // one more stops exactly there, and so does every smaller offset down to 0
+      offsets = '{reach - 1, reach / 2, 0};
+      foreach (offsets[m]) begin
+        int offset;
+        ff_model_select_t last;
+        bit stopped;
+        bit slots;
+        offset = offsets[m];
+        at = ff_model_decode_list(code, y, rnti, pm_t'(offset));
+        last = at.selects[$];
+        stopped = at.stop_bit == b && at.stop_reason == ListStopOffset && !at.pass;
+        stopped &= at.winner < 0 && at.length == code.list_length(b);
+        stopped &= at.list_stop == pm_t'(offset);
+        check(stopped, $sformatf(
+              "%s: LIST_STOP %0d stops at bit %0d by %s",
+              tag,
+              offset,
+              at.stop_bit,
+              at.stop_reason.name()
+              ));
+        slots = last.slot_pm[0] == 0 && last.slot_flag[0] && last.slot_pm[1] == 127;
+        slots &= !last.slot_flag[1] && last.slot_parent[1] == 0 && last.slot_bit[1];
+        check(slots, $sformatf("%s: LIST_STOP %0d slots 0 and 1 of the stop", tag, offset));
+        for (int k = 0; k + 1 < at.selects.size(); k++)
+        check(at.selects[k].slot_pm[0] == 0 && !at.selects[k].slot_flag[0], {
+              tag, ": the all-zero path leads up to the stop"});
+      end
+
+      // the rule turned off never acts
+      at = ff_model_decode_list(code, y, rnti, ModelListStopOff);
+      check(at.stop_reason != ListStopOffset && at.stop_bit > b, {tag, ": LIST_STOP 0xFFFF"});
+      void'(same_list(at, ref_list_decode(code, y, rnti, ModelListStopOff), {tag, " turned off"}));
+      cases++;
+    end
+    check(cases == 4, "four codes with a forced parity early enough for the reach case");
+  endtask
+
+  // with g = min unflagged PM - b at each split of the attempt without the rule, the largest g is
+  // the smallest offset that never stops it, and one less stops it at that split
+  function automatic void offset_edge(input ff_model_code code, input ff_model_llrs_t y,
+                                      input ff_rnti_t [NumRnti-1:0] rnti, input string name,
+                                      inout int edges, inout int last_fails);
+    ff_model_attempt unstopped;
+    ff_model_attempt at;
+    int worst;
+    int worst_at;
+    bit ok;
+    string tag;
+    unstopped = ff_model_decode_list(code, y, rnti, ModelListStopOff);
+    check(unstopped.stop_reason != ListStopOffset, {name, ": a stop by the offset while off"});
+    worst = -1;
+    worst_at = -1;
+    foreach (unstopped.selects[k]) begin
+      ff_model_select_t sel;
+      int best;
+      sel = unstopped.selects[k];
+      if (!sel.split) continue;
+      best = -1;
+      for (int r = NumSlots - 1; r >= 0; r--)
+      if (sel.slot_live[r] && !sel.slot_flag[r]) best = int'(sel.slot_pm[r]);
+      if (best >= 0 && best - int'(sel.bit_index) > worst) begin
+        worst = best - int'(sel.bit_index);
+        worst_at = k;
+      end
+    end
+    if (worst < 0) return;
+    tag = $sformatf("%s, largest g %0d at selection %0d", name, worst, worst_at);
+
+    at  = ff_model_decode_list(code, y, rnti, pm_t'(worst));
+    ok  = at.stop_bit == unstopped.stop_bit && at.pass == unstopped.pass;
+    ok &= at.stop_reason == unstopped.stop_reason && at.selects.size() == unstopped.selects.size();
+    ok &= same_prefix(at, unstopped, unstopped.selects.size());
+    check(ok, {tag, ": the largest g never stops"});
+    void'(same_list(at, ref_list_decode(code, y, rnti, pm_t'(worst)), {tag, " at g"}));
+    if (worst == 0) return;
+
+    at = ff_model_decode_list(code, y, rnti, pm_t'(worst - 1));
+    ok = at.stop_reason == ListStopOffset && !at.pass;
+    ok &= at.stop_bit == int'(unstopped.selects[worst_at].bit_index);
+    ok &= at.selects.size() == worst_at + 1 && same_prefix(at, unstopped, worst_at + 1);
+    ok &= at.length == code.list_length(at.stop_bit);
+    check(ok, $sformatf(
+          "%s: one less stops at bit %0d by %s", tag, at.stop_bit, at.stop_reason.name()));
+    void'(same_list(at, ref_list_decode(code, y, rnti, pm_t'(worst - 1)), {tag, " below g"}));
+    edges++;
+
+    // at the last split the rule turns a pass into a failure
+    if (unstopped.pass && worst_at == unstopped.selects.size() - 1) begin
+      ok = at.stop_bit == code.info_bits[code.k-1] && at.rnti_idx == 0 && at.payload == '0;
+      ok &= at.winner < 0 && at.length == code.l_full_list;
+      check(ok, {tag, ": FAILED at the last split"});
+      last_fails++;
+    end
+  endfunction
+
+  task automatic test_list_stop_offsets();
+    int edges;
+    int last_fails;
+    edges = 0;
+    last_fails = 0;
+
+    // DCIs in heavy noise and uniform noise
+    for (int draw = 0; draw < 200; draw++) begin
+      ff_model_code code;
+      ff_rnti_t [NumRnti-1:0] rnti;
+      bit [AMax-1:0] payload;
+      bit u[NMax];
+      byte e_llrs[$];
+      ff_model_llrs_t y;
+      int level;
+      int a;
+      level = 1 << (draw % 3);
+      a = $urandom_range(AMin, 84);
+      code = new(level, a);
+      random_table(rnti, 1 + draw % 8);
+      random_payload(a, payload);
+      encode(code, payload, rnti[0].rnti, u, e_llrs, 1 + draw % 3);
+      if (draw % 4 == 3) foreach (e_llrs[k]) e_llrs[k] = byte'($urandom_range(0, 62) - 31);
+      else add_noise(e_llrs);
+      ff_model_rate_recover(code, e_llrs, y);
+      offset_edge(code, y, rnti, $sformatf("offset edge L = %0d A = %0d draw %0d", level, a, draw),
+                  edges, last_fails);
+    end
+
+    // a passing draw hardly ever has a path metric above its bit index, so the last split is reached
+    // with strong channel LLRs of the codeword whose last information or CRC bit is inverted: the
+    // DCI's own path then pays only there, up to 127, and passes when the rule is off
+    for (int a = AMin; a <= 84 && last_fails < 2; a++) begin
+      ff_model_code code;
+      ff_rnti_t [NumRnti-1:0] rnti;
+      bit [AMax-1:0] payload;
+      bit u[NMax];
+      bit x[NMax];
+      byte e_llrs[$];
+      ff_model_llrs_t y;
+      int last;
+      code = new(1, a);
+      if (!code.valid) continue;
+      random_table(rnti, 1);
+      random_payload(a, payload);
+      encode(code, payload, rnti[0].rnti, u, e_llrs, 31);
+      last = code.info_bits[code.k-1];
+      u[last] = !u[last];
+      foreach (x[i]) x[i] = u[i];
+      for (int h = 1; h < code.n; h = 2 * h)
+      for (int b = 0; b < code.n; b += 2 * h) for (int j = b; j < b + h; j++) x[j] ^= x[j+h];
+      foreach (y[n]) y[n] = n >= code.n ? 8'sd0 : x[code.jn[n]] ? -8'sd31 : 8'sd31;
+      offset_edge(code, y, rnti, $sformatf("last bit inverted L = 1 A = %0d", a), edges,
+                  last_fails);
+    end
+    $display("list early stop: %0d offset edges, %0d of them at a last split that would pass",
+             edges, last_fails);
+    check(edges >= 20 && last_fails >= 2, "offset edges, two at the last split");
+  endtask
+
+  // the scheduler decodes with the offset of the shadow set
+  task automatic test_list_stop_schedule();
+    int offset_stops;
+    int retire_none[$];
+    pm_t offsets[3];
+    offset_stops = 0;
+    offsets = '{ListStopReset, 0, ModelListStopOff};
+    foreach (offsets[m]) begin
+      ff_model_occasion occ;
+      pm_t offset;
+      offset = offsets[m];
+      occ = list_occasion(6, 2, 64, ModelCycleMax);
+      occ.set.list_stop = offset;
+      void'(ff_model_run_occasion(occ, retire_none));
+      foreach (occ.hyps[h]) begin
+        ff_model_hyp x;
+        ff_model_attempt direct;
+        bit ok;
+        x = occ.hyps[h];
+        direct = ff_model_decode_list(x.code, x.y, occ.set.rnti, offset);
+        ok = x.first.list_stop == offset && x.first.stop_bit == direct.stop_bit;
+        ok &= x.first.stop_reason == direct.stop_reason;
+        ok &= x.attempt_last - x.attempt_start + 1 == direct.length;
+        check(ok, $sformatf("list occasion at offset %0d: hyp %0d", offset, h));
+        if (x.first.stop_reason == ListStopOffset) offset_stops++;
+        if (offset == ModelListStopOff)
+          check(x.first.stop_reason != ListStopOffset, "occasion without the early stop");
+      end
+    end
+    check(offset_stops > 0, "list occasions stop by the offset");
+  endtask
+
   initial begin
     #1000000;
     $fatal(1, "watchdog");
@@ -2495,6 +2732,9 @@ module tb_model_selftest;
     test_list_frozen();
     test_list_schedule();
     test_list_mode_change();
+    test_list_stop_edge();
+    test_list_stop_offsets();
+    test_list_stop_schedule();
     $display("%0d checks, %0d errors", checks, errors);
     if (errors == 0) $display("TEST PASSED");
     $finish;

@@ -67,6 +67,14 @@ DUP_DRAWS = 20
 LIST_RESCUE_POINTS = ((40, 4, -2.0), (64, 8, -6.0), (40, 2, 0.0))
 WEAK_LLR = 4
 STRONG_LLR = 24
+# list early stop: uniform noise over the input range as in the noise statistics, a code whose first
+# split comes after penalties enough to stop there, and codes whose last split is an RNTI bit well
+# before N - 1
+NOISE_INPUT_MAX = 31
+STOP_FIRST_CODE = (140, 4)
+STOP_OFF_CODES = ((40, 4), (64, 8))
+STOP_NEAR_CODES = ((24, 1), (40, 1), (64, 1))
+STOP_NEAR_DB = (2.0, 10.0)
 
 
 class Occasion:
@@ -83,6 +91,7 @@ class Occasion:
         self.case = None
         self.seed = 0
         self.mode = MODE_FLIP
+        self.list_stop = decoder.LIST_STOP_RESET
 
     def hypotheses(self):
         for level, start, mask in self.candidates:
@@ -216,16 +225,16 @@ def decode(occasion):
         first = start * nr_polar.CCE_LLRS
         llrs = occasion.llrs[first : first + code.e]
         if occasion.mode == MODE_LIST:
-            results += list_decode_row(code, llrs, occasion.rntis)
+            results += list_decode_row(code, llrs, occasion.rntis, stop_offset=occasion.list_stop)
         else:
             results += decode_row(code, llrs, occasion.rntis, occasion.retries)
     return results
 
 
-def list_decode_row(code, llrs, table, trace=True):
+def list_decode_row(code, llrs, table, trace=True, stop_offset=decoder.LIST_STOP_RESET):
     # one list attempt a hypothesis, written as a single attempt of its trace
     alpha = decoder.rate_recover(code, llrs, fixed=True)
-    result = decoder.scl(code, alpha, *rnti_arrays(table), True, trace=trace)
+    result = decoder.scl(code, alpha, *rnti_arrays(table), True, trace=trace, stop_offset=stop_offset)
     rows = []
     for row in range(len(alpha)):
         entry = {key: value[row] for key, value in result.items() if key != "selections"}
@@ -339,6 +348,7 @@ def occasion_text(index, occasion):
     ]
     if occasion.mode == MODE_LIST:
         lines.append(f"mode {occasion.mode}")
+        lines.append(f"list_stop {occasion.list_stop}")
     lines += [f"rnti {i} {int(on)} {value:04x}" for i, (value, on) in enumerate(occasion.rntis)]
     lines += [f"size {i} {int(valid)} {a}" for i, (a, valid) in enumerate(occasion.sizes)]
     lines += [f"cand {i} {level} {start} {mask}"
@@ -1118,6 +1128,152 @@ def case_list_rescue(rng):
     raise SystemExit("list_rescue: nothing found")
 
 
+def noise_llrs(shape, rng):
+    return rng.integers(-NOISE_INPUT_MAX, NOISE_INPUT_MAX + 1, size=shape)
+
+
+def noise_occasion(cces, table, rng):
+    occasion = Occasion(cces)
+    occasion.mode = MODE_LIST
+    occasion.rntis = table
+    occasion.llrs = noise_llrs(cces * nr_polar.CCE_LLRS, rng)
+    return occasion
+
+
+def split_gaps(selections):
+    # smallest PM of an unflagged slot less the bit index, after every split; None when all are flagged
+    gaps = []
+    for selection in selections:
+        if not selection["split"]:
+            continue
+        open_pms = [pm for pm, flag in zip(selection["pm"], selection["flag"]) if not flag]
+        gaps.append(min(open_pms) - selection["bit"] if open_pms else None)
+    return gaps
+
+
+def case_stop_first(rng):
+    # uniform noise that the early stop ends at the first split of the code, before any CRC bit
+    a, level = STOP_FIRST_CODE
+    code = nr_polar.dci_code(a, level)
+    table = random_table(rng, 1.0)
+    first = int(code.info[0])
+    for round_index in range(SEARCH_ROUNDS):
+        llrs = noise_llrs((SEARCH_BATCH, code.e), rng)
+        for row, result in enumerate(list_decode_row(code, llrs, table, trace=False)):
+            if result["found"] or int(result["stop_bit"]) != first:
+                continue
+            occasion = noise_occasion(2 * level, table, rng)
+            occasion.sizes = [(a, True)] + [(0, False)] * (NUM_SIZES - 1)
+            occasion.candidates = [(level, 0, 1), (level, level, 1)]
+            occasion.place(0, llrs[row])
+            return occasion, (
+                f"A={a} L={level}, draw {round_index * SEARCH_BATCH + row}: the early stop at LIST_STOP "
+                f"{decoder.LIST_STOP_RESET} ends the attempt at bit {first}, its first split"
+            )
+    raise SystemExit("stop_first: nothing found")
+
+
+def near_draws(rng):
+    # clean DCIs under an absent RNTI, with one table entry that differs from it in the last
+    # information or CRC bit only, so every path that follows the hard decisions empties its mask
+    # there and the path that takes the wrong last bit ends unflagged with that bit's penalty
+    while True:
+        a, level = STOP_NEAR_CODES[int(rng.integers(len(STOP_NEAR_CODES)))]
+        code = nr_polar.dci_code(a, level)
+        crc_bit = int(code.roles[-1]) - code.a
+        entry = int(rng.integers(NUM_RNTI))
+        table = random_table(rng, 1.0)
+        rnti = int(rng.integers(1 << 16))
+        near = rnti ^ (1 << (nr_polar.CRC_LEN - 1 - crc_bit))
+        if any(value in (rnti, near) for value, _ in table):
+            continue
+        table[entry] = (near, True)
+        esn0_db = float(rng.uniform(*STOP_NEAR_DB))
+        payloads = random_payloads(code, SEARCH_BATCH, rng)
+        llrs = codeword_llrs(code, payloads, rnti, esn0_db, rng)
+        free = list_decode_row(code, llrs, table, stop_offset=decoder.LIST_STOP_OFF)
+        alpha = decoder.rate_recover(code, llrs, fixed=True)
+        traced = decoder.scl(code, alpha, *rnti_arrays(table), True, trace=True, stop_offset=decoder.LIST_STOP_OFF)
+        for row in range(SEARCH_BATCH):
+            if not free[row]["found"] or int(free[row]["rnti_index"]) != entry:
+                continue
+            if not (free[row]["payload"] == payloads[row]).all():
+                continue
+            gaps = split_gaps(traced["selections"][row])
+            yield code, table, entry, esn0_db, llrs[row], payloads[row], gaps
+
+
+def near_occasion(code, table, entry, esn0_db, llrs, payload, list_stop, rng):
+    occasion = case_occasion(2 * code.level, 0, table, code.a, [(code.level, 0), (code.level, code.level)],
+                             esn0_db, rng)
+    occasion.mode = MODE_LIST
+    occasion.list_stop = list_stop
+    occasion.place(0, llrs)
+    occasion.dcis.append((code.level, 0, 0, entry, payload))
+    return occasion
+
+
+def case_stop_last(rng):
+    # a DCI that passes without the early stop, and that the rule at its reset value stops at the last
+    # split only
+    offset = decoder.LIST_STOP_RESET
+    for draw, (code, table, entry, esn0_db, llrs, payload, gaps) in enumerate(near_draws(rng)):
+        if draw == SEARCH_ROUNDS * SEARCH_BATCH:
+            break
+        if not all(gap is not None and gap <= offset for gap in gaps[:-1]) or gaps[-1] <= offset:
+            continue
+        result = list_decode_row(code, llrs[None, :], table, trace=False)[0]
+        if result["found"] or int(result["stop_bit"]) != int(code.info[-1]):
+            raise SystemExit("stop_last: the decoder does not stop at the last split")
+        occasion = near_occasion(code, table, entry, esn0_db, llrs, payload, offset, rng)
+        return occasion, (
+            f"A={code.a} L={code.level} at {esn0_db:.2f} dB, block {draw}: the winner without the rule ends "
+            f"{gaps[-1]} over bit {int(code.info[-1])}, and LIST_STOP {offset} stops the attempt there"
+        )
+    raise SystemExit("stop_last: nothing found")
+
+
+def case_stop_edge(rng):
+    # one DCI twice: LIST_STOP equal to the winner's final PM less the last bit index, where it
+    # passes on the bound, then one lower, where the rule stops it
+    for draw, (code, table, entry, esn0_db, llrs, payload, gaps) in enumerate(near_draws(rng)):
+        if draw == SEARCH_ROUNDS * SEARCH_BATCH:
+            break
+        edge = gaps[-1]
+        if edge < 1 or not all(gap is not None and gap <= edge for gap in gaps[:-1]):
+            continue
+        at_edge = list_decode_row(code, llrs[None, :], table, trace=False, stop_offset=edge)[0]
+        below = list_decode_row(code, llrs[None, :], table, trace=False, stop_offset=edge - 1)[0]
+        if not at_edge["found"] or below["found"]:
+            raise SystemExit("stop_edge: the decoder does not show the edge")
+        occasions = [near_occasion(code, table, entry, esn0_db, llrs, payload, offset, rng)
+                     for offset in (edge, edge - 1)]
+        return occasions, (
+            f"A={code.a} L={code.level} at {esn0_db:.2f} dB, block {draw}: the winner ends on the bound at "
+            f"LIST_STOP {edge}, and LIST_STOP {edge - 1} stops the attempt at bit {int(below['stop_bit'])}"
+        )
+    raise SystemExit("stop_edge: nothing found")
+
+
+def case_stop_off(rng):
+    # uniform noise with the rule off, where the reset value would have stopped an attempt earlier
+    occasion = noise_occasion(16, random_table(rng, 1.0), rng)
+    occasion.list_stop = decoder.LIST_STOP_OFF
+    sizes = sorted({a for a, _ in STOP_OFF_CODES})
+    occasion.sizes = [(a, True) for a in sizes] + [(0, False)] * (NUM_SIZES - len(sizes))
+    occasion.candidates = [(level, 8 * index, 1 << sizes.index(a)) for index, (a, level) in enumerate(STOP_OFF_CODES)]
+    earlier = 0
+    for level, start, size_index in occasion.hypotheses():
+        code = occasion.code(level, start, size_index)
+        llrs = occasion.llrs[None, start * nr_polar.CCE_LLRS : start * nr_polar.CCE_LLRS + code.e]
+        free = list_decode_row(code, llrs, occasion.rntis, trace=False, stop_offset=decoder.LIST_STOP_OFF)[0]
+        stopped = list_decode_row(code, llrs, occasion.rntis, trace=False)[0]
+        earlier += int(stopped["stop_bit"]) < int(free["stop_bit"])
+    if earlier == 0:
+        raise SystemExit("stop_off: the reset value stops no attempt earlier")
+    return occasion, f"{earlier} of {len(STOP_OFF_CODES)} attempts go on past the stop of the reset value"
+
+
 CASES = {
     "crc_flip": case_crc_flip,
     "last_bit_flip": case_last_bit_flip,
@@ -1132,16 +1288,23 @@ CASES = {
     "dup_other_rnti": case_dup_other_rnti,
     "dup_full": case_dup_full,
     "list_rescue": case_list_rescue,
+    "stop_first": case_stop_first,
+    "stop_last": case_stop_last,
+    "stop_edge": case_stop_edge,
+    "stop_off": case_stop_off,
 }
 
 
 def write_case(args):
     rng = np.random.default_rng(args.seed)
-    occasion, found = CASES[args.case](rng)
-    occasion.case = args.case
-    occasion.seed = args.seed
+    occasions, found = CASES[args.case](rng)
+    if isinstance(occasions, Occasion):
+        occasions = [occasions]
+    for occasion in occasions:
+        occasion.case = args.case
+        occasion.seed = args.seed
     print(f"{args.case}: {found}")
-    return [occasion]
+    return occasions
 
 def write(args):
     if args.mode == "trace" and not args.case:

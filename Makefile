@@ -42,6 +42,7 @@ help:
 	@echo "make test          every test of $(TEST_LIST)"
 	@echo "make bler          full BLER sweep of the fixed-point against the double-precision model"
 	@echo "make noise-stats   noise-only mean attempt length over L_full at the four points, with the Python decoder"
+	@echo "make noise-stats-list  the same figure and the false finds of the list mode at its reset early-stop offset"
 	@echo "make synth         synthesis and timing at the slow corner"
 	@echo "make gls           top-level tests of the netlists of make synth"
 	@echo "make pnr           layout of both tops at both corners, then the equivalence check"
@@ -126,6 +127,8 @@ regs-check:
 	  '_Static_assert(FF_SCF_FIELD_SET(FF_SCF_CAND_SIZE_MASK, 0xFu) == 0x000F0000u, "size mask");' \
 	  '_Static_assert(FF_SCF_FIELD_GET(0x80000000u, FF_SCF_RNTI_ENABLE) == 1u, "rnti enable");' \
 	  '_Static_assert(FF_SCF_MODE == 0x02Cu && FF_SCF_FIELD_SET(FF_SCF_MODE_DECODE, FF_SCF_MODE_DECODE_LIST) == 1u, "mode");' \
+	  '_Static_assert(FF_SCF_MODE_RESET == FF_SCF_FIELD_SET(FF_SCF_MODE_LIST_STOP, FF_SCF_MODE_LIST_STOP_RESET), "list stop reset");' \
+	  '_Static_assert(FF_SCF_FIELD_GET(0xFFFFFFFFu, FF_SCF_MODE_LIST_STOP) == FF_SCF_MODE_LIST_STOP_OFF, "list stop width");' \
 	  '_Static_assert(FF_SCF_RING_WR == 0x03Cu, "ring write pointer");' \
 	  '_Static_assert(FF_SCF_ERR_RING_ERROR == 0x80u, "ring error");' \
 	  '_Static_assert(FF_SCF_FIELD_SET(FF_SCF_RING_SIZE_LOG, FF_SCF_RING_SIZE_LOG_MAX) == 0xCu, "ring size");' \

@@ -276,8 +276,10 @@ module ff_scf_ue_tb;
     if (force_all || set.deadline != working.deadline) begin
       reg_write(RegDeadline, 32'(set.deadline));
     end
-    if (force_all || set.mode != working.mode) begin
-      reg_write(RegMode, 32'(set.mode));
+    // an SC-flip occasion leaves LIST_STOP as it is
+    if (set.mode != ModeList) set.list_stop = working.list_stop;
+    if (force_all || set.mode != working.mode || set.list_stop != working.list_stop) begin
+      reg_write(RegMode, {set.list_stop, 15'h0, set.mode});
     end
     for (int i = 0; i < NumSizes; i++) begin
       if (epoch != reset_epoch) return;
@@ -315,6 +317,7 @@ module ff_scf_ue_tb;
     epoch = reset_epoch;
     wait_disarmed();
     if (epoch != reset_epoch) return;
+    if (occ.set.mode != ModeList) occ.set.list_stop = working.list_stop;
     program_set(occ.set);
     if (epoch != reset_epoch) return;
     reg_check(RegHypCount, 32'h1FF, 32'(occ.hyps()), "HYP_COUNT");
@@ -390,6 +393,7 @@ module ff_scf_ue_tb;
     quiesce_on = 1'b0;
     working = '0;
     working.deadline = 20'hFFFFF;
+    working.list_stop = ListStopReset;
     err_caused = '0;
     scoreboard.err_expected = '0;
 `ifdef FF_TB_UE2
@@ -432,6 +436,7 @@ module ff_scf_ue_tb;
     quiesce_on = 1'b0;
     working = '0;
     working.deadline = 20'hFFFFF;
+    working.list_stop = ListStopReset;
     err_caused = '0;
     scoreboard.err_expected = '0;
     if (apb.aborted || apb.last_setup_in_reset != setup_in_reset) begin
@@ -526,6 +531,10 @@ module ff_scf_ue_tb;
           "list attempts %0d, selections %0d: stopped with every path flagged by parity %0d, by empty masks %0d, failed at the last bit %0d; selections with equal PMs %0d, ends with equal PMs %0d, ends with two RNTIs %0d",
           attempts, list_selects, list_stop_parity, list_stop_mask, list_fail_last,
           list_tie_selects, list_tie_end, list_two_rnti);
+      $display(
+          "early stops %0d (at the first split %0d, at the last split %0d, one over the bound %0d), passes on the bound %0d, attempts past the reset bound %0d",
+          list_rule_stops, list_rule_first, list_rule_last, list_edge_fail, list_edge_pass,
+          list_past_reset);
     end
     if ($test$plusargs("EXPECT_LIST") && attempts == 0) fail("no list attempt ended");
     if ($test$plusargs("EXPECT_LIST_PARITY") && list_stop_parity == 0) begin
@@ -542,6 +551,22 @@ module ff_scf_ue_tb;
     end
     if ($test$plusargs("EXPECT_LIST_TWO_RNTI") && list_two_rnti == 0) begin
       fail("no list attempt ended with unflagged paths under two RNTI entries");
+    end
+    if ($test$plusargs("EXPECT_LIST_STOP_FIRST") && list_rule_first == 0) begin
+      fail("no list attempt stopped by the early stop at the first split of its code");
+    end
+    if ($test$plusargs("EXPECT_LIST_STOP_LAST") && list_rule_last == 0) begin
+      fail("no list attempt stopped by the early stop at its last split with an unflagged path");
+    end
+    if ($test$plusargs("EXPECT_LIST_EDGE") && (list_edge_pass == 0 || list_edge_fail == 0)) begin
+      fail($sformatf(
+           "%0d passes with the winner's PM on the bound and %0d early stops one over it, expected both",
+           list_edge_pass,
+           list_edge_fail
+           ));
+    end
+    if ($test$plusargs("EXPECT_LIST_PAST_RESET") && list_past_reset == 0) begin
+      fail("no list attempt went on past a split where LIST_STOP at its reset value stops it");
     end
   endfunction
 
@@ -624,6 +649,7 @@ module ff_scf_ue_tb;
     if (fd == 0) return 1'b0;
     occ.label = path;
     occ.has_peer = 1'b1;
+    occ.set.list_stop = ListStopReset;
     forever begin
       count = $fscanf(fd, "%s", key);
       if (count != 1 || key == "end") break;
@@ -640,6 +666,10 @@ module ff_scf_ue_tb;
         "mode": begin
           count = $fscanf(fd, "%d", v[0]);
           occ.set.mode = mode_e'(v[0][0]);
+        end
+        "list_stop": begin
+          count = $fscanf(fd, "%d", v[0]);
+          occ.set.list_stop = pm_t'(v[0]);
         end
         "rnti": begin
           count = $fscanf(fd, "%d %d %h", v[0], v[1], v[2]);
@@ -826,6 +856,7 @@ module ff_scf_ue_tb;
     #1 rst_n = 1'b0;
     working = '0;
     working.deadline = 20'hFFFFF;
+    working.list_stop = ListStopReset;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -867,6 +898,11 @@ module ff_scf_ue_tb;
     int                winner;
     logic [AMax-1:0]   payload;
     int                rnti_idx;
+    pm_t               list_stop;
+    bit                past_reset;
+    bit                in_bound;
+    bit                must_stop;
+    int                open_pm;
   } tb_list_attempt_t;
 
   tb_list_attempt_t list_attempts    [       $];
@@ -880,6 +916,12 @@ module ff_scf_ue_tb;
   int unsigned      list_tie_end;
   int unsigned      list_two_rnti;
   int unsigned      list_selects;
+  int unsigned      list_rule_stops;
+  int unsigned      list_rule_first;
+  int unsigned      list_rule_last;
+  int unsigned      list_edge_pass;
+  int unsigned      list_edge_fail;
+  int unsigned      list_past_reset;
 
   initial begin
     list_open = '{default: -1};
@@ -890,6 +932,12 @@ module ff_scf_ue_tb;
     list_tie_end = 0;
     list_two_rnti = 0;
     list_selects = 0;
+    list_rule_stops = 0;
+    list_rule_first = 0;
+    list_rule_last = 0;
+    list_edge_pass = 0;
+    list_edge_fail = 0;
+    list_past_reset = 0;
   end
 
   function automatic void list_fail(string message);
@@ -954,6 +1002,11 @@ module ff_scf_ue_tb;
       a.winner = -1;
       a.payload = '0;
       a.rnti_idx = -1;
+      a.list_stop = scoreboard.started[$].model.set.list_stop;
+      a.past_reset = 1'b0;
+      a.in_bound = 1'b1;
+      a.must_stop = 1'b0;
+      a.open_pm = -1;
       if (core.retry != 0) list_fail($sformatf("core %0d starts list retry %0d", c, core.retry));
       list_attempts.push_back(a);
       list_open[c] = list_attempts.size() - 1;
@@ -990,6 +1043,14 @@ module ff_scf_ue_tb;
     if (int'(core.bit_index) <= a.last_index) begin
       list_fail($sformatf(
                 "hyp %0d selects bit %0d after bit %0d", a.hyp, core.bit_index, a.last_index));
+    end
+    if (a.must_stop) begin
+      list_fail($sformatf(
+                "hyp %0d selects bit %0d after bit %0d, where it had to stop",
+                a.hyp,
+                core.bit_index,
+                a.last_index
+                ));
     end
     split = h.code.role[core.bit_index] >= 0;
     live_before = $countones(a.live);
@@ -1072,6 +1133,24 @@ module ff_scf_ue_tb;
     end
     if (split && a.ties != list_attempts[i].ties) list_tie_selects++;
 
+    // early stop: some unflagged slot within the bound, else the attempt stops at this split
+    if (split) begin
+      bit in_reset_bound;
+      a.in_bound = 1'b0;
+      a.open_pm = -1;
+      in_reset_bound = 1'b0;
+      for (int r = 0; r < NumSlots; r++) begin
+        if (!core.slot_live[r] || core.slot_flag[r]) continue;
+        if (a.open_pm < 0 || int'(core.slot_pm[r]) < a.open_pm) a.open_pm = int'(core.slot_pm[r]);
+      end
+      if (a.open_pm >= 0) begin
+        a.in_bound = a.open_pm <= int'(core.bit_index) + int'(a.list_stop);
+        in_reset_bound = a.open_pm <= int'(core.bit_index) + int'(ListStopReset);
+      end
+      a.must_stop = !a.in_bound || int'(core.bit_index) == h.code.info_bits[h.code.info_bits.size()-1];
+      if (a.in_bound && !in_reset_bound && !a.must_stop) a.past_reset = 1'b1;
+    end
+
     a.selects++;
     a.last_index = core.bit_index;
     a.live = core.slot_live;
@@ -1128,23 +1207,35 @@ module ff_scf_ue_tb;
           "hyp %0d stops at bit %0d, last selection at bit %0d", a.hyp, core.stop_bit, a.last_index
           ));
     end
-    if (core.pass == all_flagged || (int'(core.stop_bit) != last_bit && !all_flagged)) begin
+    // before the last split only a failed stop with no unflagged slot within the bound, and at the
+    // last split a pass exactly when one is
+    if (core.pass == !a.in_bound || (int'(core.stop_bit) != last_bit && a.in_bound)) begin
       list_fail($sformatf(
-                "hyp %0d stops at bit %0d (last %0d) with pass %0d and flags %b of %b",
+                "hyp %0d stops at bit %0d (last %0d) with pass %0d, flags %b of %b, smallest unflagged PM %0d, LIST_STOP %0d",
                 a.hyp,
                 core.stop_bit,
                 last_bit,
                 core.pass,
                 a.flag,
-                a.live
+                a.live,
+                a.open_pm,
+                a.list_stop
                 ));
     end
 
-    if (!core.pass && int'(core.stop_bit) != last_bit) begin
+    if (!core.pass && int'(core.stop_bit) != last_bit && all_flagged) begin
       if (role >= h.a + int'(CrcPlainBits)) list_stop_mask++;
       else if (role >= h.a) list_stop_parity++;
     end
     if (!core.pass && int'(core.stop_bit) == last_bit) list_fail_last++;
+    if (!core.pass && !all_flagged) begin
+      list_rule_stops++;
+      if (int'(core.stop_bit) == h.code.info_bits[0]) list_rule_first++;
+      if (int'(core.stop_bit) == last_bit) list_rule_last++;
+      if (a.open_pm == int'(core.stop_bit) + int'(a.list_stop) + 1) list_edge_fail++;
+    end
+    if (core.pass && a.open_pm == int'(core.stop_bit) + int'(a.list_stop)) list_edge_pass++;
+    if (a.past_reset) list_past_reset++;
 
     // every unflagged path passes the full CRC under some enabled entry
     for (int r = 0; r < NumSlots; r++) begin
@@ -1158,6 +1249,15 @@ module ff_scf_ue_tb;
         a.winner   = r;
         a.payload  = payload;
         a.rnti_idx = a.final_rnti[r];
+        if (core.pass && int'(a.pm[r]) > int'(core.stop_bit) + int'(a.list_stop)) begin
+          list_fail($sformatf(
+                    "hyp %0d: winner slot %0d has PM %0d over the bound %0d",
+                    a.hyp,
+                    r,
+                    a.pm[r],
+                    int'(core.stop_bit) + int'(a.list_stop)
+                    ));
+        end
       end else begin
         if (a.pm[r] == a.pm[a.winner]) a.final_tie = 1'b1;
         if (a.final_rnti[r] != a.rnti_idx) a.two_rnti = 1'b1;

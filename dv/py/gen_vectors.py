@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import copy
 import pathlib
 
 import numpy as np
@@ -1268,8 +1269,9 @@ def case_stop_edge(rng):
         below = list_decode_row(code, llrs[None, :], table, trace=False, stop_offset=edge - 1)[0]
         if not at_edge["found"] or below["found"]:
             raise SystemExit("stop_edge: the decoder does not show the edge")
-        occasions = [near_occasion(code, table, entry, esn0_db, llrs, payload, offset, rng)
-                     for offset in (edge, edge - 1)]
+        occasions = [near_occasion(code, table, entry, esn0_db, llrs, payload, edge, rng)]
+        occasions.append(copy.copy(occasions[0]))
+        occasions[1].list_stop = edge - 1
         return occasions, (
             f"A={code.a} L={code.level} at {esn0_db:.2f} dB, block {draw}: the winner ends on the bound at "
             f"LIST_STOP {edge}, and LIST_STOP {edge - 1} stops the attempt at bit {int(below['stop_bit'])}"

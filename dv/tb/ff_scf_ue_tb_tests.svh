@@ -195,15 +195,16 @@ task automatic test_registers();
   reg_write(RegRetries, 32'd8);
   reg_check(RegRetries, 32'hF, 32'd8, "RETRIES");
 
-  // MODE keeps bit 0 only
-  reg_check(RegMode, 32'hFFFF_FFFF, 32'h0, "MODE reset");
+  // MODE keeps bit 0 and LIST_STOP only
+  reg_check(RegMode, 32'hFFFF_FFFF, {ListStopReset, 16'h0}, "MODE reset");
   reg_write(RegMode, 32'hFFFF_FFFF);
-  reg_check(RegMode, 32'hFFFF_FFFF, 32'h1, "MODE with every bit written");
+  reg_check(RegMode, 32'hFFFF_FFFF, 32'hFFFF_0001, "MODE with every bit written");
   apb.access(1'b1, RegMode, 32'h0, 4'b0001, data, error, waits);
   if (!error) fail("MODE write with PSTRB 0001 accepted");
-  reg_check(RegMode, 32'hFFFF_FFFF, 32'h1, "MODE after a refused strobe");
+  reg_check(RegMode, 32'hFFFF_FFFF, 32'hFFFF_0001, "MODE after a refused strobe");
   reg_write(RegMode, 32'h2);
   reg_check(RegMode, 32'hFFFF_FFFF, 32'h0, "MODE with bit 1 written");
+  reg_write(RegMode, {ListStopReset, 16'h0});
   reg_write(RegSize, {1'b1, 23'h0, 8'd11}, 1'b1);
   reg_write(RegSize, {1'b1, 23'h0, 8'd141}, 1'b1);
   reg_write(RegSize, {1'b0, 23'h0, 8'd141});
@@ -255,7 +256,7 @@ task automatic test_registers();
   reg_write(RegCand + 12'hFC, 32'h0001_0008, 1'b1);
   reg_check(RegRetries, 32'hF, 32'd2, "RETRIES kept while armed");
   reg_check(RegDeadline, 32'hF_FFFF, 32'hF_FFFF, "DEADLINE kept while armed");
-  reg_check(RegMode, 32'hFFFF_FFFF, 32'h0, "MODE kept while armed");
+  reg_check(RegMode, 32'hFFFF_FFFF, {ListStopReset, 16'h0}, "MODE kept while armed");
   reg_check(RegSize + 12'h4, 32'h8000_00FF, 32'h0, "SIZE 1 kept while armed");
   reg_check(RegCand + 12'hFC, 32'hFFFF_FFFF, 32'h0, "CAND 63 kept while armed");
   plan.push_back(occ);
@@ -1780,7 +1781,7 @@ task automatic run_test(input string name);
     "rv6_two_records": test_rv6_two_records();
     "list_vectors", "list_random", "list_noise", "list_ties", "list_duplicate", "list_near",
         "list_flagged", "list_rescue", "list_lengths", "list_deadline", "list_mode_change",
-        "list_abort", "list_measure":
+        "list_abort", "list_measure", "list_stop":
     run_list_test(name, plan);
 `ifdef FF_TB_UE2
     default: run_ue2_test(name);
@@ -2832,10 +2833,13 @@ endtask
 
 // list mode
 
-// an occasion of the SC-flip vector files or made here, decoded in list mode; the generator's
-// SC-flip outcome no longer applies
+// an occasion of the SC-flip vector files or made here, decoded in list mode with LIST_STOP at its
+// reset value; the generator's SC-flip outcome no longer applies
 function automatic void make_list(tb_occasion occ);
-  if (occ.set.mode != ModeList) occ.has_peer = 1'b0;
+  if (occ.set.mode != ModeList) begin
+    occ.has_peer = 1'b0;
+    occ.set.list_stop = ListStopReset;
+  end
   occ.set.mode = ModeList;
 endfunction
 
@@ -3209,6 +3213,8 @@ function automatic tb_occasion list_flagged_occasion(string kind);
     at   = h.attempts[0];
     role = h.code.role[at.stop_bit];
     if (at.pass || at.stop_bit == last_info_bit(h.code) || role < h.a) continue;
+    if (at.selects.size() == 0 || (at.selects[$].slot_live & ~at.selects[$].slot_flag) != '0)
+      continue;
     if ((kind == "parity") != (role < h.a + int'(CrcPlainBits))) continue;
     $display("list stop by %s after %0d draws: %s, stop at bit %0d (CRC bit %0d) of %0d", kind,
              d + 1, occ.label, at.stop_bit, role - h.a, last_info_bit(h.code));
@@ -3539,6 +3545,47 @@ task automatic test_list_abort();
   end
 endtask
 
+// vector files of an early-stop case, checked to carry the LIST_STOP of the case: the reset value
+// (CASE=first or last), one block at two values one apart (CASE=edge), or the rule off (CASE=off)
+function automatic void plan_list_stop(inout tb_occasion plan[$]);
+  string kind;
+  if (!$value$plusargs("CASE=%s", kind)) kind = "first";
+  plan_vectors(plan);
+  foreach (plan[i]) begin
+    if (plan[i].set.mode != ModeList) $fatal(1, "%s is not in list mode", plan[i].label);
+  end
+  case (kind)
+    "first", "last": begin
+      foreach (plan[i]) begin
+        if (plan[i].set.list_stop != ListStopReset) begin
+          $fatal(1, "%s has LIST_STOP %0d", plan[i].label, plan[i].set.list_stop);
+        end
+      end
+    end
+    "edge": begin
+      ff_set_t lower;
+      if (plan.size() != 2) $fatal(1, "the edge case takes two occasions, not %0d", plan.size());
+      lower = plan[0].set;
+      lower.list_stop = plan[0].set.list_stop - pm_t'(1);
+      if (plan[0].set.list_stop == 0 || plan[1].set != lower || plan[0].llr.size() != plan[1].llr.size()) begin
+        $fatal(1, "the edge occasions differ in more than LIST_STOP");
+      end
+      foreach (plan[0].llr[j]) begin
+        if (plan[0].llr[j] != plan[1].llr[j]) $fatal(1, "the edge occasions differ in LLR %0d", j);
+      end
+      $display("LIST_STOP %0d, then %0d", plan[0].set.list_stop, plan[1].set.list_stop);
+    end
+    "off": begin
+      foreach (plan[i]) begin
+        if (plan[i].set.list_stop != '1) begin
+          $fatal(1, "%s has LIST_STOP %0d", plan[i].label, plan[i].set.list_stop);
+        end
+      end
+    end
+    default: $fatal(1, "unknown early-stop case %s", kind);
+  endcase
+endfunction
+
 // targets in list mode: N = 512 latency from the input being ready at K = 164 for L = 8 and 16,
 // and a 64-hypothesis N = 512 occasion
 function automatic void plan_list_measure(inout tb_occasion plan[$]);
@@ -3609,6 +3656,7 @@ task automatic run_list_test(input string name, inout tb_occasion plan[$]);
     "list_mode_change": test_list_mode_change();
     "list_abort": test_list_abort();
     "list_measure": plan_list_measure(plan);
+    "list_stop": plan_list_stop(plan);
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

@@ -1781,7 +1781,7 @@ task automatic run_test(input string name);
     "rv6_two_records": test_rv6_two_records();
     "list_vectors", "list_random", "list_noise", "list_ties", "list_duplicate", "list_near",
         "list_flagged", "list_rescue", "list_lengths", "list_deadline", "list_mode_change",
-        "list_abort", "list_measure", "list_stop":
+        "list_abort", "list_abort_select", "list_measure", "list_stop":
     run_list_test(name, plan);
 `ifdef FF_TB_UE2
     default: run_ue2_test(name);
@@ -3545,6 +3545,159 @@ task automatic test_list_abort();
   end
 endtask
 
+// the split of a first attempt on core 0 and set 0 with the most live slots before it, other than
+// the attempt's last selection and its first; returns its selection index, or -1 with no such split
+function automatic int select_target(ff_model_occasion m, output int hyp);
+  int best;
+  int most;
+  best = -1;
+  most = 1;
+  hyp  = -1;
+  foreach (m.hyps[i]) begin
+    ff_model_attempt at;
+    if (m.hyps[i].core != 0 || m.hyps[i].set != 0 || m.hyps[i].attempt_start < 0) continue;
+    at = m.hyps[i].attempts[0];
+    for (int k = 1; k + 1 < at.selects.size(); k++) begin
+      int live;
+      live = $countones(at.selects[k-1].slot_live);
+      if (!at.selects[k].split || live <= most) continue;
+      most = live;
+      best = k;
+      hyp  = i;
+    end
+  end
+  return best;
+endfunction
+
+// an abort whose ta falls in the first or second selection cycle of a split, then a list occasion
+// and an SC-flip occasion whose first attempts take the same core and set
+task automatic list_abort_select(input bit second);
+  string which;
+  tb_occasion plan[$];
+  tb_occasion first;
+  ff_model_occasion m;
+  ff_model_attempt at;
+  ff_model_select_t sel;
+  tb_select_t shown[$];
+  longint unsigned start;
+  int unsigned index;
+  int unsigned aborts_before;
+  int unsigned records_before;
+  int hyp;
+  int k;
+  int x;
+  int i;
+  int previous;
+  which = second ? "second" : "first";
+  first = null;
+  for (int draws = 0; draws < 100 && first == null; draws++) begin
+    tb_occasion occ;
+    occ = abort_occasion();
+    occ.set.retries = 0;
+    make_list(occ);
+    m = predict_list(occ);
+    k = select_target(m, hyp);
+    if (k >= 0) first = occ;
+  end
+  if (first == null) $fatal(1, "no list attempt on core 0 and set 0 with a split to abort in");
+  at  = m.hyps[hyp].attempts[0];
+  sel = at.selects[k];
+  x   = at.decision_cycle(sel.step) - (second ? 0 : 1);
+  $display(
+      "abort with ta in occasion cycle %0d, the %s selection cycle of bit %0d (selection %0d of %0d, %0d live slots before it) of hyp %0d",
+      x, which, sel.bit_index, k, at.selects.size(), $countones(at.selects[k-1].slot_live), hyp);
+  plan.push_back(first);
+  for (int j = 0; j < 2; j++) begin
+    tb_occasion occ;
+    ff_model_occasion next;
+    occ = dci_occasion(8, 40, 0, 1'b0, 14.0);
+    if (j == 0) make_list(occ);
+    next = j == 0 ? predict_list(occ) : predict(occ);
+    if (next.hyps[0].core != 0 || next.hyps[0].set != 0 || next.hyps[0].outcome != StatusFound) begin
+      $fatal(1, "the model does not find the DCI of %s on core 0 set 0", occ.label);
+    end
+    plan.push_back(occ);
+  end
+
+  index = monitor.starts.size();
+  aborts_before = monitor.aborts.size();
+  records_before = scoreboard.records_read;
+  fork
+    arm_all(plan, 0);
+    begin
+      foreach (plan[j]) source.send(plan[j]);
+    end
+    begin
+      wait_start(index, start);
+      abort_at(first.number, start + longint'(x) - AbortLatency);
+    end
+  join
+  wait_records(records_before + plan_records(plan));
+
+  // ta in the chosen selection cycle, after the selections before it
+  if (monitor.aborts.size() != aborts_before + 1 || monitor.aborts[$].occ_index != index) begin
+    fail("the abort did not take effect");
+    return;
+  end
+  if (monitor.aborts[$].cycle != longint'(x)) begin
+    fail($sformatf("ta in occasion cycle %0d, planned %0d", monitor.aborts[$].cycle, x));
+  end
+  i = at_seen(index, hyp, 0);
+  if (i < 0) begin
+    fail($sformatf("hyp %0d never started", hyp));
+    return;
+  end
+  if (!monitor.attempts[i].aborted || monitor.attempts[i].core != 0 ||
+      monitor.attempts[i].start != longint'(at.start_cycle)) begin
+    fail($sformatf(
+         "hyp %0d ran on core %0d from cycle %0d (aborted %0d), planned core 0 from %0d",
+         hyp,
+         monitor.attempts[i].core,
+         monitor.attempts[i].start,
+         monitor.attempts[i].aborted,
+         at.start_cycle
+         ));
+  end
+  if (monitor.attempts[i].stop - monitor.attempts[i].start != longint'(sel.step - (second ? 0 : 1))) begin
+    fail($sformatf(
+         "hyp %0d ended %0d cycles after its start, not in the %s selection cycle of bit %0d",
+         hyp,
+         monitor.attempts[i].stop - monitor.attempts[i].start,
+         which,
+         sel.bit_index
+         ));
+  end
+  shown = monitor.attempts[i].selection;
+  previous = at.decision_cycle(at.selects[k-1].step);
+  if (shown.size() != k || shown[k-1].bit_index != at.selects[k-1].bit_index ||
+      shown[k-1].cycle != longint'(previous)) begin
+    fail($sformatf("hyp %0d showed %0d selections before ta, expected %0d", hyp, shown.size(), k));
+  end
+  if (scoreboard.started[index].model.set.mode != ModeList) begin
+    fail("the aborted occasion was not in list mode");
+  end
+
+  // the next two occasions on the same core and set
+  for (int j = 1; j <= 2; j++) begin
+    ff_model_hyp after;
+    after = scoreboard.model_hyp(index + j, 0);
+    if (after == null) begin
+      fail($sformatf("the model holds no hyp 0 of occasion %0d", plan[j].number));
+      continue;
+    end
+    if (after.core != 0 || after.set != 0 || after.record.status != StatusFound) begin
+      fail($sformatf("hyp 0 of occasion %0d did not decode on core 0 set 0", plan[j].number));
+    end
+    at_expect(index + j, after, after.attempts[0], 1'b0,
+              j == 1 ? "list attempt after the abort" : "SC-flip attempt after the abort");
+  end
+endtask
+
+task automatic test_list_abort_select();
+  list_abort_select(1'b0);
+  list_abort_select(1'b1);
+endtask
+
 // vector files of an early-stop case, checked to carry the LIST_STOP of the case: the reset value
 // (CASE=first or last), one block at two values one apart (CASE=edge), or the rule off (CASE=off)
 function automatic void plan_list_stop(inout tb_occasion plan[$]);
@@ -3655,6 +3808,7 @@ task automatic run_list_test(input string name, inout tb_occasion plan[$]);
     "list_deadline": test_list_deadline();
     "list_mode_change": test_list_mode_change();
     "list_abort": test_list_abort();
+    "list_abort_select": test_list_abort_select();
     "list_measure": plan_list_measure(plan);
     "list_stop": plan_list_stop(plan);
     default: $fatal(1, "unknown test %s", name);

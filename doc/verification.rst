@@ -1584,20 +1584,23 @@ The faults below are deliberate test bugs, each a one-line change applied to a s
 ``rtl/`` and never to the product RTL.
 
 Every top-level list test of both builds was run against at least one fault: the ``tb_list_*`` and
-``tb_measure_list`` lines of ``dv/tb/tests.list`` and the ``tb2_list_*`` and ``tb2_measure_list`` lines
-of ``dv/tb/tests_ue2.list``, 41 tests in all. Each fault was applied to a copy of the tree, and the
-tests of its row were run there with ``scripts/run_tests.sh`` through ``ROOT``. A test kills a fault
-when the simulator reports a failed assertion or the testbench fails on its own check or cycle
-watchdog. Every faulty copy compiled, and no run reached the wall-clock limit. A test named without
-its prefix in the table was run in both builds, as ``tb_list_*`` and ``tb2_list_*`` (``measure_list``
-stands for ``tb_measure_list`` and ``tb2_measure_list``), and "all 41" names the whole set.
+``tb_measure_list`` lines of ``dv/tb/tests.list`` and the ``tb2_list_*`` and ``tb2_measure_list``
+lines of ``dv/tb/tests_ue2.list``, 41 tests in all before the ``abort_select`` tests were added.
+Each fault was applied to a copy of the tree, and the tests of its row were run there with
+``scripts/run_tests.sh`` through ``ROOT``. A test kills a fault when the simulator reports a failed
+assertion or the testbench fails on its own check or cycle watchdog. Every faulty copy compiled, and
+no run reached the wall-clock limit. A test named without its prefix in the table was run in both
+builds, as ``tb_list_*`` and ``tb2_list_*`` (``measure_list`` stands for ``tb_measure_list`` and
+``tb2_measure_list``), and "all 41" names the whole set.
 
-The campaign was run on main at commit ``1ce95ee``, where all 41 tests pass without a fault. At
-``75f1d19``, the head of main when the campaign started, the Python decoder of the vector generator
-already stops list attempts early and the RTL does not yet, so eight tests fail there without a fault
-(``n512``, ``n128_n256``, ``rep_saturation`` and ``random_1``, in both builds) while the other 33 pass.
-The RTL of the two commits differs only in a package constant and a field of the register set that
-nothing reads yet.
+The campaign was run on main at commit ``1ce95ee``, where all 41 tests pass without a fault. The
+``abort_select`` tests were written after the campaign to close the gap of the ``ff_scl`` fault, and
+were run against that fault alone, on main at ``3977b58`` with the two tests added, where both pass
+without a fault. At ``75f1d19``, the head of main when the campaign started, the Python decoder of
+the vector generator already stops list attempts early and the RTL does not yet, so eight tests fail
+there without a fault (``n512``, ``n128_n256``, ``rep_saturation`` and ``random_1``, in both builds)
+while the other 33 pass. The RTL of the two commits differs only in a package constant and a field
+of the register set that nothing reads yet.
 
 .. list-table::
    :header-rows: 1
@@ -1646,8 +1649,9 @@ nothing reads yet.
      - All 5 killed by the scoreboard, on a selection
    * - ``ff_scl.sv``
      - An abort no longer cancels the row copies (``!abort_i`` dropped from ``leaf_pipe_q``)
-     - All 41
-     - All 41 survived
+     - All 41, abort_select
+     - All 41 survived. abort_select killed in both builds by ``a_select_follows_leaf``, in its run
+       with ta in the first selection cycle
    * - ``ff_sc_core.sv``
      - The list engine's abort input is tied low
      - abort
@@ -1677,8 +1681,15 @@ Each of the 41 tests kills at least one fault. The flagged tests are killed by t
 penalty) and the mode change tests of one build each (``tb_list_to_flip`` and ``tb2_list_from_flip``,
 by the unlatched MODE).
 
-Two faults show gaps in the suite. The fault in ``ff_scl`` survives every list test because the one
-abort of the ``abort`` tests never falls in a list leaf's cycle or the cycle after it, where
-``a_select_follows_leaf`` would see a selection without its leaf. The winner fault is caught only in
-the ``tie_end`` tests, because no other test ends a passing list attempt with slot 0 flagged. The unit
-tests of ``dv/unit/list`` and ``dv/unit/sc_core`` were not run against these faults.
+The fault in ``ff_scl`` survives the 41 tests because the one abort of the ``abort`` tests never
+falls in a list leaf's cycle or the cycle after it, where ``a_select_follows_leaf`` would see a
+selection without its leaf. The ``abort_select`` tests place ta in the first and then the second
+selection cycle of a split with eight live slots on core 0 and set 0, and then decode a list
+occasion and an SC-flip occasion there. The first run kills the fault through that assertion alone.
+The scoreboard, the list observer and the two occasions that follow see no difference, and the run
+with ta in the second selection cycle fires no check. The kill therefore rests on an assertion of
+the design, and the testbench alone does not see this fault.
+
+The winner fault is caught only in the ``tie_end`` tests, because no other test ends a passing list
+attempt with slot 0 flagged. The unit tests of ``dv/unit/list`` and ``dv/unit/sc_core`` were not run
+against these faults.

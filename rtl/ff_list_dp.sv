@@ -138,23 +138,32 @@ module ff_list_dp
   endfunction
 
   // step controls, decoded a cycle ahead
-  // narrow read selects are kept once per slice to cut their fan-out into the slice muxes
   logic step_valid_q;
   logic step_g_q;
   logic step_rate0_q;
   logic step_leaf_q;
   logic [BitIdxWidth-1:0] step_leaf_index_q;
-  logic [NumSlots-1:0][StoredStages:1][NarrowChunks-1:0] read_narrow_q;
-  logic [StoredStages:1][WideChunks-1:0] read_wide_q;
   logic [LogNMax:1][NarrowChunks-1:0] read_beta_q;
   logic [StoredStages:1][NarrowChunks-1:0] write_narrow_q;
   logic [StoredStages:1][WideChunks-1:0] write_wide_q;
   logic [StoredStages:1] write_stage_q;
   logic [NarrowChunks-1:0] next_chunk;
 
+  // reads of the next step, whose operands are fetched in this cycle
+  logic [StoredStages:1][NarrowChunks-1:0] read_narrow;
+  logic [StoredStages:1][WideChunks-1:0] read_wide;
+
   always_comb begin
     for (int unsigned c = 0; c < NarrowChunks; c++) begin
       next_chunk[c] = next_chunk_i == ChunkWidth'(c);
+    end
+    for (int unsigned s = 1; s <= StoredStages; s++) begin
+      for (int unsigned c = 0; c < NarrowChunks; c++) begin
+        read_narrow[s][c] = !next_root_i && !next_wide_i && next_src_i[s] && next_chunk[c];
+      end
+      for (int unsigned c = 0; c < WideChunks; c++) begin
+        read_wide[s][c] = !next_root_i && next_wide_i && next_src_i[s] && next_chunk[c];
+      end
     end
   end
 
@@ -165,8 +174,6 @@ module ff_list_dp
       step_rate0_q <= 1'b0;
       step_leaf_q <= 1'b0;
       step_leaf_index_q <= '0;
-      read_narrow_q <= '0;
-      read_wide_q <= '0;
       read_beta_q <= '0;
       write_narrow_q <= '0;
       write_wide_q <= '0;
@@ -179,13 +186,9 @@ module ff_list_dp
       step_leaf_index_q <= next_leaf_index_i;
       for (int unsigned s = 1; s <= StoredStages; s++) begin
         for (int unsigned c = 0; c < NarrowChunks; c++) begin
-          for (int unsigned k = 0; k < NumSlots; k++) begin
-            read_narrow_q[k][s][c] <= !next_root_i && !next_wide_i && next_src_i[s] && next_chunk[c];
-          end
           write_narrow_q[s][c] <= next_valid_i && !next_wide_i && next_src_i[s+1] && next_chunk[c];
         end
         for (int unsigned c = 0; c < WideChunks; c++) begin
-          read_wide_q[s][c]  <= !next_root_i && next_wide_i && next_src_i[s] && next_chunk[c];
           write_wide_q[s][c] <= next_valid_i && next_wide_i && next_src_i[s+1] && next_chunk[c];
         end
         write_stage_q[s] <= next_valid_i && next_src_i[s+1];
@@ -218,15 +221,13 @@ module ff_list_dp
     end
   end
 
-  // later root operands, read a cycle ahead from the attempt's set. A narrow step gives every
-  // slot the same eight llrs.
+  // later root operands from the attempt's set. A narrow step gives every slot the same eight
+  // llrs.
   llr_t [  NMax-1:0] chan;
   llr_t [ NumPe-1:0] wide_a;
   llr_t [ NumPe-1:0] wide_b;
   llr_t [SlotPe-1:0] narrow_a;
   llr_t [SlotPe-1:0] narrow_b;
-  llr_t [ NumPe-1:0] root_a_q;
-  llr_t [ NumPe-1:0] root_b_q;
 
   assign chan = chan_i[set_i];
 
@@ -261,25 +262,6 @@ module ff_list_dp
     end
   end
 
-  // cleared when the next step reads a stage slice, so no select gates them in the step cycle
-  always_ff @(posedge clk_i) begin
-    for (int unsigned p = 0; p < NumPe; p++) begin
-      if (next_first_i) begin
-        root_a_q[p] <= first_a[next_set_i][p];
-        root_b_q[p] <= first_b[next_set_i][p];
-      end else if (!next_root_i) begin
-        root_a_q[p] <= '0;
-        root_b_q[p] <= '0;
-      end else if (next_wide_i) begin
-        root_a_q[p] <= wide_a[p];
-        root_b_q[p] <= wide_b[p];
-      end else begin
-        root_a_q[p] <= narrow_a[p%SlotPe];
-        root_b_q[p] <= narrow_b[p%SlotPe];
-      end
-    end
-  end
-
   // stage slices and the pointer table
   // slot q writes only slice q and reads stage s from the slice that its stage-s pointer names,
   // so no llr is ever copied
@@ -298,10 +280,10 @@ module ff_list_dp
         for (int unsigned s = 1; s <= StoredStages; s++) begin
           if (e < narrow_lanes(s)) begin
             for (int unsigned c = 0; c < narrow_chunks(s); c++) begin
-              slice_a[k][e] |= {LlrWidth{read_narrow_q[k][s][c]}} & slice_q[k][alpha_offset(
+              slice_a[k][e] |= {LlrWidth{read_narrow[s][c]}} & slice_q[k][alpha_offset(
                   s
               )+c*SlotPe+e];
-              slice_b[k][e] |= {LlrWidth{read_narrow_q[k][s][c]}} & slice_q[k][alpha_offset(
+              slice_b[k][e] |= {LlrWidth{read_narrow[s][c]}} & slice_q[k][alpha_offset(
                   s
               )+(1<<(s-1))+c*SlotPe+e];
             end
@@ -311,10 +293,9 @@ module ff_list_dp
     end
   end
 
-  // each slot's source slice, decoded a cycle ahead from the pointer table as it will be
+  // each slot's source slice, from the pointer table as the next step finds it
   slot_t [NumSlots-1:0][StoredStages:1] pointer_d;
   slot_t [NumSlots-1:0] source_slice;
-  logic [NumSlots-1:0][NumSlots-1:0] source_hot_q;
   llr_t [NumSlots-1:0][SlotPe-1:0] slot_a;
   llr_t [NumSlots-1:0][SlotPe-1:0] slot_b;
 
@@ -344,26 +325,14 @@ module ff_list_dp
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      source_hot_q <= '0;
-    end else begin
-      for (int unsigned p = 0; p < NumSlots; p++) begin
-        for (int unsigned k = 0; k < NumSlots; k++) begin
-          source_hot_q[p][k] <= source_slice[p] == slot_t'(k);
-        end
-      end
-    end
-  end
-
   always_comb begin
     for (int unsigned p = 0; p < NumSlots; p++) begin
       for (int unsigned e = 0; e < SlotPe; e++) begin
         slot_a[p][e] = '0;
         slot_b[p][e] = '0;
         for (int unsigned k = 0; k < NumSlots; k++) begin
-          slot_a[p][e] |= {LlrWidth{source_hot_q[p][k]}} & slice_a[k][e];
-          slot_b[p][e] |= {LlrWidth{source_hot_q[p][k]}} & slice_b[k][e];
+          slot_a[p][e] |= {LlrWidth{source_slice[p] == slot_t'(k)}} & slice_a[k][e];
+          slot_b[p][e] |= {LlrWidth{source_slice[p] == slot_t'(k)}} & slice_b[k][e];
         end
       end
     end
@@ -380,8 +349,8 @@ module ff_list_dp
       for (int unsigned s = 1; s <= StoredStages; s++) begin
         if (i < wide_lanes(s)) begin
           for (int unsigned c = 0; c < wide_chunks(s); c++) begin
-            lone_a[i] |= {LlrWidth{read_wide_q[s][c]}} & slice_q[0][alpha_offset(s)+c*NumPe+i];
-            lone_b[i] |= {LlrWidth{read_wide_q[s][c]}} & slice_q[0][alpha_offset(
+            lone_a[i] |= {LlrWidth{read_wide[s][c]}} & slice_q[0][alpha_offset(s)+c*NumPe+i];
+            lone_b[i] |= {LlrWidth{read_wide[s][c]}} & slice_q[0][alpha_offset(
                 s
             )+(1<<(s-1))+c*NumPe+i];
           end
@@ -410,16 +379,94 @@ module ff_list_dp
   end
 
   // elements, group p on slot p
-  llr_t [NumPe-1:0] pe_out;
-  mag_t [NumPe-1:0] pe_penalty;
+  llr_t [ NumPe-1:0] pe_out;
+  mag_t [ NumPe-1:0] pe_penalty;
+
+  // operands that this step writes and the next step reads come from the elements, which only
+  // happens for the first chunk of a step out of the node just stepped into
+  logic [SlotPe-1:0] forward_narrow_a;
+  logic [SlotPe-1:0] forward_narrow_b;
+  logic [ NumPe-1:0] forward_wide_a;
+  logic [ NumPe-1:0] forward_wide_b;
+  llr_t [ NumPe-1:0] forward_b;
+
+  always_comb begin
+    forward_narrow_a = '0;
+    forward_narrow_b = '0;
+    forward_wide_a   = '0;
+    forward_wide_b   = '0;
+    for (int unsigned s = 1; s <= StoredStages; s++) begin
+      for (int unsigned c = 0; c < narrow_chunks(s); c++) begin
+        for (int unsigned e = 0; e < narrow_lanes(s); e++) begin
+          forward_narrow_a[e] |= write_narrow_q[s][c] && read_narrow[s][c];
+          if ((1 << (s - 1)) >= SlotPe) begin
+            forward_narrow_b[e] |= write_narrow_q[s][(1<<(s-1))/SlotPe+c] && read_narrow[s][c];
+          end else begin
+            forward_narrow_b[e] |= write_narrow_q[s][0] && read_narrow[s][0];
+          end
+        end
+      end
+      for (int unsigned c = 0; c < wide_chunks(s); c++) begin
+        for (int unsigned i = 0; i < wide_lanes(s); i++) begin
+          forward_wide_a[i] |= write_wide_q[s][c] && read_wide[s][c];
+          if ((1 << (s - 1)) >= NumPe) begin
+            forward_wide_b[i] |= write_wide_q[s][(1<<(s-1))/NumPe+c] && read_wide[s][c];
+          end else begin
+            forward_wide_b[i] |= write_wide_q[s][0] && read_wide[s][0];
+          end
+        end
+      end
+    end
+
+    // below a full chunk the b half sits in the upper lanes of the same group
+    for (int unsigned p = 0; p < NumSlots; p++) begin
+      for (int unsigned e = 0; e < SlotPe; e++) begin
+        forward_b[p*SlotPe+e] = pe_out[p*SlotPe+e];
+        for (int unsigned s = 1; s <= StoredStages; s++) begin
+          if (next_wide_i && (1 << (s - 1)) < NumPe && p * SlotPe + e < (1 << (s - 1))) begin
+            if (next_src_i[s]) forward_b[p*SlotPe+e] = pe_out[(1<<(s-1))+p*SlotPe+e];
+          end
+          if (!next_wide_i && (1 << (s - 1)) < SlotPe && e < (1 << (s - 1))) begin
+            if (next_src_i[s]) forward_b[p*SlotPe+e] = pe_out[p*SlotPe+(1<<(s-1))+e];
+          end
+        end
+      end
+    end
+  end
+
+  // operand registers, loaded in the cycle before their step
+  llr_t [NumPe-1:0] operand_a_q;
+  llr_t [NumPe-1:0] operand_b_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned p = 0; p < NumSlots; p++) begin
+      for (int unsigned e = 0; e < SlotPe; e++) begin
+        if (next_first_i) begin
+          operand_a_q[p*SlotPe+e] <= first_a[next_set_i][p*SlotPe+e];
+          operand_b_q[p*SlotPe+e] <= first_b[next_set_i][p*SlotPe+e];
+        end else if (next_root_i) begin
+          operand_a_q[p*SlotPe+e] <= next_wide_i ? wide_a[p*SlotPe+e] : narrow_a[e];
+          operand_b_q[p*SlotPe+e] <= next_wide_i ? wide_b[p*SlotPe+e] : narrow_b[e];
+        end else if (next_wide_i) begin
+          operand_a_q[p*SlotPe+e] <= forward_wide_a[p*SlotPe+e] ? pe_out[p*SlotPe+e] :
+              lone_a[p*SlotPe+e];
+          operand_b_q[p*SlotPe+e] <= forward_wide_b[p*SlotPe+e] ? forward_b[p*SlotPe+e] :
+              lone_b[p*SlotPe+e];
+        end else begin
+          operand_a_q[p*SlotPe+e] <= forward_narrow_a[e] ? pe_out[p*SlotPe+e] : slot_a[p][e];
+          operand_b_q[p*SlotPe+e] <= forward_narrow_b[e] ? forward_b[p*SlotPe+e] : slot_b[p][e];
+        end
+      end
+    end
+  end
 
   for (genvar p = 0; p < NumSlots; p++) begin : g_group
     for (genvar e = 0; e < SlotPe; e++) begin : g_pe
       llr_t a;
       llr_t b;
 
-      assign a = root_a_q[p*SlotPe+e] | lone_a[p*SlotPe+e] | slot_a[p][e];
-      assign b = root_b_q[p*SlotPe+e] | lone_b[p*SlotPe+e] | slot_b[p][e];
+      assign a = operand_a_q[p*SlotPe+e];
+      assign b = operand_b_q[p*SlotPe+e];
 
       ff_sc_pe u_pe (
           .g_i   (step_g_q),
@@ -512,28 +559,78 @@ module ff_list_dp
         write_stage_q[x] && !start_i |=> pointer_q[NumSlots-1][x] == slot_t'(NumSlots - 1));
   end
 
-  logic [LogNMax:1] check_src_q;
+  // the operands of a step equal what its slices hold by then, so the forwarding is checked
+  // against a plain read
+  logic [StoredStages:1][NarrowChunks-1:0] check_narrow_q;
+  logic [StoredStages:1][  WideChunks-1:0] check_wide_q;
 
-  always_ff @(posedge clk_i) begin
-    check_src_q <= next_src_i;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_narrow_q <= '0;
+      check_wide_q   <= '0;
+    end else begin
+      check_narrow_q <= next_valid_i ? read_narrow : '0;
+      check_wide_q   <= next_valid_i ? read_wide : '0;
+    end
+  end
+
+  for (genvar i = 0; i < NumPe; i++) begin : g_check_wide
+    llr_t plain_a;
+    llr_t plain_b;
+
+    always_comb begin
+      plain_a = '0;
+      plain_b = '0;
+      for (int unsigned s = 1; s <= StoredStages; s++) begin
+        if (i < wide_lanes(s)) begin
+          for (int unsigned c = 0; c < wide_chunks(s); c++) begin
+            plain_a |= {LlrWidth{check_wide_q[s][c]}} & slice_q[0][alpha_offset(s)+c*NumPe+i];
+            plain_b |= {LlrWidth{check_wide_q[s][c]}} & slice_q[0][alpha_offset(
+                s
+            )+(1<<(s-1))+c*NumPe+i];
+          end
+        end
+      end
+    end
+
+    a_wide_operands :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) check_wide_q != '0 && !$isunknown(
+        plain_a
+    ) |-> operand_a_q[i] == plain_a && operand_b_q[i] == plain_b);
   end
 
   for (genvar r = 0; r < NumSlots; r++) begin : g_check_slot
     slot_t [StoredStages:1] parent_row;
-    slot_t read_slice;
+    llr_t [SlotPe-1:0] plain_a;
+    llr_t [SlotPe-1:0] plain_b;
 
     assign parent_row = pointer_q[slot_parent_i[r]];
 
     always_comb begin
-      read_slice = '0;
-      for (int unsigned s = 1; s <= StoredStages; s++) begin
-        read_slice |= {SlotIdxWidth{check_src_q[s]}} & pointer_q[r][s];
+      for (int unsigned e = 0; e < SlotPe; e++) begin
+        plain_a[e] = '0;
+        plain_b[e] = '0;
+        for (int unsigned s = 1; s <= StoredStages; s++) begin
+          if (e < narrow_lanes(s)) begin
+            for (int unsigned c = 0; c < narrow_chunks(s); c++) begin
+              plain_a[e] |= {LlrWidth{check_narrow_q[s][c]}} &
+                  slice_q[pointer_q[r][s]][alpha_offset(
+                  s
+              )+c*SlotPe+e];
+              plain_b[e] |= {LlrWidth{check_narrow_q[s][c]}} &
+                  slice_q[pointer_q[r][s]][alpha_offset(
+                  s
+              )+(1<<(s-1))+c*SlotPe+e];
+            end
+          end
+        end
       end
     end
 
-    a_read_own_pointer :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        read_narrow_q[0] != '0 |-> source_hot_q[r] == NumSlots'(1) << read_slice);
+    a_narrow_operands :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) check_narrow_q != '0 && !$isunknown(
+        plain_a
+    ) |-> operand_a_q[r*SlotPe+:SlotPe] == plain_a && operand_b_q[r*SlotPe+:SlotPe] == plain_b);
 
     a_row_copied :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -14,6 +14,7 @@ module ff_list_ctrl
     output logic                                            next_wide_o,
     output logic                                            next_root_o,
     output logic [                LogNMax:1]                next_src_o,
+    output logic [                LogNMax:1]                next_read_src_o,
     output logic [$clog2(NMax/2/SlotPe)-1:0]                next_chunk_o,
     output logic                                            next_g_o,
     output logic                                            next_beta_zero_o,
@@ -289,6 +290,8 @@ module ff_list_ctrl
   end
 
   // step of the next cycle, registered by the datapath
+  // while the walk is idle the outputs carry the first step of the requested set, so only
+  // next_valid waits for the start, and the stage read comes from the walk state alone
   logic [LogNMax:1] cur_src;
 
   assign cur_src = stage_q[LogNMax-1:0];
@@ -300,12 +303,12 @@ module ff_list_ctrl
     next_src_o = first_src;
     next_chunk_o = '0;
     next_g_o = first_left_dead;
-    next_beta_zero_o = first_left_dead;
+    next_beta_zero_o = 1'b1;
     next_rate0_o = 1'b0;
     next_leaf_o = 1'b0;
     next_split_o = 1'b0;
     next_leaf_index_o = '0;
-    if (!start_i) begin
+    if (run_q) begin
       if (take_succ) begin
         next_wide_o = succ_wide;
         next_src_o = succ_src;
@@ -329,6 +332,8 @@ module ff_list_ctrl
       next_root_o = (next_src_o & root_q) != '0;
     end
   end
+
+  assign next_read_src_o = run_q ? next_src_o : '0;
 
   assign busy_o = run_q;
 

@@ -13,6 +13,7 @@ module ff_list_dp
     input  logic                                               next_wide_i,
     input  logic                                               next_root_i,
     input  logic [                LogNMax:1]                   next_src_i,
+    input  logic [                LogNMax:1]                   next_read_src_i,
     input  logic [$clog2(NMax/2/SlotPe)-1:0]                   next_chunk_i,
     input  logic                                               next_g_i,
     input  logic                                               next_beta_zero_i,
@@ -159,10 +160,10 @@ module ff_list_dp
     end
     for (int unsigned s = 1; s <= StoredStages; s++) begin
       for (int unsigned c = 0; c < NarrowChunks; c++) begin
-        read_narrow[s][c] = !next_root_i && !next_wide_i && next_src_i[s] && next_chunk[c];
+        read_narrow[s][c] = !next_root_i && !next_wide_i && next_read_src_i[s] && next_chunk[c];
       end
       for (int unsigned c = 0; c < WideChunks; c++) begin
-        read_wide[s][c] = !next_root_i && next_wide_i && next_src_i[s] && next_chunk[c];
+        read_wide[s][c] = !next_root_i && next_wide_i && next_read_src_i[s] && next_chunk[c];
       end
     end
   end
@@ -320,7 +321,7 @@ module ff_list_dp
     for (int unsigned p = 0; p < NumSlots; p++) begin
       source_slice[p] = '0;
       for (int unsigned s = 1; s <= StoredStages; s++) begin
-        source_slice[p] |= {SlotIdxWidth{next_src_i[s]}} & pointer_next[p][s];
+        source_slice[p] |= {SlotIdxWidth{next_read_src_i[s]}} & pointer_next[p][s];
       end
     end
   end
@@ -424,10 +425,10 @@ module ff_list_dp
         forward_b[p*SlotPe+e] = pe_out[p*SlotPe+e];
         for (int unsigned s = 1; s <= StoredStages; s++) begin
           if (next_wide_i && (1 << (s - 1)) < NumPe && p * SlotPe + e < (1 << (s - 1))) begin
-            if (next_src_i[s]) forward_b[p*SlotPe+e] = pe_out[(1<<(s-1))+p*SlotPe+e];
+            if (next_read_src_i[s]) forward_b[p*SlotPe+e] = pe_out[(1<<(s-1))+p*SlotPe+e];
           end
           if (!next_wide_i && (1 << (s - 1)) < SlotPe && e < (1 << (s - 1))) begin
-            if (next_src_i[s]) forward_b[p*SlotPe+e] = pe_out[p*SlotPe+(1<<(s-1))+e];
+            if (next_read_src_i[s]) forward_b[p*SlotPe+e] = pe_out[p*SlotPe+(1<<(s-1))+e];
           end
         end
       end

@@ -61,6 +61,7 @@ module ff_scl
   logic next_wide;
   logic next_root;
   logic [LogNMax:1] next_src;
+  logic [LogNMax:1] next_read_src;
   logic [ChunkWidth-1:0] next_chunk;
   logic next_g;
   logic next_beta_zero;
@@ -84,6 +85,7 @@ module ff_scl
       .next_wide_o      (next_wide),
       .next_root_o      (next_root),
       .next_src_o       (next_src),
+      .next_read_src_o  (next_read_src),
       .next_chunk_o     (next_chunk),
       .next_g_o         (next_g),
       .next_beta_zero_o (next_beta_zero),
@@ -126,6 +128,7 @@ module ff_scl
       .next_wide_i       (next_wide),
       .next_root_i       (next_root),
       .next_src_i        (next_src),
+      .next_read_src_i   (next_read_src),
       .next_chunk_i      (next_chunk),
       .next_g_i          (next_g),
       .next_beta_zero_i  (next_beta_zero),

@@ -33,14 +33,16 @@ Internal interfaces
 =====================  ========================  ==================================================================
 Struct                 From, to                  Content
 =====================  ========================  ==================================================================
-``ff_set_t``           ff_csr, scheduler/core    shadow set: 64 candidates, 4 sizes, 8 RNTIs, T, deadline
+``ff_set_t``           ff_csr, scheduler/core    shadow set: 64 candidates, 4 sizes, 8 RNTIs, T, deadline, mode
 ``ff_bank_info_t``     ff_llr_buf, scheduler     next full bank in order: bank, occasion, C, stamp
 ``ff_bank_release_t``  scheduler, ff_llr_buf     bank and occasion number of a release
 ``ff_bank_rd_req_t``   ff_rate_rec, ff_llr_buf   read of one pair (12 LLRs) of a bank
-``ff_prep_req_t``      scheduler, prep units     core, set, bank, start CCE, L, log2 N, E, K, A, rate-matching mode
+``ff_prep_req_t``      scheduler, prep units     core, set, bank, start CCE, L, log2 N, E, K, A, rate-matching mode,
+                                                 decoding mode
 ``ff_chan_wr_t``       ff_rate_rec, core         init, accumulate, three quad addresses with enables, 12 LLRs
 ``ff_setup_wr_t``      ff_frozen, core           one 64-bit word of the frozen mask, schedule mask, roles or
-                                                 ``ff_setup_param_t`` (log2 N, K, A, CRC constant, L_full)
+                                                 ``ff_setup_param_t`` (log2 N, K, A, CRC constant, L_full of the
+                                                 set's mode, decoding mode)
 ``ff_attempt_req_t``   scheduler, core           set, sequence number, hypothesis, retry
 ``ff_attempt_rsp_t``   core, scheduler           verdict in the attempt's last cycle: pass, RNTI index, stop
                                                  bit, retry, flipped bit, next flip, payload
@@ -342,7 +344,7 @@ ff_sc_core
 ----------
 
 The core owns two input sets (``ff_chan_set``), the step controller, the datapath, the partial sums,
-the distributed CRC and the flip list. Its attempt control goes idle, first, run. For an attempt
+the distributed CRC and the flip list of SC-flip mode, and the list engine (see List engine). Its attempt control goes idle, first, run. For an attempt
 started in cycle t, the first step is chunk 0 of the step out of the root, whose controls depend only
 on N and on whether the root's left child is Rate-0. While the walk is idle the controller presents
 that step for the requested set, and the datapath reads its root operands from both sets in the start
@@ -515,6 +517,273 @@ The core's registered channel write can still carry a write issued by rate recov
 lands in the set at the end of ta. The set is free only from ta + 1, and any later prep of it starts
 with an ``init`` write that clears all 512 LLRs and rewrites every setup word, so nothing of the
 dropped prep is read. An assertion requires that no channel or setup write arrives in ta.
+
+List engine
+-----------
+
+List mode is decoded by a second engine in the core, ``ff_scl``. The SC-flip units (``ff_sc_ctrl``,
+``ff_sc_dp``, ``ff_psum``, ``ff_crc`` and ``ff_flip``) keep their code, and the core starts the
+partial sums, the CRC and the flip lists only for sets in SC-flip mode. The SC-flip walk starts with
+every attempt, which keeps the mode decode off the start's fan-out into the walk registers, and a
+list attempt halts it in its first step cycle, before it can reach a leaf. The two engines share the
+core's two input sets, their setup words (frozen mask, schedule mask, roles and parameter word) and
+the attempt control with its start request, abort and response. ``ff_sc_core`` reads the mode of the
+requested set from ``dec_mode`` of its parameter word in the start cycle, gives the start to that
+engine alone and registers the mode, which then selects the engine whose stop ends the attempt and
+whose verdict and monitor fields leave the core. No register of either engine is shared, and
+assertions require that the SC-flip walk decides no leaf in a list attempt and is idle after its
+first cycle, and that the list engine shows no selection or stop in an SC-flip attempt.
+
+``ff_scl`` holds five units.
+
+==================  ============================================================================
+Unit                Content
+==================  ============================================================================
+``ff_list_ctrl``    the walk of the interface specification, section List attempt timing, with
+                    the Rate-0 flags of the schedule mask, the walk mode, chunk counts and the
+                    wait for selection
+``ff_list_dp``      eight stage slices, the pointer table and 64 f/g elements as eight groups of
+                    eight
+``ff_list``         path metrics and failed flags, the 16 candidates, the kept eight and their
+                    slots, the stop and the winner
+``ff_list_crc``     per slot the syndrome, RNTI mask and payload, and both outcomes of a split
+``ff_list_sums``    per slot the partial sums, laid out as those of ``ff_psum``
+==================  ============================================================================
+
+The stage memory and the 64 elements of ``ff_sc_dp`` are not shared with the list engine, which has
+its own eight slices and its own elements. This costs the area of a second datapath in every core.
+It is done so that SC-flip mode stays exact by construction: no multiplexer enters the SC-flip step
+loop, which sets the core's timing, and no SC-flip register, step or cycle depends on logic that
+list mode added. Sharing would put the slot select and the pointer read in front of every SC-flip
+operand and leave the exactness of SC-flip to be shown again by test.
+
+Stage slices and pointers
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ff_list_dp`` holds eight slices, one per slot, each with the LLRs of stages 1 to 8 of one node per
+stage (``NMax - 2`` = 510 LLRs of 8 bits, 4,080 flops). The pointer table has one row per slot and
+one 3-bit entry per stage, naming the slice from which that slot reads the stage. The root operands
+come from the channel set of the attempt, as in ``ff_sc_dp``, and are the same for every slot.
+
+Slot q writes a stage only into its own slice q and sets its entry for that stage to q. It reads a
+stage from the slice that its entry names. At a selection, slot r takes the whole pointer row of its
+parent, so the new paths read their parents' LLRs where they lie, and no LLR is copied. This is safe
+because every live slot takes the same step in the same cycle. A step into stage s reads stage s + 1
+and writes only stage s, and the stage-s LLRs of a node are not written again until the walk has
+left that node. The next write of stage s is therefore a step that every slot takes together, and it
+points every entry of stage s back to its own slice. A slice area that another slot's entry names is
+never overwritten while that slot can still read it.
+
+Up to and including the step into b0 all 64 elements work on slot 0, so those steps take the cycles
+of SC-flip steps without pairs. From the next step each group of eight elements works on its own
+slot, and a step into stage s takes ``ceil(2^s / 8)`` cycles whether the slot is live or not,
+because the number of live slots depends on the frozen set of the hypothesis and the length must
+not. For the same reason the step into a Rate-0 node after b0 is computed and not skipped. It writes
+its stage like any other step. Each element forms ``max(0, -alpha_i)`` of its output from its own
+operands, beside the element, so that the penalty waits neither for the element's output nor for its
+fan-out into the slices, and each group sums its eight into ``penalty_i`` of ``ff_list`` (10 bits a
+slot). An assertion compares every such penalty with the element's output. A stage-0 step gives each
+slot one leaf LLR, from element 0 of its group, which goes to ``ff_list`` as ``leaf_llr_i`` without
+being stored. Wide steps read and write slice 0 alone.
+
+The step controls are decoded a cycle ahead into one-hot stage and chunk selects, as in
+``ff_sc_dp``. An operand is read in two levels: each slice picks the stage and chunk, and each slot
+then picks one of the eight slices by a one-hot select, decoded a cycle ahead from the pointer row
+that the slot will hold in the step cycle, which keeps the pointer decode off the path into the
+elements. The root operands are read from the channel set a
+cycle ahead, and those of the first step from both sets in every cycle in which the walk is idle, so
+the set chosen late in the start cycle only drives the select at the operand registers.
+
+Walk
+~~~~
+
+``ff_list_ctrl`` registers the Rate-0 flags of every node from the schedule mask of the attempt's
+set at start (1,022 bits), as ``ff_sc_ctrl`` does, and needs no Rate-1 flags, since list mode has no
+pairs. Its state is the target node of the current step, its chunk count, the walk mode and a
+two-cycle gap after every list leaf. The walk mode is wide up to and including the step into b0 and
+narrow after it, and it chooses both the chunk width (64 or 8) and whether a Rate-0 child is skipped
+or stepped into. Whether a leaf splits is read from the frozen mask of the running set at the leaf
+pair that holds the walk position. A list leaf raises ``leaf_valid_i`` of ``ff_list`` and
+``ff_list_sums`` in its step cycle c, with ``leaf_split_i`` when the leaf is outside the frozen set
+of the hypothesis, and a split also raises ``split_i`` of ``ff_list_crc``. The walk halts on the
+stop from ``ff_list`` and on an abort.
+
+Selection
+~~~~~~~~~
+
+A leaf stepped in cycle c is selected in c + 1 and c + 2.
+
+=====  ======================================================================================
+Cycle  ``ff_list``
+=====  ======================================================================================
+c      registers each slot's leaf LLR, the two failure bits of its children from
+       ``ff_list_crc`` and the 28 differences between the PMs of every pair of slots
+c + 1  forms the penalties and the 16 candidate metrics and flags, orders every pair of
+       candidates, counts each candidate's rank, places the kept eight and registers the new
+       state of every slot, the stop, the pass and the winner
+c + 2  drives ``select_o`` and the new slot state from those registers
+=====  ======================================================================================
+
+Taking the PM differences in c leaves one addition per candidate pair in c + 1: the registered
+difference of the two parents plus the penalty of one child less that of the other, whose sign gives
+the order. Two children of one slot are ordered by the sign of its LLR alone, the child of the hard
+decision first and the child of bit 0 on an LLR of zero. The rank of a candidate is a 16-input count
+of the live candidates ahead of it, and slot r takes the candidate of rank r. At a frozen leaf slot
+r takes its own child of bit 0 instead. The penalty of a Rate-0 step comes from an adder tree at the
+end of its step cycle, so it is registered and added to the PM registers in the next cycle. A leaf
+stepped in that next cycle takes its pair differences from the metrics with the penalty added, and
+assertions keep Rate-0 steps out of the leaf and selection cycles. An abort in c or c + 1 keeps the
+new state from being registered, and one in c + 2 gates ``select_o``, so no selection is shown in
+ta.
+
+In c + 2 the engine copies the pointer rows, lets ``ff_list_crc`` and ``ff_list_sums`` take the
+parent state with the new bit, and prepares the step of c + 3, which reads the new partial sums. These
+copies are enabled by the engine's own two-stage leaf pipeline rather than by ``select_o``, which
+keeps the abort input off their enables. A copy in the cycle of an abort is discarded with the
+attempt. A frozen list leaf goes through the same cycles with every slot its own parent and bit 0, so
+the schedule does not depend on whether the leaf splits.
+
+``ff_list_crc`` keeps, per slot, the syndrome, RNTI mask and payload that ``ff_crc`` keeps for one
+attempt. It fetches the role of the next split through a three-stage pipeline that fills in the two
+cycles after the start and moves on at each selection, and it forms both outcomes of that split for
+every slot from registers, so ``child_fail_o`` is ready in c. At the selection each slot takes its
+parent's syndrome, mask and payload with its bit folded in. The RNTI index and payload of the winner
+are valid in the cycle after the stop and go to the core's response, so D = 1 holds as in SC-flip
+mode. ``ff_list_sums`` folds each slot's new bit into its parent's partial sums at the end of c + 2,
+clearing the stages that the leaf opens, so ``beta_o`` is valid from c + 3. The slot copies in both
+units are multiplexers of eight inputs in front of every register, driven by the parent indices from
+the registers of ``ff_list``.
+
+List early stop
+~~~~~~~~~~~~~~~
+
+A list attempt also stops as failed at a split of bit index b when every live slot is flagged or has a
+PM above ``b + LIST_STOP``. The bound grows by one PM unit a bit, which at the four measured points
+lies between the slow growth of the correct path's metric and the fast growth of the metrics of
+paths through noise. It is checked at splits only, so the stop bit stays a split and the attempt length keeps depending on N, K and the stop
+bit alone. With ``LIST_STOP`` at 0xFFFF no PM can pass the bound and the early stop is off.
+
+``ff_list`` treats a kept candidate that is above the bound like a flagged one. In c it registers
+``b + LIST_STOP - PM`` of every live slot, and in c + 1 each candidate compares its penalty with the
+difference of its parent, beside the pairwise orders. The stop is then the AND over the kept
+candidates that already forms the all-flagged stop, one gate deeper. The double-precision model uses
+the bound divided by the demapper's four input steps per LLR unit.
+
+The candidates below were compared on the same draws: the 20,000 noise-only draws a point of the
+noise figure, and 5,000 blocks at each of four Es/N0 values around the 1% point for the BLER cost.
+A stop only turns FOUND into FAILED, so no candidate can raise the false FOUND count, which is 0 in
+80,000 draws without a further stop. PM below is the smallest PM of the unflagged live slots, and a
+cost shown as > 0.3 means that 1% BLER was not reached within the measured range.
+
+================================================  ============  ============  ============  ============
+Rule, noise-only mean attempt over L_full(list)   A 40, L 2     A 40, L 8     A 64, L 2     A 64, L 8
+================================================  ============  ============  ============  ============
+all slots flagged (no further rule)               0.720(1)      0.791(1)      0.766(1)      0.825(1)
+PM > 200 at every split                           0.296(0)      0.255(0)      0.477(1)      0.110(0)
+PM > 300 at every split                           0.396(1)      0.255(0)      0.754(1)      0.226(0)
+PM > 200 from the first CRC bit on                0.446(0)      0.555(0)      0.512(0)      0.574(0)
+PM > 24 times the mean channel LLR magnitude      0.435(1)      0.259(0)      0.765(1)      0.254(0)
+PM - A/4 > 32 for every slot (see below)          0.465(2)      0.244(1)      0.750(1)      0.159(1)
+PM > 3 times the count of list leaves decided     0.077(0)      0.073(0)      0.067(0)      0.056(0)
+PM > b                                            0.213(1)      0.255(0)      0.400(1)      0.174(1)
+PM > b + 16                                       0.253(0)      0.255(0)      0.480(1)      0.194(1)
+PM > b + 32 (reset value)                         0.280(0)      0.256(0)      0.567(1)      0.213(0)
+================================================  ============  ============  ============  ============
+
+The figure in parentheses is the standard error in units of the last digit.
+
+================================================  ============  ============  ============  ============
+Rule, BLER cost at 1% of the fixed-point model    A 40, L 2     A 40, L 8     A 64, L 2     A 64, L 8
+================================================  ============  ============  ============  ============
+PM > 200 at every split                           0.01 dB       > 0.3 dB      0.00 dB       > 0.3 dB
+PM > 300 at every split                           0.00 dB       0.07 dB       0.00 dB       > 0.3 dB
+PM > 200 from the first CRC bit on                0.01 dB       > 0.3 dB      0.00 dB       > 0.3 dB
+PM > 24 times the mean channel LLR magnitude      0.34 dB       > 0.3 dB      0.00 dB       > 0.3 dB
+PM - A/4 > 32 for every slot                      0.01 dB       0.04 dB       0.00 dB       0.01 dB
+PM > 3 times the count of list leaves decided     > 0.3 dB      > 0.3 dB      > 0.3 dB      > 0.3 dB
+PM > b                                            0.00 dB       0.00 dB       0.00 dB       0.00 dB
+PM > b + 16                                       0.00 dB       0.00 dB       0.00 dB       0.00 dB
+PM > b + 32                                       0.00 dB       0.00 dB       0.00 dB       0.00 dB
+================================================  ============  ============  ============  ============
+
+A fixed threshold cannot serve all four points. Noise-only metrics at A = 64, L = 2 stay below 250
+until past 60% of the attempt, while correct paths at L = 8 near -7 dB reach 350, because the
+demapper's LLRs there are mostly noise. Scaling by the mean channel LLR magnitude fails at L = 8 for
+the same reason. In the path-relative rule, A is the sum of the magnitudes of the leaf and Rate-0 LLRs
+on the slot's own path. It costs little but never stops A = 64, L = 2, whose metrics are small beside
+the magnitudes of its many information leaves. A bound proportional to the leaves decided is too low
+at the first splits. The bound in the bit index separates noise from the correct path at all four
+points. The offset trades the noise figure at A = 64, L = 2 against a loss at high Es/N0, where a few
+wrong LLRs at full scale can take a correct path of a short or shortened code past a low bound. At
+an offset of 16 the rule stopped 14 of 3,000 correct blocks at A = 64, L = 1 and 6 dB, and none at
+32. Offsets of 48 or more miss 0.60 at A = 64, L = 2 (0.645 at 48).
+
+The reset value of 32 gives these figures, from ``make noise-stats-list`` (20,000 draws a point, 8 s
+on two processes) and from ``bler.py --mode list --full --peer-blocks 0 --jobs 4`` (20,000 blocks a
+point, 315 s). All Es/N0 values are at 1% BLER.
+
+=======  ==========  ===========  ===========  ===========  ============  ========  ==========
+Point    Noise-only  Mean + 3 SE  Fixed list   Without the  Double list   SC-flip   Cost of
+         mean                                  early stop   (same rule)   T = 8     the stop
+=======  ==========  ===========  ===========  ===========  ============  ========  ==========
+40, 2    0.2804      0.2814       -0.88 dB     -0.88 dB     -0.88 dB      -0.17 dB  0.00 dB
+40, 8    0.2555      0.2556       -7.28 dB     -7.28 dB     -7.33 dB      -6.47 dB  0.00 dB
+64, 2    0.5674      0.5709       0.82 dB      0.82 dB      0.83 dB       1.48 dB   0.00 dB
+64, 8    0.2126      0.2139       -5.88 dB     -5.88 dB     -5.90 dB      -5.03 dB  0.00 dB
+=======  ==========  ===========  ===========  ===========  ============  ========  ==========
+
+No noise-only draw of the 80,000 ended FOUND. Away from the four points, 10,000 blocks a point at N =
+128 (A = 12 to 64, L = 1) and at A = 100 and 140 with L = 2 lost at most 6 correct blocks to the rule
+at any of the Es/N0 values measured (2 to 7 dB). The largest loss was at A = 140, L = 2 and 5 dB, where the errors went
+from 52 to 58. The rule acts on loud noise. Noise-only input taken through the demapper at the Es/N0 of
+the 1% point gives LLRs so small that the rule seldom fires, and its mean attempt stays at 0.72 to
+0.83 of L_full(list), as without the rule.
+
+Prep and scheduling in list mode
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+MODE is a field of ``ff_set_t`` and is latched with the shadow set. The scheduler passes it to the
+prep units as ``dec_mode`` of ``ff_prep_req_t``, and ``ff_frozen`` writes it into the parameter word
+of the set, together with L_full of that mode. ``ff_frozen_len`` computes the list length from the
+same schedule words as the SC-flip length. Each leaf of a word weighs its two selection cycles when
+it is a list leaf, plus the cycles at eight LLRs a slot of the steps into the nodes of stages 0 to 5
+that start at it and whose parent is not Rate-0. Each word gives four sums of these weights (every
+leaf, the leaves after its first list leaf, those up to its last list leaf, and those between the
+two), and the length adds, over the words, the sum that fits the position of b0 and of the last list
+leaf. The steps along the path to b0 at 64 LLRs a cycle, S, D and the selection of b0 are a constant
+per N, and the steps into nodes of stage 6 and up come from the Rate-0 flags of the words. The last
+list leaf is the last information or CRC bit, since the schedule mask is the frozen set below N =
+512 and leaf 511 is never pre-frozen at N = 512, and an assertion checks this on every prep.
+
+In a list occasion the prep stage applies the rule of the interface specification, section Prep
+stage. ``ff_dispatch`` keeps ``left_o``, the number of cycles from the current one to the latest
+last cycle of the running attempt, loaded with L_full - 1 at the launch and counted down to zero. A
+core whose sets are not both free takes a list prep only while it runs an attempt and the prep
+length of the current hypothesis, from a constant table over L, is at least ``left_o``. This is an
+11-bit compare per core, with no sum of occasion cycles. The core is chosen by the count of free
+sets of the cores that may take the prep, which is the SC-flip choice over the usable sets. Dispatch
+needs no other change for list mode, since a list set never becomes ready for a retry and its L_full
+is that of its parameter word.
+
+Storage of the list engine
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The arrays of one list engine come to about 38,400 flops per core, counted from their sizes.
+
+=============================  ==========  ==========================================
+Array                          Flops       Size
+=============================  ==========  ==========================================
+stage slices                   32,640      8 slots x 510 LLRs x 8 bits
+pointer table                  192         8 slots x 8 stages x 3 bits
+partial sums                   4,088       8 slots x 511 bits
+CRC state and payload          1,376       8 slots x (24 + 8 + 140) bits
+path metrics, flags, live      144         8 slots x (16 + 1 + 1) bits
+=============================  ==========  ==========================================
+
+Pipeline and control registers come on top of these, and the counts of the built units and their
+timing are measured by ``make synth``. The arrays alone take a core from about 21,100 flops to about
+59,500, and ``ff_scf_ue2`` holds two such cores. Each slice is under the 4,096-bit macro
+threshold and stays in flops.
 
 ff_dup
 ------
@@ -689,7 +958,7 @@ setup worst slack, TNS at ``WC``      +86.6 ps, 0          +9.7 ps, 0
 hold worst slack, TNS at ``WC``       +93.0 ps, 0          +84.9 ps, 0
 setup worst slack, TNS at ``BC``      +476.2 ps, 0         +447.3 ps, 0
 hold worst slack, TNS at ``BC``       +6.1 ps, 0           +5.6 ps, 0
-standard cells without fill          270,390              453,709
+standard cells without fill           270,390              453,709
 area of cells and macros              46,510 um^2          68,705 um^2
 utilization                           52.9%                53.7%
 signal nets routed                    263,855 of 263,855   444,069 of 444,069
@@ -744,3 +1013,6 @@ ff_ring_wr (ue2)                       593
 
 The core figures are per core, and ``ff_scf_ue2`` holds two. A core holds about 21,100 flops. Its largest arrays are one set's channel LLRs (4,096 bits) and the stage
 memory (4,080 bits), both at or under the macro threshold.
+
+The table holds the units of release 1.0. The arrays that the list engine adds to every core are given
+in List engine, section Storage of the list engine.

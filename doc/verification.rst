@@ -3,13 +3,14 @@ Flatfish-SCF verification
 
 Both builds are verified against one bit-accurate and cycle-accurate reference model, the SystemVerilog
 package ``ff_model_pkg`` in ``dv/model``, written from the interface specification. The model covers
-rate recovery, every decoding attempt with its flip list and retries, the scheduler with the
-alternation rule between the two input sets of a core, one or two cores, abort, the reorder buffer and
-the duplicate check with both sinks. One top-level testbench, ``ff_scf_ue_tb``, runs both builds. Its file list for
+rate recovery, every decoding attempt with its flip list and retries, every list attempt with its
+selections, the scheduler with the alternation rule between the two input sets of a core and the late
+prep of list occasions, one or two cores, abort, the reorder buffer and the duplicate check with both
+sinks. One top-level testbench, ``ff_scf_ue_tb``, runs both builds. Its file list for
 ``ff_scf_ue2`` defines ``FF_TB_UE2`` and connects an AXI4 memory responder with random latency to the
 manager port, and a ring reader takes the records from memory as software would. The testbench steps
-the model in lockstep with the design and compares every decision, attempt, prep, record write,
-abort and retire, and every record read from the FIFO or the ring.
+the model in lockstep with the design and compares every decision, list selection, attempt, prep,
+record write, abort and retire, and every record read from the FIFO or the ring.
 
 Test vectors are made at test time by a Python generator that encodes DCIs by TS 38.212 and sends them
 over QPSK in AWGN. Its fixed-point decoder, which gives the BLER figures, is checked bit for bit
@@ -115,6 +116,9 @@ every decision (bit, value, info flag, magnitude) and   ``ff_model_pkg``, steppe
 its cycle, attempt start with hypothesis and retry,
 attempt stop and abort, prep start, record write,
 occasion abort and bank release
+every list selection (bit index, and the live flag,     ``ff_model_pkg``, stepped in lockstep
+parent, bit, PM and failed flag of every slot) and its
+cycle
 retire into the duplicate check, in every cycle         ``ff_model_pkg``, its sink class fed with the
                                                         window reads, AWVALID and the write responses
 STATUS.FIFO_LEVEL in every STATUS read of               the sink class, as it stands in the setup
@@ -673,6 +677,213 @@ regs_random_start_s1                  the register and record window checks from
 regs_wrap_s1                          260 arms and occasions with deadline 0, records read back exactly
 ====================================  ==================================================================
 
+List mode
+~~~~~~~~~
+
+List mode is checked by the means that check SC-flip mode. The reference model holds the list attempt
+of the interface specification, sections List mode and List attempt timing, and the late prep of list
+occasions. In every cycle the scoreboard compares ``list_select`` with its bit index, and the live flag,
+parent, bit, PM and failed flag of every slot, with the model, beside the attempt starts and stops, the
+records and every other event of the comparison. Every list field must read zero outside list
+occasions, so each SC-flip test also checks that the list engine stays quiet. For the CRC check of a
+list record the scoreboard follows the parents of the selections back from the winner to the bits of
+its path. The Python generator holds a fixed-point list decoder, written from the same sections apart
+from the model, and a double-precision one with the same rules for the BLER sweep.
+
+====================================  ==================================================================
+Test                                  What it checks
+====================================  ==================================================================
+model_selftest_s1, _s2                also list mode on the model: the list walk against a literal visit
+                                      of the tree and hand-worked cases, an independent list decoder
+                                      written in the test, ties, flagged stops, frozen list leaves and
+                                      the scheduling rules of list occasions
+model_stats_list                      on the model in list mode: L_full(list), the noise-only mean list
+                                      attempt over L_full(list), the 64-hypothesis N = 512 occasion on
+                                      one and two cores, and the largest attempt latency with the late
+                                      prep, over 1,000 draws
+py_model_trace_list_s1, _s2           the Python list decoder against the model, item by item: every
+                                      selection with each slot's parent, bit, PM and flag, the stop
+                                      bit and the outcome of every block
+list_s1, _s2, _s3                     ``ff_list`` against the testbench's own reference of the decoding
+                                      rule: every input style, live count and halt phase, PMs well into
+                                      the upper half of their range, low LLRs so that candidates tie,
+                                      flagged parents and failing children, frozen leaves, Rate-0
+                                      penalties between leaves, the all-flagged stop and the last bit
+list_random_start                     the same from a random initial state of ``ff_list``
+list_state_s1, _s2                    ``ff_list_crc`` and ``ff_list_sums`` against a reference that
+                                      recomputes every path from its decided bits: the failure bits of
+                                      every split, the partial sums after every selection, and the RNTI
+                                      index and payload of the winner
+list_state_random_start,              the same from a random initial state of ``ff_list_sums`` and of
+list_state_random_start_crc           ``ff_list_crc``
+list_chain_s1, _s2                    the three units chained as the engine connects them, on payloads
+                                      with their CRC sent through noise, leaf by leaf against the
+                                      reference: every selection, the state of every path, passes,
+                                      stops with every path flagged and failures at the last bit
+frozen_list_s1, _s2                   the preps of ``frozen_s1`` and ``_s2``, three in four in list
+                                      mode, whose parameter word must carry the mode and the
+                                      L_full(list) of the testbench's own walk
+hyp_sched_list_late                   a prep held back by the late-prep rule and one taken exactly when
+                                      the rule allows it, and the deadline fit of a list attempt with
+                                      its L_full
+hyp_sched_list_random_s1, _s2         random list occasions on one core against the testbench's model
+hyp_sched_ue2_list_dual               two cores under the late-prep rule, with a tie between them
+hyp_sched_ue2_list_random             random list occasions on two cores
+sc_core_list                          the whole core with list cases of ``gen_sc_core.py``: every
+                                      selection and its cycle, the verdict and payload against the
+                                      Python list decoder, and aborts of a list attempt in its first
+                                      step cycle, in its last cycle, in a second selection cycle and in
+                                      any other cycle, each followed by an attempt of SC-flip mode on
+                                      the other set and the list attempt again in full
+====================================  ==================================================================
+
+``make test`` also runs the list lengths of ``test_lengths.py``. For every valid code they check that
+the list length of every information or CRC bit as the stop bit follows the walk of the schedule mask,
+that the walk is the same for every code of one N and K, so that L = 4 and 8 agree at N = 512, and
+that L_full(list) is 325 at A = 12 and 955 at A = 140. A short list BLER
+run of ``bler.py`` follows, with its limits widened as for SC-flip mode.
+
+The top-level tests of list mode run in both builds, with the prefix ``tb_list_`` in ``ff_scf_ue`` and
+``tb2_list_`` in ``ff_scf_ue2``. Since every prep start and attempt start is compared with the model
+in its cycle, each of them also checks the late prep of list occasions. Their vector files are written
+in list mode, so the ``model`` lines come from the Python list decoder and every record is compared
+with them as well.
+
+====================================  ==================================================================
+Test                                  What it checks
+====================================  ==================================================================
+tb_list_n512                          directed DCIs at 20 dB in list mode for L = 4, 8 and 16 and
+                                      A = 12, 40, 64 and 140, each valid one must be found (in
+                                      ``ff_scf_ue2`` on both cores)
+tb_list_n128_n256                     the same for L = 1 and 2 and A = 12, 40, 85 and 140
+tb_list_rep_saturation                L = 8 and 16 at 40 dB, with at least one channel LLR saturated by
+                                      repetition
+tb_list_random_1, _2                  random list occasions with stalls, a random reader and some
+                                      deadlines on the edge, the first with generator DCIs at 2 dB, and
+                                      in ``ff_scf_ue2`` the second with error and slow write responses
+tb2_list_out_of_order                 ``ff_scf_ue2`` only: verdicts of the two cores out of hypothesis
+                                      order in list mode
+tb_list_noise                         noise-only occasions with every RNTI entry enabled, with at least
+                                      one stop at a parity
+tb_list_flagged_parity,               every kept path flagged before the last bit, by a parity of CRC
+tb_list_flagged_mask                  bits 0 to 7 or by empty RNTI masks, so the attempt stops there
+tb_list_rescue                        a DCI that SC-flip mode with T = 0 misses and list mode finds,
+                                      from the generator's ``list_rescue`` case, decoded once in each
+                                      mode
+tb_list_two_rnti                      a DCI under entry 5 with entry 2 one bit away in the RNTI bit of
+                                      the last information or CRC bit, so that two unflagged paths
+                                      under different RNTIs reach the end
+tb_list_tie_end                       the RNTI sent absent and entries 2 and 5 one bit away in the last
+                                      two bits, so that two unflagged paths end with equal PMs
+tb_list_ties                          low channel LLRs, so that many candidates meet with equal PMs
+tb_list_dup_levels                    one DCI at L = 16 and 8 in list mode, exactly one DUPLICATE
+tb_list_abort                         an abort in the middle of a list attempt, then an SC-flip
+                                      occasion and a list occasion
+tb_list_deadline_fits, _cut           DEADLINE equal to the start of a list attempt plus L_full(list),
+                                      and one less, so it starts or is DEADLINE_SKIPPED
+tb_list_from_flip, tb_list_to_flip    an occasion of one mode whose last attempt runs on core 0 and set
+                                      0, then an occasion of the other mode, armed and loaded ahead,
+                                      whose first attempt takes that core and set
+tb_list_lengths                       clean DCIs at N = 512 for L = 4 and 8 with the same K, whose
+                                      start and stop cycles must follow the model at both levels
+tb_measure_list                       the list figures below
+====================================  ==================================================================
+
+The property module of the deadline rule, ``ff_deadline_props``, also holds the late prep of list
+occasions. ``a_list_prep_late`` requires that a list prep goes into a core whose other set is held
+only when that set runs an attempt that started before the prep's first cycle and whose latest last
+cycle is no later than the prep's last cycle, and ``a_left_match`` ties the count of ``ff_dispatch`` to
+that attempt. They belong to the deadline task of ``make formal``, beside the cover point
+``c_list_prep_late``, and every RTL test checks them through the bind.
+
+The plan further holds SymbiYosys proofs of ``ff_list`` at reduced width (the kept set is the best
+candidates, ties go in candidate order, a flag is inherited, the attempt stops exactly when no kept
+slot is unflagged and within the early-stop bound, and each slot takes exactly one candidate), one
+list occasion in ``make gls`` for each build, rows of the mutant table drawn over the list engine by
+``make mutants-draw``, and cover points of list mode.
+
+The list mode has these figures. The occasion and latency figures are those of SC-flip mode at T = 0,
+taken as the targets of list mode.
+
+=========================================  ======================================  ==========================
+Figure                                     Target                                  Run
+=========================================  ======================================  ==========================
+largest N = 512 list attempt latency,      1,200 cycles                            ``tb_measure_list``,
+from input ready, K = 164, L = 8 and 16                                            ``tb2_measure_list``
+64-hypothesis N = 512 list occasion,       78,000 cycles (``ff_scf_ue``), 40,000   the same
+K = 164, start to last record written      (``ff_scf_ue2``)
+fixed point against a double-precision     within 0.2 dB at 1% BLER, A = 40 and    ``make bler``
+list decoder with the same rules           64 at L = 2 and 8
+list mode against SC-flip mode at T = 8    1% BLER at a lower Es/N0 at each of     ``make bler``
+                                           the four points
+py3gpp's list decoder with L = 8           reported beside the two above, no       ``make bler``
+                                           target
+noise-only mean list attempt over          0.60, mean plus three standard errors   ``make noise-stats-list``,
+L_full(list)                                                                       ``model_stats_list``
+FOUND on noise-only input, eight RNTIs     at most 3 in 80,000 draws over the      ``make noise-stats-list``
+enabled                                    four points
+=========================================  ======================================  ==========================
+
+Every list figure is taken with LIST_STOP at its reset value. ``make bler`` runs the list sweep after
+the SC-flip one, and beside it the fixed-point list decoder with the early stop off, which gives the
+cost of the stop. It runs py3gpp's list decoder only at L = 8. That decoder checks its CRC at the end
+and not bit by bit, so its figure shows the cost of the distributed CRC and bounds no result.
+``make noise-stats-list`` decodes 20,000 draws a point (``NOISE_LIST_DRAWS``) with the Python list
+decoder, as ``make noise-stats`` does for SC-flip mode. It fails when the mean list attempt over
+L_full(list) plus three standard errors exceeds 0.60 at any point, on more than three FOUND over the
+four points, and on a point with fewer draws than asked for.
+
+List early stop
+~~~~~~~~~~~~~~~
+
+The early stop of the interface specification, section List mode, is checked in every list test,
+because the model applies it and the scoreboard compares every selection, stop bit and record. A list
+test that does not name LIST_STOP runs at its reset value, and so do the list cases of
+``sc_core_list``, which come from the Python list decoder. The earlier unit tests of the list engine
+(``list_``, ``list_chain_``) run with the early stop off, so that they keep reaching the last bit. A
+stop by the rule is told apart from the all-flagged stop by the last selection that the monitor
+shows, in which some live slot is still unflagged. The tests below aim at the rule itself.
+
+====================================  ==================================================================
+Test                                  What it checks
+====================================  ==================================================================
+list_stop_s1, _s2                     ``ff_list`` against the testbench's reference with
+                                      ``leaf_index_i`` and ``list_stop_i``: LIST_STOP of 0, 32, random
+                                      values and 0xFFFF, bit 511 with 0xFFFF so that the sum needs 17
+                                      bits, the smallest unflagged PM equal to the bound and one above
+                                      it, a bound passed through frozen-leaf and Rate-0 penalties,
+                                      which stops nothing until the next split, the rule and the
+                                      all-flagged stop at one split, and at the last split a fail by the
+                                      rule beside a pass with LIST_STOP one higher
+model_selftest_s1, _s2                also the early stop on the model: the examples of List mode in the
+                                      interface specification, the bound met exactly and missed by one,
+                                      a fail by the rule at the last split, no stop at a frozen list
+                                      leaf or a Rate-0 node, LIST_STOP = 0xFFFF against the all-flagged
+                                      rule alone, and lengths equal to L_list of the stop bit
+py_model_trace_list_s1, _s2           the list trace also holds blocks of uniform noise, drawn as in
+                                      ``make noise-stats-list``, which the rule stops. The test fails
+                                      unless some block of the trace is stopped by the rule
+tb_stop_noise, tb2_stop_noise         noise-only list occasions of uniform LLRs with eight RNTIs
+                                      enabled, at the reset value. At least one attempt must stop by the
+                                      rule before the first CRC bit, and every stop must fall in the
+                                      cycle that L_list gives
+tb_stop_off, tb2_stop_off             the same occasions with LIST_STOP = 0xFFFF. No attempt may stop
+                                      before the last information or CRC bit with an unflagged slot
+tb_stop_edge, tb2_stop_edge           LIST_STOP set from the model to the smallest value at which the
+                                      first hypothesis of a noise occasion runs as with the early stop
+                                      off, then the same LLRs with one less, written while the first
+                                      occasion runs. The first attempt must stop where it stops with the
+                                      early stop off, and the second must stop by the rule at the split
+                                      that set the value
+====================================  ==================================================================
+
+``regs_map_s1`` and ``_s2`` check the reset value of MODE with LIST_STOP, every bit of LIST_STOP as
+part of the working set, and bits 15:1 reading zero. ``model_stats_list`` is the regression of the
+noise-only target. It runs in ``make test`` at the reset value and fails when the mean list attempt
+over L_full(list) exceeds 0.60 at any of the four points on its 1,000 draws. ``make noise-stats-list``
+gives the figure with its margin and runs in CI. Its figures are in the design description, section
+List early stop.
+
 Measured targets
 ~~~~~~~~~~~~~~~~
 
@@ -761,6 +972,8 @@ Target                      What it does
 ``make bler``               the full BLER sweep of the fixed-point against the double-precision decoder
 ``make noise-stats``        the noise-only mean attempt length at the four points with the Python
                             decoder, against 0.60 with a margin of three standard errors
+``make noise-stats-list``   the same for list mode at the reset value of LIST_STOP, which also fails
+                            on the FOUND count (see List mode)
 ``make format-check``       the Verible format check of the RTL and the testbenches
 ==========================  ==========================================================================
 
@@ -771,10 +984,10 @@ marked ``xfail`` is reported as an expected failure. Test folders are under ``bu
 
 ``.ci/run`` installs the packages that the flow needs, checks that the open tools are present, and
 runs ``make lint test elab`` with ``-k`` into ``build/ci.log``. It then runs ``make formal``,
-``make coverage`` with a test time-out of 600 seconds, ``make noise-stats``, ``make mutants`` for every
-unit of ``MUTANT_UNITS`` and ``make mutant-proofs``. It fails when any of them fails or when the log holds no
-test summary line. ``make synth``, ``make gls``, ``make bler`` and ``make format-check`` are not run
-in CI.
+``make coverage`` with a test time-out of 600 seconds, ``make noise-stats``, ``make noise-stats-list``,
+``make mutants`` for every unit of ``MUTANT_UNITS`` and ``make mutant-proofs``. It fails when any of them
+fails or when the log holds no test summary line. ``make synth``, ``make gls``, ``make bler`` and
+``make format-check`` are not run in CI.
 
 Coverage
 --------
@@ -1325,6 +1538,13 @@ routed netlists or with delays, and a static timing run at corners other than th
 
 Not yet covered
 ---------------
+
+- List mode has no proof of ``ff_list``, no gate-level test, no mutant rows and no cover points yet,
+  and of the list figures only ``make noise-stats-list`` has been run.
+- The early stop of list attempts is applied by the Python decoders alone, on which
+  ``make noise-stats-list`` passed at the reset value of LIST_STOP. The reference model and the RTL do
+  not apply it yet, and none of the tests of List early stop has been run, so ``model_stats_list`` and
+  a list test at the reset value can fail until they do.
 
 - The scheduler proof abstracts the hypothesis iterator by rules (``m_iter_rules``) that the proof of
   the iterator does not derive. The unit tests check them against the real iterator, and the cores'

@@ -4,6 +4,7 @@ import numpy as np
 from py3gpp.nrPolarDecode import nrPolarDecode
 from py3gpp.nrRateRecoverPolar import nrRateRecoverPolar
 
+import channel
 import nr_polar
 
 LLR_MAX = 127
@@ -215,13 +216,13 @@ def sc_flip(code, alpha, rntis, enabled, retries, fixed, trace=False):
     return result
 
 
-def peer_decode(code, e_llr, rntis, enabled):
+def peer_decode(code, e_llr, rntis, enabled, paths=1):
     # nrPolarDecode takes the frozen set for N = 2^nmax without pre-freezing, and nrRateRecoverPolar
     # undoes repetition only, so py3gpp serves only N = 512 with repetition
     if code.n != 512 or code.mode != "repetition":
         raise ValueError("py3gpp decodes only N = 512 with repetition")
     rec = nrRateRecoverPolar(np.asarray(e_llr, dtype=np.float64), code.k, code.n, discardRepetition=False)
-    c = nrPolarDecode(rec, code.k, code.e, 1, nmax=9, iil=True)
+    c = nrPolarDecode(rec, code.k, code.e, paths, nmax=9, iil=True)
     payload = c[: code.a].astype(np.uint8)
     received = c[code.a :]
     expected = nr_polar.crc_attach(payload, 0)[code.a :]
@@ -306,6 +307,9 @@ NUM_SLOTS = 8
 SELECT_CYCLES = 2
 SLOT_PE = NUM_PE // NUM_SLOTS
 PM_MAX = (1 << 16) - 1
+# reset value of the early-stop offset, and the value that turns the rule off
+LIST_STOP_RESET = 32
+LIST_STOP_OFF = (1 << 16) - 1
 
 
 class _ListStop(Exception):
@@ -328,15 +332,17 @@ class _ListTree:
         for _ in range(self.log_n):
             below = self.rate0[-1]
             self.rate0.append(below[0::2] & below[1::2])
-        self.first_leaf = int(np.flatnonzero(~code.schedule)[0])
         self.last_leaf = int(code.info[-1])
         self.position = np.full(code.n, -1)
         self.position[code.info] = np.arange(code.k)
         self.columns = np.asarray(nr_polar.crc_columns(), dtype=np.int64)
 
-    def decode(self, alpha, rntis, enabled, trace=False):
+    def decode(self, alpha, rntis, enabled, trace=False, stop_offset=LIST_STOP_RESET, llr_scale=channel.LLR_SCALE):
         code = self.code
         batch = alpha.shape[0]
+        # early stop at split b when no unflagged path has PM <= b + offset, in PM units of the 8-bit LLRs
+        self.stop_offset = None if stop_offset >= LIST_STOP_OFF else stop_offset
+        self.stop_unit = 1 if self.fixed else 1.0 / llr_scale
         rntis = np.broadcast_to(np.asarray(rntis, dtype=np.int64), (batch, len(enabled)))
         self.rnti_bits = [(rntis >> (nr_polar.RNTI_BITS - 1 - j)) & 1 for j in range(nr_polar.RNTI_BITS)]
 
@@ -356,6 +362,8 @@ class _ListTree:
         self.stop_bit = np.full(batch, self.last_leaf)
         self.passed = np.zeros(batch, dtype=bool)
         self.rnti_index = np.zeros(batch, dtype=int)
+        self.winner = np.zeros(batch, dtype=int)
+        self.winner_mask = np.zeros((batch, len(enabled)), dtype=bool)
         self.info_bits = np.zeros((batch, code.k), dtype=np.uint8)
         self.trace = [] if trace else None
 
@@ -365,6 +373,8 @@ class _ListTree:
             pass
         if not self.done.all():
             raise RuntimeError("list decoding ended before the last information or CRC bit")
+        if self.fixed and self.pm.max() > PM_MAX:
+            raise RuntimeError("a path metric passed 16 bits")
         return self
 
     def _step(self, stage, side):
@@ -408,7 +418,7 @@ class _ListTree:
             self.pm += np.maximum(-llr, 0)
             parent = np.broadcast_to(np.arange(live), (batch, live))
             bit = np.zeros((batch, live), dtype=np.uint8)
-            self._record(leaf, parent, bit)
+            self._record(leaf, llr, parent, bit)
             return bit[:, :, None]
 
         code = self.code
@@ -451,11 +461,14 @@ class _ListTree:
             for stage in range(1, top):
                 if memory[stage] is not None and memory[stage].shape[1] == live:
                     memory[stage] = _gather(memory[stage], parent)
-        self._record(leaf, parent, child_bit)
+        self._record(leaf, llr, parent, child_bit)
 
-        # all kept paths flagged, or the last information or CRC bit
+        # no unflagged path within the early-stop bound, or the last information or CRC bit
         live_rows = ~self.done
-        failed = live_rows & self.flag.all(axis=1)
+        beaten = self.flag
+        if self.stop_offset is not None:
+            beaten = beaten | (self.pm > (leaf + self.stop_offset) * self.stop_unit)
+        failed = live_rows & beaten.all(axis=1)
         self.stop_bit[failed] = leaf
         self.done |= failed
         if leaf == self.last_leaf:
@@ -463,6 +476,8 @@ class _ListTree:
             winner = np.argmin(self.flag[rows], axis=1)
             self.passed[rows] = True
             self.stop_bit[rows] = leaf
+            self.winner[rows] = winner
+            self.winner_mask[rows] = self.mask[rows, winner]
             self.rnti_index[rows] = np.argmax(self.mask[rows, winner], axis=1)
             self.info_bits[rows] = self.bits[rows, winner]
             self.done[:] = True
@@ -470,12 +485,14 @@ class _ListTree:
             raise _ListStop
         return child_bit[:, :, None]
 
-    def _record(self, leaf, parent, bit):
+    def _record(self, leaf, llr, parent, bit):
         if self.trace is None:
             return
         self.trace.append({
             "bit": leaf,
+            "split": not self.code.frozen[leaf],
             "rows": np.flatnonzero(~self.done),
+            "llr": llr.copy(),
             "parent": parent.copy(),
             "bit_value": bit.copy(),
             "pm": self.pm.copy(),
@@ -496,6 +513,8 @@ def _list_selections(tree, row):
         pm = entry["pm"][row]
         selections.append({
             "bit": entry["bit"],
+            "split": entry["split"],
+            "llr": (entry["llr"][row].astype(int) if tree.fixed else entry["llr"][row]).tolist(),
             "parent": entry["parent"][row].tolist(),
             "bit_value": entry["bit_value"][row].tolist(),
             "pm": (pm.astype(int) if tree.fixed else pm).tolist(),
@@ -504,10 +523,11 @@ def _list_selections(tree, row):
     return selections
 
 
-def scl(code, alpha, rntis, enabled, fixed, trace=False):
-    # CA-SCL with eight paths by the list-mode rules, one attempt a block
+def scl(code, alpha, rntis, enabled, fixed, trace=False, stop_offset=LIST_STOP_RESET, llr_scale=channel.LLR_SCALE):
+    # CA-SCL with eight paths by the list-mode rules, one attempt a block; the double-precision
+    # model compares its metrics with the early-stop bound divided by the input steps per LLR unit
     tree = _list_tree(code.a, code.level, fixed)
-    tree.decode(alpha, rntis, enabled, trace)
+    tree.decode(alpha, rntis, enabled, trace, stop_offset, llr_scale)
     result = {
         "found": tree.passed.copy(),
         "rnti_index": np.where(tree.passed, tree.rnti_index, 0),
@@ -520,6 +540,8 @@ def scl(code, alpha, rntis, enabled, fixed, trace=False):
     result["payload"][~result["found"]] = 0
     if trace:
         result["selections"] = [_list_selections(tree, row) for row in range(alpha.shape[0])]
+        result["winner"] = np.where(tree.passed, tree.winner, 0)
+        result["winner_mask"] = tree.winner_mask & tree.passed[:, None]
     tree.trace = None
     return result
 

@@ -53,6 +53,9 @@ FLIP_TRIES = 20
 LEVELS = (1, 2, 4, 8, 16)
 KINDS = ("dci", "stranger", "noise")
 
+# the list attempts run without the early stop, since the core under test has no LIST_STOP input
+LIST_STOP = decoder.LIST_STOP_OFF
+
 # list mode cases, same columns; kind list_win is a DCI that SC-flip with T = 0 misses and the list
 # decoder finds
 LIST_CASES = [
@@ -108,7 +111,7 @@ def list_win_case(code, rntis, enabled, target, esn0, rng):
         llr = channel.quantize(channel.transmit(bits, esn0, rng))
         alpha = decoder.rate_recover(code, llr, True)
         flip = decoder.sc_flip(code, alpha, rntis, enabled, 0, True)
-        listed = decoder.scl(code, alpha, rntis, enabled, True)
+        listed = decoder.scl(code, alpha, rntis, enabled, True, stop_offset=LIST_STOP)
         wins = np.flatnonzero(listed["found"] & ~flip["found"])
         if wins.size:
             return llr[wins[0]]
@@ -120,7 +123,7 @@ def list_lines(code, llr, rntis, enabled):
     of selections, then one line a selection with its bit, its cycle offset from the start and
     parent, bit, path metric and flag of every live slot."""
     alpha = decoder.rate_recover(code, llr, True)
-    result = decoder.scl(code, alpha, rntis, enabled, True, trace=True)
+    result = decoder.scl(code, alpha, rntis, enabled, True, trace=True, stop_offset=LIST_STOP)
     passed = bool(result["found"][0])
     stop = int(result["stop_bit"][0])
     payload = 0

@@ -842,22 +842,21 @@ List early stop
 The early stop of the interface specification, section List mode, is checked in every list test,
 because the model applies it and the scoreboard compares every selection, stop bit and record. A list
 test that does not name LIST_STOP runs at its reset value, and so do the list cases of
-``sc_core_list``, which come from the Python list decoder. The earlier unit tests of the list engine
-(``list_``, ``list_chain_``) run with the early stop off, so that they keep reaching the last bit. A
-stop by the rule is told apart from the all-flagged stop by the last selection that the monitor
-shows, in which some live slot is still unflagged. The tests below aim at the rule itself.
+``sc_core_list``, which come from the Python list decoder. ``list_chain_s1`` and ``_s2`` run with the
+early stop off, so that they keep reaching the last bit. A stop by the rule is told apart from the
+all-flagged stop by the last selection that the monitor shows, in which some live slot is still
+unflagged. The tests below aim at the rule itself.
 
 ====================================  ==================================================================
 Test                                  What it checks
 ====================================  ==================================================================
-list_stop_s1, _s2                     ``ff_list`` against the testbench's reference with
-                                      ``leaf_index_i`` and ``list_stop_i``: LIST_STOP of 0, 32, random
-                                      values and 0xFFFF, bit 511 with 0xFFFF so that the sum needs 17
-                                      bits, the smallest unflagged PM equal to the bound and one above
-                                      it, a bound passed through frozen-leaf and Rate-0 penalties,
-                                      which stops nothing until the next split, the rule and the
-                                      all-flagged stop at one split, and at the last split a fail by the
-                                      rule beside a pass with LIST_STOP one higher
+list_s1, _s2, _s3                     also the early stop in ``ff_list``, with ``leaf_index_i`` and
+                                      ``list_stop_i`` against the testbench's reference: PMs on the
+                                      bound and one above it at a split and at the last split, a slot
+                                      above the bound from the first split on with a frozen leaf before
+                                      it that must not stop, a flagged candidate within the bound beside
+                                      a clear one on it or just above it, the smallest bound, and the
+                                      rule off at the largest index, where a 16-bit bound would wrap
 model_selftest_s1, _s2                also the early stop on the model: the examples of List mode in the
                                       interface specification, the bound met exactly and missed by one,
                                       a fail by the rule at the last split, no stop at a frozen list
@@ -866,18 +865,16 @@ model_selftest_s1, _s2                also the early stop on the model: the exam
 py_model_trace_list_s1, _s2           the list trace also holds blocks of uniform noise, drawn as in
                                       ``make noise-stats-list``, which the rule stops. The test fails
                                       unless some block of the trace is stopped by the rule
-tb_stop_noise, tb2_stop_noise         noise-only list occasions of uniform LLRs with eight RNTIs
-                                      enabled, at the reset value. At least one attempt must stop by the
-                                      rule before the first CRC bit, and every stop must fall in the
-                                      cycle that L_list gives
-tb_stop_off, tb2_stop_off             the same occasions with LIST_STOP = 0xFFFF. No attempt may stop
-                                      before the last information or CRC bit with an unflagged slot
-tb_stop_edge, tb2_stop_edge           LIST_STOP set from the model to the smallest value at which the
-                                      first hypothesis of a noise occasion runs as with the early stop
-                                      off, then the same LLRs with one less, written while the first
-                                      occasion runs. The first attempt must stop where it stops with the
-                                      early stop off, and the second must stop by the rule at the split
-                                      that set the value
+tb_stop_first, tb2_stop_first         uniform noise that the early stop ends at the first split of its
+                                      code, before any CRC bit, at the reset value
+tb_stop_last, tb2_stop_last           a DCI that passes with the early stop off and that the rule at
+                                      its reset value stops at the last split only, with an unflagged
+                                      path
+tb_stop_edge, tb2_stop_edge           one DCI twice, first with LIST_STOP equal to the winner's final
+                                      PM less the last bit index, where it passes on the bound, then
+                                      with one less, where the rule stops it
+tb_stop_off, tb2_stop_off             uniform noise with LIST_STOP = 0xFFFF, where at least one attempt
+                                      must go on past a split at which the reset value would stop it
 ====================================  ==================================================================
 
 ``regs_map_s1`` and ``_s2`` check the reset value of MODE with LIST_STOP, every bit of LIST_STOP as

@@ -660,9 +660,10 @@ List early stop
 
 A list attempt also stops as failed at a split of bit index b when every live slot is flagged or has a
 PM above ``b + LIST_STOP``. The bound grows by one PM unit a bit, which at the four measured points
-lies between the slow growth of the correct path's metric and the fast growth of the metrics of
-paths through noise. It is checked at splits only, so the stop bit stays a split and the attempt length keeps depending on N, K and the stop
-bit alone. With ``LIST_STOP`` at 0xFFFF no PM can pass the bound and the early stop is off.
+lies between the slow growth of the correct path's metric and the fast growth of the metrics of paths
+through noise. It is checked at splits only, so the stop bit stays a split and the attempt length
+keeps depending on N, K and the stop bit alone. With ``LIST_STOP`` at 0xFFFF no PM can pass the bound
+and the early stop is off.
 
 ``ff_list`` treats a kept candidate that is above the bound like a flagged one. In c it registers
 ``b + LIST_STOP - PM`` of every live slot, and in c + 1 each candidate compares its penalty with the
@@ -735,10 +736,10 @@ Point    Noise-only  Mean + 3 SE  Fixed list   Without the  Double list   SC-fli
 
 No noise-only draw of the 80,000 ended FOUND. Away from the four points, 10,000 blocks a point at N =
 128 (A = 12 to 64, L = 1) and at A = 100 and 140 with L = 2 lost at most 6 correct blocks to the rule
-at any of the Es/N0 values measured (2 to 7 dB). The largest loss was at A = 140, L = 2 and 5 dB, where the errors went
-from 52 to 58. The rule acts on loud noise. Noise-only input taken through the demapper at the Es/N0 of
-the 1% point gives LLRs so small that the rule seldom fires, and its mean attempt stays at 0.72 to
-0.83 of L_full(list), as without the rule.
+at any of the Es/N0 values measured (2 to 7 dB). The largest loss was at A = 140, L = 2 and 5 dB,
+where the errors went from 52 to 58. The rule acts on loud noise. Noise-only input taken through the
+demapper at the Es/N0 of the 1% point gives LLRs so small that the rule seldom fires, and its mean
+attempt stays at 0.72 to 0.83 of L_full(list), as without the rule.
 
 Prep and scheduling in list mode
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1012,8 +1013,9 @@ ff_rec_fifo (ue)                       281          8,192 (256 x 32)
 ff_ring_wr (ue2)                       593
 =====================================  ===========  ===========================================
 
-The core figures are per core, and ``ff_scf_ue2`` holds two. A core holds about 21,100 flops. Its largest arrays are one set's channel LLRs (4,096 bits) and the stage
-memory (4,080 bits), both at or under the macro threshold.
+The core figures are per core, and ``ff_scf_ue2`` holds two. A core holds about 21,100 flops. Its
+largest arrays are one set's channel LLRs (4,096 bits) and the stage memory (4,080 bits), both at or
+under the macro threshold.
 
 The table holds the units of release 1.0. The arrays that the list engine adds to every core are given
 in List engine, section Storage of the list engine.

@@ -782,6 +782,9 @@ tb_list_ties                          low channel LLRs, so that many candidates 
 tb_list_dup_levels                    one DCI at L = 16 and 8 in list mode, exactly one DUPLICATE
 tb_list_abort                         an abort in the middle of a list attempt, then an SC-flip
                                       occasion and a list occasion
+tb_list_abort_select                  ta in the first and then in the second selection cycle of a split
+                                      with eight live slots on core 0 and set 0, each followed by a list
+                                      occasion and an SC-flip occasion on that core and set
 tb_list_deadline_fits, _cut           DEADLINE equal to the start of a list attempt plus L_full(list),
                                       and one less, so it starts or is DEADLINE_SKIPPED
 tb_list_from_flip, tb_list_to_flip    an occasion of one mode whose last attempt runs on core 0 and set

@@ -1542,12 +1542,12 @@ routed netlists or with delays, and a static timing run at corners other than th
 Not yet covered
 ---------------
 
-- List mode has no proof of ``ff_list``, no gate-level test, no mutant rows and no cover points yet,
-  and of the list figures only ``make noise-stats-list`` has been run.
-- The early stop of list attempts is applied by the Python decoders alone, on which
-  ``make noise-stats-list`` passed at the reset value of LIST_STOP. The reference model and the RTL do
-  not apply it yet, and none of the tests of List early stop has been run, so ``model_stats_list`` and
-  a list test at the reset value can fail until they do.
+- List mode has no proof of ``ff_list`` or of the stage pointer rule, no gate-level test, no mutant
+  rows and no cover points yet. Layout, equivalence and gate-level runs were not repeated after the
+  list mode was added.
+- The early stop is measured on the uniform noise of ``make noise-stats-list``. Noise-only input at the
+  scale of a real receiver near the 1% point has small LLRs, which the rule does not stop, so the mean
+  list attempt there stays at 0.72 to 0.83 of L_full(list).
 
 - The scheduler proof abstracts the hypothesis iterator by rules (``m_iter_rules``) that the proof of
   the iterator does not derive. The unit tests check them against the real iterator, and the cores'

@@ -602,10 +602,17 @@ module ff_list_dp
 
   for (genvar r = 0; r < NumSlots; r++) begin : g_check_slot
     slot_t [StoredStages:1] parent_row;
+    slot_t [StoredStages:1] parent_row_q;
     llr_t [SlotPe-1:0] plain_a;
     llr_t [SlotPe-1:0] plain_b;
 
+    // the expected row is kept in a register rather than read through $past, which one simulator
+    // samples wrongly for this indexed read
     assign parent_row = pointer_q[slot_parent_i[r]];
+
+    always_ff @(posedge clk_i) begin
+      parent_row_q <= parent_row;
+    end
 
     always_comb begin
       for (int unsigned e = 0; e < SlotPe; e++) begin
@@ -635,9 +642,7 @@ module ff_list_dp
 
     a_row_copied :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        select_i && !start_i |=> pointer_q[r] == $past(
-        parent_row
-    ));
+        select_i && !start_i |=> pointer_q[r] == parent_row_q);
   end
 
   for (genvar i = 0; i < NumPe; i++) begin : g_check_pe

@@ -237,117 +237,132 @@ module ff_list
     end
   end
 
-  // new slot state
+  // placement, kept candidates and their metrics
+  // only the placement is resolved in c + 1, and the metric and flag of each slot are picked from
+  // the registered candidates in c + 2, which keeps the wide mux off the rank adders
   logic [NumSlots-1:0] live_d;
-  logic [NumSlots-1:0] flag_d;
-  pm_t [NumSlots-1:0] pm_d;
   logic [NumSlots-1:0][SlotIdxWidth-1:0] parent_d;
   logic [NumSlots-1:0] bit_d;
-  logic [NumSlots-1:0] open_d;
+  logic [NumChildren-1:0] kept_open;
 
   always_comb begin
     for (int r = 0; r < NumSlots; r++) begin
-      live_d[r] = |place[r];
-      flag_d[r] = 1'b0;
-      open_d[r] = 1'b0;
-      pm_d[r] = '0;
+      live_d[r] = split_q ? live_q[r/2] : live_q[r];
       parent_d[r] = '0;
       bit_d[r] = 1'b0;
       for (int x = 0; x < NumChildren; x++) begin
-        flag_d[r] = flag_d[r] | (place[r][x] & child_flag[x]);
-        open_d[r] = open_d[r] | (place[r][x] & child_open[x]);
-        pm_d[r] = pm_d[r] | ({PmWidth{place[r][x]}} & child_pm[x]);
         parent_d[r] = parent_d[r] | ({SlotIdxWidth{place[r][x]}} & SlotIdxWidth'(x >> 1));
         bit_d[r] = bit_d[r] | (place[r][x] & x[0]);
       end
     end
-  end
-
-  // stop and winner
-  // a slot above the bound counts as flagged for the stop only, and the winner is still the lowest
-  // unflagged slot, which has the smallest metric and so is within the bound whenever any slot is
-  logic [NumSlots-1:0] clear_d;
-  logic stop_d;
-  logic pass_d;
-  logic [SlotIdxWidth-1:0] winner_d;
-
-  assign clear_d = live_d & ~flag_d;
-  assign stop_d  = split_q && (last_q || (open_d == '0));
-  assign pass_d  = split_q && last_q && (open_d != '0);
-
-  always_comb begin
-    winner_d = '0;
-    for (int r = NumSlots - 1; r >= 0; r--) begin
-      if (clear_d[r]) winner_d = SlotIdxWidth'(r);
+    for (int x = 0; x < NumChildren; x++) begin
+      kept_open[x] = child_live[x] && (rank[x] < rank_t'(NumSlots)) && child_open[x];
     end
   end
 
-  // state update at the end of c + 1
+  // placement at the end of c + 1
   logic commit;
   logic select_q;
-  logic stop_q;
-  logic pass_q;
-  logic [SlotIdxWidth-1:0] winner_q;
+  pm_t [NumChildren-1:0] child_pm_q;
+  logic [NumChildren-1:0] child_flag_q;
+  logic [NumChildren-1:0] kept_open_q;
 
   assign commit = leaf_q && !halt_i && !start_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       live_q <= NumSlots'(1);
-      flag_q <= '0;
-      pm_q <= '0;
       parent_q <= '0;
       bit_q <= '0;
     end else if (start_i) begin
       live_q <= NumSlots'(1);
-      flag_q <= '0;
-      pm_q <= '0;
       parent_q <= '0;
       bit_q <= '0;
     end else if (commit) begin
       live_q <= live_d;
-      flag_q <= flag_d;
-      pm_q <= pm_d;
       parent_q <= parent_d;
       bit_q <= bit_d;
-    end else if (penalty_valid_q) begin
-      pm_q <= pm_charged;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       select_q <= 1'b0;
-      stop_q   <= 1'b0;
-      pass_q   <= 1'b0;
-      winner_q <= '0;
+      child_pm_q <= '0;
+      child_flag_q <= '0;
+      kept_open_q <= '0;
     end else begin
       select_q <= commit;
       if (commit) begin
-        stop_q   <= stop_d;
-        pass_q   <= pass_d;
-        winner_q <= winner_d;
+        child_pm_q   <= child_pm;
+        child_flag_q <= child_flag;
+        kept_open_q  <= kept_open;
       end
+    end
+  end
+
+  // slot metrics and flags in c + 2
+  // parent and bit of a slot name its candidate, also at a frozen leaf
+  pm_t  [NumSlots-1:0] pm_shown;
+  logic [NumSlots-1:0] flag_shown;
+
+  always_comb begin
+    for (int r = 0; r < NumSlots; r++) begin
+      logic [ChildIdxWidth-1:0] child;
+
+      child = {parent_q[r], bit_q[r]};
+      pm_shown[r] = live_q[r] ? child_pm_q[child] : '0;
+      flag_shown[r] = live_q[r] && child_flag_q[child];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flag_q <= '0;
+      pm_q   <= '0;
+    end else if (start_i) begin
+      flag_q <= '0;
+      pm_q   <= '0;
+    end else if (select_q) begin
+      flag_q <= flag_shown;
+      pm_q   <= pm_shown;
+    end else if (penalty_valid_q) begin
+      pm_q <= pm_charged;
+    end
+  end
+
+  // stop and winner
+  // a slot above the bound counts as flagged for the stop only, and the winner is still the lowest
+  // unflagged slot, which has the smallest metric and so is within the bound whenever any slot is
+  logic [NumSlots-1:0] clear;
+  logic any_open;
+
+  assign clear = live_q & ~flag_shown;
+  assign any_open = kept_open_q != '0;
+
+  always_comb begin
+    winner_o = '0;
+    for (int r = NumSlots - 1; r >= 0; r--) begin
+      if (clear[r]) winner_o = SlotIdxWidth'(r);
     end
   end
 
   // a halt in the second selection cycle still drops the selection
   assign select_o = select_q && !halt_i;
-  assign stop_o = select_o && stop_q;
-  assign pass_o = stop_o && pass_q;
-  assign winner_o = winner_q;
+  assign stop_o = select_o && split_q && (last_q || !any_open);
+  assign pass_o = stop_o && last_q && any_open;
   assign slot_live_o = live_q;
   assign slot_parent_o = parent_q;
   assign slot_bit_o = bit_q;
-  assign slot_flag_o = flag_q;
-  assign slot_pm_o = pm_q;
+  assign slot_flag_o = select_q ? flag_shown : flag_q;
+  assign slot_pm_o = select_q ? pm_shown : pm_q;
 
 `ifndef SYNTHESIS
-  logic [NumSlots-1:0] live_doubled;
+  logic [NumSlots-1:0] live_placed;
 
   always_comb begin
-    for (int i = 0; i < NumSlots; i++) begin
-      live_doubled[i] = live_q[i/2];
+    for (int r = 0; r < NumSlots; r++) begin
+      live_placed[r] = |place[r];
     end
   end
 
@@ -363,14 +378,14 @@ module ff_list
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       leaf_valid_i || leaf_q || select_q |-> !penalty_valid_i);
   a_no_penalty_at_commit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) commit |-> !penalty_valid_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit || select_q |-> !penalty_valid_q);
   a_last_is_split :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       leaf_valid_i && leaf_last_i |-> leaf_split_i);
   a_select_two_after_leaf :
   assert property (@(posedge clk_i) disable iff (!rst_ni) select_o |-> $past(leaf_valid_i, 2));
-  a_live_doubles :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) commit && split_q |-> live_d == live_doubled);
+  a_live_placed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit |-> live_d == live_placed);
   a_winner_open :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pass_o |-> slot_live_o[winner_o] && !slot_flag_o[winner_o]);
@@ -413,7 +428,7 @@ module ff_list
     if (r + 1 < NumSlots) begin : g_sorted
       a_kept_sorted :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-          leaf_q && split_q && live_d[r+1] |-> pm_d[r] <= pm_d[r+1]);
+          select_q && split_q && live_q[r+1] |-> pm_shown[r] <= pm_shown[r+1]);
     end
   end
 

@@ -79,24 +79,31 @@ module ff_list
   // penalties of rate-0 steps
   // a penalty is registered as it arrives and added a cycle later, which keeps the adder off the
   // late penalty sum, and a leaf in the next cycle sees it through pm_charged
+  // the live mask is taken in with the penalty, because live_q fans out too widely to gate the
+  // adders of the leaf cycle
   logic penalty_valid_q;
+  logic [NumSlots-1:0] penalty_live_q;
   logic [NumSlots-1:0][PenaltyWidth-1:0] penalty_q;
   pm_t [NumSlots-1:0] pm_charged;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       penalty_valid_q <= 1'b0;
+      penalty_live_q <= '0;
       penalty_q <= '0;
     end else begin
       penalty_valid_q <= penalty_valid_i && !start_i;
+      penalty_live_q  <= {NumSlots{penalty_valid_i && !start_i}} & live_q;
       if (penalty_valid_i) penalty_q <= penalty_i;
     end
   end
 
   always_comb begin
     for (int r = 0; r < NumSlots; r++) begin
-      pm_charged[r] = pm_q[r];
-      if (penalty_valid_q && live_q[r]) pm_charged[r] = pm_q[r] + pm_t'(penalty_q[r]);
+      logic [PenaltyWidth-1:0] charge;
+
+      charge = penalty_live_q[r] ? penalty_q[r] : '0;
+      pm_charged[r] = pm_q[r] + pm_t'(charge);
     end
   end
 
@@ -118,10 +125,20 @@ module ff_list
   // slack of each slot under the early-stop bound b + LIST_STOP
   // a leaf penalty is at most 128, so the slack is clamped to -1 to 255 to keep the compare in
   // c + 1 short
+  // the offset is held for an attempt, so it is registered to start the bound from a flop
+  pm_t list_stop_q;
   bound_t bound;
   slack_t [NumSlots-1:0] slack_d;
 
-  assign bound = bound_t'(leaf_index_i) + bound_t'(list_stop_i);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      list_stop_q <= '0;
+    end else begin
+      list_stop_q <= list_stop_i;
+    end
+  end
+
+  assign bound = bound_t'(leaf_index_i) + bound_t'(list_stop_q);
 
   always_comb begin
     for (int p = 0; p < NumSlots; p++) begin
@@ -379,6 +396,8 @@ module ff_list
       leaf_valid_i || leaf_q || select_q |-> !penalty_valid_i);
   a_no_penalty_at_commit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit || select_q |-> !penalty_valid_q);
+  a_stop_offset_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) leaf_valid_i |-> list_stop_q == list_stop_i);
   a_last_is_split :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       leaf_valid_i && leaf_last_i |-> leaf_split_i);
@@ -398,7 +417,7 @@ module ff_list
     if (!rst_ni) begin
       check_bound_q <= '0;
     end else if (leaf_valid_i) begin
-      check_bound_q <= bound;
+      check_bound_q <= bound_t'(leaf_index_i) + bound_t'(list_stop_i);
     end
   end
 

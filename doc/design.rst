@@ -620,9 +620,12 @@ Cycle  ``ff_list``
 c      registers each slot's leaf LLR, the two failure bits of its children from
        ``ff_list_crc`` and the 28 differences between the PMs of every pair of slots
 c + 1  forms the penalties and the 16 candidate metrics and flags, orders every pair of
-       candidates, counts each candidate's rank, places the kept eight and registers the new
-       state of every slot, the stop, the pass and the winner
-c + 2  drives ``select_o`` and the new slot state from those registers
+       candidates, counts each candidate's rank, places the kept eight and registers each
+       slot's live bit, parent and bit, with the metric and flag of every candidate and
+       whether each kept candidate is open
+c + 2  drives ``select_o``, the live bits, parents and bits from registers, picks each
+       slot's PM and flag from the registered candidates, forms the stop, the pass and the
+       winner, and loads the picked PMs and flags into the slot registers
 =====  ======================================================================================
 
 Taking the PM differences in c leaves one addition per candidate pair in c + 1: the registered
@@ -630,7 +633,9 @@ difference of the two parents plus the penalty of one child less that of the oth
 the order. Two children of one slot are ordered by the sign of its LLR alone, the child of the hard
 decision first and the child of bit 0 on an LLR of zero. The rank of a candidate is a 16-input count
 of the live candidates ahead of it, and slot r takes the candidate of rank r. At a frozen leaf slot
-r takes its own child of bit 0 instead. The penalty of a Rate-0 step comes from an adder tree at the
+r takes its own child of bit 0 instead. The parent and bit of slot r name its candidate, so in c + 2
+the PM and flag of the slot are a 16-input multiplexer of candidate registers, and the stop is a NOR
+of the 16 registered open bits. The penalty of a Rate-0 step comes from an adder tree at the
 end of its step cycle, so it is registered and added to the PM registers in the next cycle. A leaf
 stepped in that next cycle takes its pair differences from the metrics with the penalty added, and
 assertions keep Rate-0 steps out of the leaf and selection cycles. An abort in c or c + 1 keeps the
@@ -667,8 +672,8 @@ and the early stop is off.
 
 ``ff_list`` treats a kept candidate that is above the bound like a flagged one. In c it registers
 ``b + LIST_STOP - PM`` of every live slot, and in c + 1 each candidate compares its penalty with the
-difference of its parent, beside the pairwise orders. The stop is then the AND over the kept
-candidates that already forms the all-flagged stop, one gate deeper. The double-precision model uses
+difference of its parent, beside the pairwise orders. A candidate that is kept, unflagged and within
+the bound is open, and the attempt stops when no candidate is open. The double-precision model uses
 the bound divided by the demapper's four input steps per LLR unit.
 
 The candidates below were compared on the same draws: the 20,000 noise-only draws a point of the

@@ -19,7 +19,8 @@ set_clock_uncertainty 50 [get_clocks clk]
 set axi_inputs [get_ports -quiet axi_rsp_i*]
 set axi_outputs [get_ports -quiet axi_req_o*]
 set data_inputs [delete_from_list [all_inputs] [concat [get_ports clk_i] $axi_inputs]]
-set data_outputs [delete_from_list [all_outputs] $axi_outputs]
+set monitor_outputs [get_ports -quiet mon_o*]
+set data_outputs [delete_from_list [all_outputs] [concat $axi_outputs $monitor_outputs]]
 
 set_input_delay -max $input_delay_max -clock clk $data_inputs
 set_input_delay -min $input_delay_min -clock clk $data_inputs
@@ -39,4 +40,10 @@ if {[llength $axi_outputs] > 0} {
 # timed before it. The layout sets RESET_TREE_BUILT to time recovery and removal.
 if {![info exists ::env(RESET_TREE_BUILT)]} {
   set_false_path -from [get_ports rst_ni]
+}
+
+# The observation port of the core, present only when the core is synthesized alone, feeds the
+# testbench and is removed in every top, so no path to it is timed.
+if {[llength $monitor_outputs] > 0} {
+  set_false_path -to $monitor_outputs
 }

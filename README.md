@@ -2,23 +2,26 @@
 
 Flatfish-SCF is a 5G NR PDCCH blind decoder in SystemVerilog. It takes the soft bits of one
 monitoring occasion over AXI4-Stream, tries every candidate and DCI size as a hypothesis, decodes each
-by order-1 SC-flip polar decoding with the distributed CRC24C of TS 38.212 and eight RNTIs, and
-returns one 32-byte record per hypothesis. A scheduler with exact cycle rules starts an attempt only
+by order-1 SC-flip polar decoding or, per occasion, by CRC-aided list decoding of eight paths, with the
+distributed CRC24C of TS 38.212 and eight RNTIs, and returns one 32-byte record per hypothesis. A scheduler with exact cycle rules starts an attempt only
 when it fits before a programmed deadline.
 
 ```
  AXI4-Stream ──> ff_llr_buf ──> ff_rate_rec ──┬──> ff_sc_core x1 (ue) or x2 (ue2) ──> ff_hyp_sched ──> ff_dci_out
- 8 x 6-bit LLRs   2 banks       ff_frozen ────┘    (ff_psum, ff_crc, ff_flip)          reorder buffer   duplicate check
+ 8 x 6-bit LLRs   2 banks       ff_frozen ────┘    SC-flip: ff_psum, ff_crc, ff_flip   reorder buffer   duplicate check
+                                                   list: ff_scl (ff_list, 8 slots)
                      │                ^                                                   ^                │
  APB4 ──> ff_csr ────┴── shadow set ──┴── occasion start, prep, dispatch, retries, abort ─┘                ├─> 32-record FIFO on APB (ue)
  frame timer ──> stamp                                                                     irq            └─> AXI4 ring writer (ue2)
 ```
 
-This is release 1.0 of both builds, `ff_scf_ue` and `ff_scf_ue2`, which the ID register reports as
-0x4646_0100. It contains every unit and feature listed below, with the attempt timing of one setup and
-one drain cycle that meets the noise-only target at all four points. Both builds were synthesized,
-laid out whole at 480 MHz on ASAP7, proved equal to their RTL and run at gate level on this RTL, with
-the results in the table below.
+Release 1.0 of both builds, `ff_scf_ue` and `ff_scf_ue2`, which the ID register reports as
+0x4646_0100, was synthesized, laid out whole at 480 MHz on ASAP7, proved equal to its RTL and run at
+gate level. The list mode of eight paths with its early stop has since been added to both builds and
+runs in every test of `make test`, but it is not yet a release: the ID register still reads
+0x4646_0100, and the layout, equivalence and gate-level rows below were measured on the release 1.0
+RTL, before the list mode (see Known issues). The SC-flip mode decides, records and times every
+attempt exactly as in release 1.0.
 
 The specification is [doc/interface.rst](doc/interface.rst) and the design is described in
 [doc/design.rst](doc/design.rst). The review findings and the tests covering them are in
@@ -46,6 +49,12 @@ cores fed by one prep stage, an AXI4 manager writing 32-byte records to a ring i
 - order-1 flip retries, up to T = 8, from a flip list kept per input set, with each core alternating
   between its two input sets so that a retrying hypothesis never holds up the next one for more than
   one attempt;
+- a list mode, chosen per occasion by the MODE register: CRC-aided list decoding of eight paths in a
+  second engine of each core (`ff_scl`), with path metrics, failed paths flagged and kept, selection of
+  the eight smallest metrics in two cycles, eight stage slices addressed through a pointer table so
+  that no LLR is copied, an early stop when no unflagged path stays within the bit index plus
+  LIST_STOP, an attempt length that depends on N, K and the stop bit only, and a prep into a busy
+  core timed late so that every list attempt ends within its L_full of its input being ready;
 - the exact-cycle scheduler with the deadline check for every attempt (DEADLINE_SKIPPED,
   RETRIES_CUT), abort of a running occasion two cycles after the write, and an in-order reorder
   buffer;
@@ -82,6 +91,30 @@ Every figure was measured on the release RTL.
 | line and branch coverage of `rtl/` over every test under Verilator | at least 90% each | 97.3% of line points (548 of 563), 98.4% of branch points (669 of 680) | `make coverage` |
 | cover points of the test plan over every test under Verilator | every point hit that is not excluded | 103 of 103 hit, 3 excluded because the code parameters never produce them | `make coverage` |
 
+The rows of `make synth`, `make pnr`, `make lec`, `make gls` and `make coverage` above were measured
+on the release 1.0 RTL, before the list mode was added. Every other row was measured again on the
+current RTL, where SC-flip gives the same figures.
+
+### List mode
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| N = 512 list attempt, from its input being ready to its end, K = 164, L = 8 and 16 | at most 1,200 cycles | 955 cycles at most in both builds, which is L_full(list) | `make test` (`tb_measure_list`, `tb2_measure_list`) |
+| 64-hypothesis N = 512 list occasion, K = 164, L = 16, `ff_scf_ue` | at most 78,000 cycles | 61,274 cycles | `make test` (`tb_measure_list`) |
+| same occasion, `ff_scf_ue2` | at most 40,000 cycles | 30,866 cycles | `make test` (`tb2_measure_list`) |
+| fixed-point list against the double-precision list model with the same early stop, Es/N0 difference at 1% BLER | within 0.2 dB | 0.00 dB at A = 40, L = 2; 0.05 at (40, 8); 0.00 at (64, 2); 0.02 at (64, 8) | `make bler` |
+| Es/N0 at 1% BLER of SC-flip with T = 8 less that of the fixed-point list mode | above 0 at each point | 0.71, 0.81, 0.66 and 0.85 dB at the same four points | `make bler` |
+| cost of the early stop at 1% BLER, list mode with LIST_STOP = 32 against 0xFFFF | none set | 0.00 dB at the four points | `make bler` |
+| py3gpp's decoder with a list length of 8, Es/N0 at 1% BLER, 2,000 blocks a point | reported | -5.53 dB at (40, 8), -4.28 dB at (64, 8); fixed-point list -7.28 and -5.88 dB | `make bler` |
+| false FOUND on noise-only list input, eight RNTIs enabled | at most 3 in 80,000 draws over the four points | 0 | `make noise-stats-list` |
+| noise-only mean list attempt over L_full(list), mean (standard error) over 20,000 draws a point, LIST_STOP = 32 | at most 0.60, with the mean plus three standard errors | 0.2804 (0.0003) at A = 40, L = 2; 0.2555 (0.0000) at (40, 8); 0.5674 (0.0012) at (64, 2); 0.2126 (0.0005) at (64, 8); the worst mean plus three standard errors is 0.5709 | `make noise-stats-list` |
+| same ratio, reference model, 1,000 draws a point | at most 0.60, with the mean plus three standard errors | 0.281, 0.255, 0.559, 0.212 | `make test` (`model_stats_list`) |
+
+The list figures come from the same kind of runs as those of SC-flip: the cycle counts of the RTL are
+checked against the reference model, which the Python list decoder matches selection for selection
+(`py_model_trace_list_s1`, `py_model_trace_list_s2`). The list BLER figures are over 20,000 blocks a
+point.
+
 The attempt and occasion figures are cycle counts of the RTL, checked cycle for cycle against the
 reference model. The noise-only ratio of `make noise-stats` comes from the Python fixed-point decoder
 `dv/py/decoder.py`, and `model_stats` gives the reference model's figure on its own draws. `make test`
@@ -95,6 +128,11 @@ extraction.
 
 | Issue | Reason |
 |---|---|
+| The list mode is not yet a release: `ff_list` and the stage pointer rule have no proofs, the list code has no mutant rows and no cover points, and neither build was laid out, proved equal to its netlist or run at gate level with the list mode. The layout, equivalence and gate-level figures above are those of release 1.0. | These runs close a release and follow once the list mode is complete. |
+| The list engine does not share the stage memory and the 64 elements of the SC-flip datapath. Each core holds eight list slices besides the SC-flip stage memory, about 4,100 flops and 64 elements more than a shared slice 0 would need. | Keeping the SC-flip units untouched keeps that mode exact by construction. Sharing slice 0 and the elements means muxing the SC-flip datapath's reads and writes. |
+| py3gpp 0.6.0's `nrPolarDecode` takes a list length but decodes by plain SC, so its "list of eight" figures in `make bler` are an SC curve, close to the double-precision SC-flip model with T = 0, and no floating-point list peer from outside the project is run. Those figures come from a run before the early stop was added, which does not affect them. | No package served here has a list decoder for NR polar codes. The project's own double-precision list model is the peer of the fixed-point list mode. |
+| The early stop is tuned for input LLRs that use the 6-bit range, as in the noise-only measure. Noise-only input at the LLR scale of a real receiver near the 1% point has small metrics, which the rule does not stop, and there the mean list attempt stays at 0.72 to 0.83 of L_full(list) (Python decoder, 2,000 draws a point, not a make target). | The bound grows by one LLR unit a bit whatever the input scale. LIST_STOP can be set for another demapper scale. |
+| A deliberate fault that lets an abort in a selection cycle complete its slot-row copies is caught only by the engine's assertion `a_select_follows_leaf` (`tb_list_abort_select`, `tb2_list_abort_select`). | The next attempt sets every slot up again, so the copies have no effect that the ports or the model can see. |
 | The noise-only ratio at A = 64, L = 8 is 0.5954 over 200,000 draws (`make noise-stats`), a margin of about 0.005 below 0.60. `model_stats` gives 0.597 on its 4,000 draws, whose spread is about 0.002, so a change of its random stream could take that regression check over the limit. | The margin comes from shortening every attempt by two cycles. The design description lists the other schedules that were estimated. |
 | Several cover points are hit by one test alone (the abort phases, the FIFO full with the reader stopped, the responder's ring points, the attempt timing cases), so a change to that test's stimulus fails the coverage gate. | Each such case needs a directed stimulus. |
 | `ff_scf_ue2` keeps only +9.7 ps of setup slack at the slow corner after layout, and both tops only about +6 ps of hold slack at the fast corner (`make pnr`). | The worst setup paths start at input ports, whose minimum input delay of 20 ps is taken against a clock that arrives 160 to 220 ps later at the fast corner, so hold repair pads them. The worst hold paths end at the write data pins of an LLR macro. Timing is repaired before detailed routing only, with the setup and hold margins of the layout configuration (60 and 30 ps). |
@@ -111,7 +149,8 @@ extraction.
 ## Build and test
 
 The test command is `make lint test elab`. `.ci/run` installs what the flow needs, runs that command,
-then `make formal`, `make coverage`, `make noise-stats`, every mutant and the mutant proofs.
+then `make formal`, `make coverage`, `make noise-stats`, `make noise-stats-list`, every mutant and
+the mutant proofs.
 
 | Target | What it does |
 |---|---|
@@ -126,8 +165,9 @@ then `make formal`, `make coverage`, `make noise-stats`, every mutant and the mu
 | `make lec` | equivalence of each routed netlist against its RTL |
 | `make mutants` | planted one-line faults against their catching tests |
 | `make mutant-proofs` | equivalence proofs of the surviving mutants that are equal to the design |
-| `make bler` | full BLER sweep of the fixed-point against the double-precision decoder |
+| `make bler` | full BLER sweep of the fixed-point against the double-precision decoder, in SC-flip and in list mode |
 | `make noise-stats` | noise-only mean attempt length over L_full at the four points, with its standard error |
+| `make noise-stats-list` | the same for list mode at the reset value of LIST_STOP, and the false FOUND count over 80,000 noise-only list draws |
 | `make format-check` | Verible format check of the RTL and testbench |
 
 Test vectors are generated at test time by `dv/py/gen_vectors.py` from py3gpp 0.6.0 and NumPy.

@@ -400,7 +400,8 @@ finding before the specification's List mode and List attempt timing sections we
      - medium
      - The 0.60 target holds for list mode with the same margin. The early stop of List mode (PM of
        every unflagged path above the bit index plus LIST_STOP) brings it to 0.21 to 0.57.
-     - ``make noise-stats-list``, ``model_stats_list``, ``tb_stop_noise``, ``tb2_stop_noise``
+     - ``make noise-stats-list``, ``model_stats_list``, ``tb_stop_first``, ``tb2_stop_first``,
+       ``tb_stop_off``, ``tb2_stop_off``
    * - LM-4
      - A = 140, K = 164, N = 512. The first leaf outside the schedule mask is an information bit at
        L = 8 and pre-frozen at L = 4. Steps of 64 elements while one slot is live would make the
@@ -466,7 +467,7 @@ mode, List attempt timing). The reviewer worked cases through the text by hand.
      - low
      - The examples now say that they show two of the live slots, and the sentences about a last
        parity bit are gone.
-     - none needed, the rule itself is covered by ``list_stop_s1`` and ``model_selftest_s1``
+     - none needed, the rule itself is covered by ``list_s1`` and ``model_selftest_s1``
    * - ES-5
      - "The cycles of every step up to the step into the stop bit" can be read as leaving that step
        out, which makes L_list one cycle shorter.

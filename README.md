@@ -79,9 +79,9 @@ Every figure was measured on the release RTL.
 | fixed-point against double-precision decoder at 1% BLER, T = 0 | within 0.2 dB | -0.01 to +0.01 dB for A = 40, 64 at L = 2, 8 | `make bler` |
 | fixed-point against double-precision decoder at 1% BLER, T = 8 | within 0.2 dB | -0.02 to +0.02 dB, same cases | `make bler` |
 | gain of T = 8 over T = 0, fixed point | at least 0.2 dB | 0.70 to 0.90 dB, same cases | `make bler` |
-| `ff_scf_ue` at the ASAP7 slow corner, 480 MHz, before layout | no negative slack | +163.8 ps worst slack, 31,013 flops, 182,782 cells | `make synth` |
+| `ff_scf_ue` at the ASAP7 slow corner, 480 MHz, before layout | no negative slack | +286.4 ps worst slack, 73,286 flops, 422,512 cells (release 1.0: +163.8 ps, 31,013 flops, 182,782 cells) | `make synth` |
 | `ff_scf_ue2`, same corner and clock, before layout | no negative slack | +232.3 ps worst slack, 52,311 flops, 312,649 cells | `make synth` |
-| `ff_sc_core` alone, same corner and clock, before layout | no negative slack | +90.5 ps worst slack, 21,350 flops, 122,217 cells | `make synth` |
+| `ff_sc_core` alone, same corner and clock, before layout | no negative slack | +494.3 ps worst slack, 63,339 flops, 364,240 cells (release 1.0: +90.5 ps with its observation port timed, 21,350 flops, 122,217 cells) | `make synth` |
 | `ff_scf_ue` laid out whole, 2,083 ps: setup worst slack and TNS at the slow corner (WC), hold at WC and at the fast corner (BC) | no negative slack | setup +86.6 ps (WC), +476.2 ps (BC), TNS 0; hold +93.0 ps (WC), +6.1 ps (BC), TNS 0 | `make pnr` |
 | `ff_scf_ue2`, same | no negative slack | setup +9.7 ps (WC), +447.3 ps (BC), TNS 0; hold +84.9 ps (WC), +5.6 ps (BC), TNS 0 | `make pnr` |
 | cells without fill, area with macros, utilization | none set | ue: 270,390 cells, 46,510 um², 52.9%; ue2: 453,709 cells, 68,705 um², 53.7% | `make pnr` |
@@ -91,9 +91,10 @@ Every figure was measured on the release RTL.
 | line and branch coverage of `rtl/` over every test under Verilator | at least 90% each | 97.3% of line points (548 of 563), 98.4% of branch points (669 of 680) | `make coverage` |
 | cover points of the test plan over every test under Verilator | every point hit that is not excluded | 103 of 103 hit, 3 excluded because the code parameters never produce them | `make coverage` |
 
-The rows of `make synth`, `make pnr`, `make lec`, `make gls` and `make coverage` above were measured
-on the release 1.0 RTL, before the list mode was added. Every other row was measured again on the
-current RTL, where SC-flip gives the same figures.
+The rows of `make pnr`, `make lec`, `make gls` and `make coverage` above were measured on the release
+1.0 RTL, before the list mode was added. The `make synth` rows and every other row were measured again
+on the current RTL, where SC-flip gives the same figures. The core synthesized alone no longer times
+its observation port, which exists only in that run and is removed in both tops.
 
 ### List mode
 

@@ -80,7 +80,7 @@ Every figure was measured on the release RTL.
 | fixed-point against double-precision decoder at 1% BLER, T = 8 | within 0.2 dB | -0.02 to +0.02 dB, same cases | `make bler` |
 | gain of T = 8 over T = 0, fixed point | at least 0.2 dB | 0.70 to 0.90 dB, same cases | `make bler` |
 | `ff_scf_ue` at the ASAP7 slow corner, 480 MHz, before layout | no negative slack | +286.4 ps worst slack, 73,286 flops, 422,512 cells (release 1.0: +163.8 ps, 31,013 flops, 182,782 cells) | `make synth` |
-| `ff_scf_ue2`, same corner and clock, before layout | no negative slack | +232.3 ps worst slack, 52,311 flops, 312,649 cells | `make synth` |
+| `ff_scf_ue2`, same corner and clock, before layout | no negative slack | +250.5 ps worst slack, 136,550 flops, 784,314 cells (release 1.0: +232.3 ps, 52,311 flops, 312,649 cells) | `make synth` |
 | `ff_sc_core` alone, same corner and clock, before layout | no negative slack | +494.3 ps worst slack, 63,339 flops, 364,240 cells (release 1.0: +90.5 ps with its observation port timed, 21,350 flops, 122,217 cells) | `make synth` |
 | `ff_scf_ue` laid out whole, 2,083 ps: setup worst slack and TNS at the slow corner (WC), hold at WC and at the fast corner (BC) | no negative slack | setup +86.6 ps (WC), +476.2 ps (BC), TNS 0; hold +93.0 ps (WC), +6.1 ps (BC), TNS 0 | `make pnr` |
 | `ff_scf_ue2`, same | no negative slack | setup +9.7 ps (WC), +447.3 ps (BC), TNS 0; hold +84.9 ps (WC), +5.6 ps (BC), TNS 0 | `make pnr` |

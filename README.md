@@ -17,8 +17,9 @@ when it fits before a programmed deadline.
 
 Release 1.0 of both builds, `ff_scf_ue` and `ff_scf_ue2`, which the ID register reports as
 0x4646_0100, was synthesized, laid out whole at 480 MHz on ASAP7, proved equal to its RTL and run at
-gate level. The list mode of eight paths with its early stop has since been added to both builds and
-runs in every test of `make test`, but it is not yet a release: the ID register still reads
+gate level. The list mode of eight paths with its early stop has since been added to both builds, is
+synthesized in both and is tested by the unit, model and top-level tests of `make test`, but it is not
+yet a release: the ID register still reads
 0x4646_0100, and the layout, equivalence and gate-level rows below were measured on the release 1.0
 RTL, before the list mode (see Known issues). The SC-flip mode decides, records and times every
 attempt exactly as in release 1.0.

@@ -89,12 +89,12 @@ Every figure was measured on the release RTL.
 | routed nets and router DRC violations | every net routed, no violation | ue: 263,855 of 263,855, 0; ue2: 444,069 of 444,069, 0 | `make pnr` |
 | routed netlist against RTL | proved equal | both builds proved equal, macros compared at their pins | `make pnr` (`make lec`) |
 | synthesized netlists in top-level tests, started from X | pass, control outputs known after reset | 8 tests of each build pass, two of them in each build with the reorder buffer full; TREADY, PREADY, PSLVERR, the interrupt, AWVALID, WVALID and BREADY known from the first edge | `make gls` |
-| line and branch coverage of `rtl/` over every test under Verilator | at least 90% each | 97.3% of line points (548 of 563), 98.4% of branch points (669 of 680) | `make coverage` |
+| line and branch coverage of `rtl/` over every test under Verilator | at least 90% each | 97.6% of line points (817 of 837), 97.9% of branch points (893 of 912), the list units included | `make coverage` |
 | cover points of the test plan over every test under Verilator | every point hit that is not excluded | 103 of 103 hit, 3 excluded because the code parameters never produce them | `make coverage` |
 
-The rows of `make pnr`, `make lec`, `make gls` and `make coverage` above were measured on the release
-1.0 RTL, before the list mode was added. The `make synth` rows and every other row were measured again
-on the current RTL, where SC-flip gives the same figures. The core synthesized alone no longer times
+The rows of `make pnr`, `make lec` and `make gls` above were measured on the release 1.0 RTL, before
+the list mode was added. The `make synth` and `make coverage` rows and every other row were measured
+again on the current RTL, where SC-flip gives the same figures. The core synthesized alone no longer times
 its observation port, which exists only in that run and is removed in both tops.
 
 ### List mode

@@ -1125,8 +1125,8 @@ the first cycle and drives as ``ff_frozen`` does. ``ff_sc_core`` is too large fo
 ``m025`` compares it through ``sc_core_observed`` (``dv/unit/sc_core``), which passes on the response
 fields only while the response is valid and the monitor fields only while their flag is high, and
 starts an attempt only while none runs and never in an abort cycle, as the scheduler does.
-``ff_sc_dp`` and ``ff_chan_set`` are cut: they become empty boxes whose outputs are shared inputs of
-both copies and whose inputs are compared in every cycle. Both copies start with every register at
+``ff_sc_dp``, ``ff_chan_set`` and the list engine ``ff_scl`` are cut: they become empty boxes whose
+outputs are shared inputs of both copies and whose inputs are compared in every cycle. Both copies start with every register at
 zero and a free reset, so every state reached from reset is covered, and ABC's ``scorr`` and ``pdr``
 prove the miter. Without the rule on attempt starts the miter failed, on a second start in the first
 cycle of an attempt, which the scheduler never gives. A copy of the mutant that also sets
@@ -1557,8 +1557,8 @@ Not yet covered
   fails the gate.
 - The gate-level runs use the synthesized netlist, not a routed one, and take no delays from the
   layout. No DRC or LVS check beyond the router's own was run on the layouts.
-- The proof of ``m025`` cuts ``ff_sc_dp`` and ``ff_chan_set``, so it covers any leaf timing and LLRs that
-  they could give, and it shows the mutant equal in the qualified fields only.
+- The proof of ``m025`` cuts ``ff_sc_dp``, ``ff_chan_set`` and ``ff_scl``, so it covers any leaf timing,
+  LLRs and list verdicts that they could give, and it shows the mutant equal in the qualified fields only.
 - The noise-only ratio of ``make noise-stats`` comes from the same Python decoder, tied to the RTL
   the same way. Its uniform integer LLRs follow ``model_stats``, not a channel model.
 - In ``ff_scf_ue2`` the model takes the cycles in which bursts are issued and answered from the ports,

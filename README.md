@@ -144,7 +144,7 @@ extraction.
 | The check of STATUS in the first cycle after reset in the top-level `reset` scenario probably starts its transfer one cycle late. | It follows the order in which the testbench releases the reset. The `reset_access` checks of `regs_reset_s1`, `tb_abort_after_reset` and `tb2_reset_bursts` time that cycle exactly. |
 | The scheduler proofs assume the cores' verdict rule and read the hypothesis iterator through an abstraction whose rules the iterator proof does not derive. | Those rules are checked against the real iterator by the scheduler's unit tests. |
 | The first step of an attempt is a g step when the left child of the root is Rate-0. The core handles that case, but no code of the specification produces it, so no test runs it. | Every K from 36 to 164 leaves a live leaf in the left half of the tree. |
-| Two mutants are waived, `m025` and `m037` (see `dv/mutants.tsv`). | Both are equal to the design only in states reached from reset, which eqy cannot show. `make mutant-proofs` shows both equal from reset with SymbiYosys miters; the miter of `m025` compares the response and monitor fields while they are qualified, with the datapath and channel sets cut. |
+| Two mutants are waived, `m025` and `m037` (see `dv/mutants.tsv`). | Both are equal to the design only in states reached from reset, which eqy cannot show. `make mutant-proofs` shows both equal from reset with SymbiYosys miters; the miter of `m025` compares the response and monitor fields while they are qualified, with the SC-flip datapath, the channel sets and the list engine cut. |
 | The design-review rows on the step-loop timing and the flop budget (DR-10, DR-12, R2-2) are covered by `make synth`, which is a release run, not a test of `make test`, `make formal` or `make gls`. | Timing and size are measured by synthesis and layout. |
 | py3gpp's decoder serves as the floating-point peer only for L = 8 and 16. | py3gpp 0.6.0 has no pre-frozen bits, so its encoder and decoder do not follow TS 38.212 for puncturing and shortening. The generator builds those cases itself. |
 

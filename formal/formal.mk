@@ -1,7 +1,7 @@
 # proofs of the LLR banks, scheduler, hypothesis iterator, dispatch, ring writer, reorder buffer, flip
-# list and duplicate check with SymbiYosys
+# list, duplicate check, list stage pointers and list selection with SymbiYosys
 FORMAL_DIR := $(BUILD)/formal
-FORMAL_PROOFS := llr_buf hyp_sched hyp_iter dispatch ring_wr rob flip dup
+FORMAL_PROOFS := llr_buf hyp_sched hyp_iter dispatch ring_wr rob flip dup list_ptr list
 FORMAL_JOBS ?= 2
 
 .PHONY: formal

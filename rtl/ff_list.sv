@@ -1,7 +1,11 @@
 module ff_list
   import ff_pkg::*;
 #(
-    localparam int unsigned PenaltyWidth = 10
+    // narrower widths than the package values serve the proofs only
+    parameter int unsigned MetricWidth  = PmWidth,
+    parameter int unsigned LeafLlrWidth = LlrWidth,
+    parameter int unsigned IndexWidth   = BitIdxWidth,
+    parameter int unsigned PenaltyWidth = 10
 ) (
     input  logic                                      clk_i,
     input  logic                                      rst_ni,
@@ -12,30 +16,33 @@ module ff_list
     input  logic                                      leaf_valid_i,
     input  logic                                      leaf_split_i,
     input  logic                                      leaf_last_i,
-    input  logic [ BitIdxWidth-1:0]                   leaf_index_i,
-    input  llr_t [    NumSlots-1:0]                   leaf_llr_i,
+    input  logic [  IndexWidth-1:0]                   leaf_index_i,
+    input  logic [    NumSlots-1:0][LeafLlrWidth-1:0] leaf_llr_i,
     input  logic [    NumSlots-1:0][             1:0] child_fail_i,
-    input  pm_t                                       list_stop_i,
+    input  logic [ MetricWidth-1:0]                   list_stop_i,
     output logic                                      select_o,
     output logic [    NumSlots-1:0]                   slot_live_o,
     output logic [    NumSlots-1:0][SlotIdxWidth-1:0] slot_parent_o,
     output logic [    NumSlots-1:0]                   slot_bit_o,
     output logic [    NumSlots-1:0]                   slot_flag_o,
-    output pm_t  [    NumSlots-1:0]                   slot_pm_o,
+    output logic [    NumSlots-1:0][ MetricWidth-1:0] slot_pm_o,
     output logic                                      stop_o,
     output logic                                      pass_o,
     output logic [SlotIdxWidth-1:0]                   winner_o
 );
 
+  localparam int unsigned LeafMagWidth = LeafLlrWidth - 1;
   localparam int unsigned NumChildren = 2 * NumSlots;
   localparam int unsigned ChildIdxWidth = $clog2(NumChildren);
   localparam int unsigned RankWidth = ChildIdxWidth + 1;
   localparam int unsigned NumPairs = NumSlots * (NumSlots - 1) / 2;
-  localparam int unsigned DiffWidth = PmWidth + 2;
-  localparam int unsigned BoundWidth = PmWidth + 1;
-  localparam int unsigned SlackWidth = MagWidth + 2;
+  localparam int unsigned DiffWidth = MetricWidth + 2;
+  localparam int unsigned BoundWidth = MetricWidth + 1;
+  localparam int unsigned SlackWidth = LeafMagWidth + 2;
 
-  typedef logic [MagWidth:0] penalty_t;
+  typedef logic [MetricWidth-1:0] metric_t;
+  typedef logic signed [LeafLlrWidth-1:0] leaf_llr_t;
+  typedef logic [LeafMagWidth:0] penalty_t;
   typedef logic [DiffWidth-1:0] diff_t;
   typedef logic [RankWidth-1:0] rank_t;
   typedef logic [BoundWidth-1:0] bound_t;
@@ -63,7 +70,7 @@ module ff_list
   // slot state
   logic [NumSlots-1:0] live_q;
   logic [NumSlots-1:0] flag_q;
-  pm_t [NumSlots-1:0] pm_q;
+  metric_t [NumSlots-1:0] pm_q;
   logic [NumSlots-1:0][SlotIdxWidth-1:0] parent_q;
   logic [NumSlots-1:0] bit_q;
 
@@ -71,7 +78,7 @@ module ff_list
   logic leaf_q;
   logic split_q;
   logic last_q;
-  llr_t [NumSlots-1:0] llr_q;
+  leaf_llr_t [NumSlots-1:0] llr_q;
   logic [NumSlots-1:0][1:0] fail_q;
   diff_t [NumPairs-1:0] diff_q;
   slack_t [NumSlots-1:0] slack_q;
@@ -84,7 +91,7 @@ module ff_list
   logic penalty_valid_q;
   logic [NumSlots-1:0] penalty_live_q;
   logic [NumSlots-1:0][PenaltyWidth-1:0] penalty_q;
-  pm_t [NumSlots-1:0] pm_charged;
+  metric_t [NumSlots-1:0] pm_charged;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -103,7 +110,7 @@ module ff_list
       logic [PenaltyWidth-1:0] charge;
 
       charge = penalty_live_q[r] ? penalty_q[r] : '0;
-      pm_charged[r] = pm_q[r] + pm_t'(charge);
+      pm_charged[r] = pm_q[r] + metric_t'(charge);
     end
   end
 
@@ -126,7 +133,7 @@ module ff_list
   // a leaf penalty is at most 128, so the slack is clamped to -1 to 255 to keep the compare in
   // c + 1 short
   // the offset is held for an attempt, so it is registered to start the bound from a flop
-  pm_t list_stop_q;
+  metric_t list_stop_q;
   bound_t bound;
   slack_t [NumSlots-1:0] slack_d;
 
@@ -179,14 +186,14 @@ module ff_list
 
   // child penalties and metrics
   penalty_t [NumSlots-1:0][1:0] penalty;
-  pm_t [NumChildren-1:0] child_pm;
+  metric_t [NumChildren-1:0] child_pm;
   logic [NumChildren-1:0] child_flag;
   logic [NumChildren-1:0] child_live;
   logic [NumChildren-1:0] child_open;
 
   always_comb begin
     for (int p = 0; p < NumSlots; p++) begin
-      if (llr_q[p][LlrWidth-1]) begin
+      if (llr_q[p][LeafLlrWidth-1]) begin
         penalty[p][0] = penalty_t'(-llr_q[p]);
         penalty[p][1] = '0;
       end else begin
@@ -198,7 +205,7 @@ module ff_list
 
         room = {slack_q[p][SlackWidth-1], slack_q[p]} - room_t'(penalty[p][d]);
 
-        child_pm[2*p+d] = pm_q[p] + pm_t'(penalty[p][d]);
+        child_pm[2*p+d] = pm_q[p] + metric_t'(penalty[p][d]);
         child_flag[2*p+d] = flag_q[p] || (split_q && fail_q[p][d]);
         child_live[2*p+d] = live_q[p];
         child_open[2*p+d] = !child_flag[2*p+d] && !room[SlackWidth];
@@ -216,8 +223,8 @@ module ff_list
     precede = '0;
     pair = 0;
     for (int p = 0; p < NumSlots; p++) begin
-      precede[2*p][2*p+1] = !llr_q[p][LlrWidth-1];
-      precede[2*p+1][2*p] = llr_q[p][LlrWidth-1];
+      precede[2*p][2*p+1] = !llr_q[p][LeafLlrWidth-1];
+      precede[2*p+1][2*p] = llr_q[p][LeafLlrWidth-1];
       for (int q = p + 1; q < NumSlots; q++) begin
         for (int d = 0; d < 2; d++) begin
           for (int e = 0; e < 2; e++) begin
@@ -280,7 +287,7 @@ module ff_list
   // placement at the end of c + 1
   logic commit;
   logic select_q;
-  pm_t [NumChildren-1:0] child_pm_q;
+  metric_t [NumChildren-1:0] child_pm_q;
   logic [NumChildren-1:0] child_flag_q;
   logic [NumChildren-1:0] kept_open_q;
 
@@ -320,7 +327,7 @@ module ff_list
 
   // slot metrics and flags in c + 2
   // parent and bit of a slot name its candidate, also at a frozen leaf
-  pm_t  [NumSlots-1:0] pm_shown;
+  metric_t [NumSlots-1:0] pm_shown;
   logic [NumSlots-1:0] flag_shown;
 
   always_comb begin
@@ -373,6 +380,12 @@ module ff_list
   assign slot_bit_o = bit_q;
   assign slot_flag_o = select_q ? flag_shown : flag_q;
   assign slot_pm_o = select_q ? pm_shown : pm_q;
+
+  // the bound sums an index and an offset in one bit more than a metric, and the slack clamp
+  // needs a metric wider than a leaf penalty
+  if (IndexWidth > MetricWidth || LeafLlrWidth > MetricWidth) begin : g_width_check
+    $error("ff_list: IndexWidth and LeafLlrWidth must not exceed MetricWidth");
+  end
 
 `ifndef SYNTHESIS
   logic [NumSlots-1:0] live_placed;

@@ -11,4 +11,6 @@ dv/tb/ff_tb_scoreboard.sv
 dv/tb/ff_tb_cover.sv
 dv/tb/ff_scf_ue_tb.sv
 formal/ff_deadline_props.sv
+formal/ff_list_props.sv
+dv/tb/ff_tb_full_check.sv
 dv/tb/ff_tb_bind.sv

@@ -62,6 +62,36 @@ module tb_list;
       .winner_o       (winner)
   );
 
+  ff_list_props u_list_props (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .start_i        (start),
+      .halt_i         (halt),
+      .penalty_valid_i(penalty_valid),
+      .penalty_i      (penalty),
+      .leaf_valid_i   (leaf_valid),
+      .leaf_split_i   (leaf_split),
+      .leaf_last_i    (leaf_last),
+      .leaf_index_i   (leaf_index),
+      .leaf_llr_i     (leaf_llr),
+      .child_fail_i   (child_fail),
+      .list_stop_i    (list_stop),
+      .select_o       (select),
+      .slot_live_o    (slot_live),
+      .slot_parent_o  (slot_parent),
+      .slot_bit_o     (slot_bit),
+      .slot_flag_o    (slot_flag),
+      .slot_pm_o      (slot_pm),
+      .stop_o         (stop),
+      .pass_o         (pass),
+      .winner_o       (winner),
+      .pm_i           (u_dut.pm_q),
+      .pm_charged_i   (u_dut.pm_charged),
+      .leaf_i         (u_dut.leaf_q),
+      .child_pm_i     (u_dut.child_pm),
+      .leaf_penalty_i (u_dut.penalty)
+  );
+
   initial clk = 1'b0;
   always #1 clk = !clk;
 

@@ -72,6 +72,36 @@ module tb_list_chain;
       .winner_o       (winner)
   );
 
+  ff_list_props u_list_props (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .start_i        (start),
+      .halt_i         (1'b0),
+      .penalty_valid_i(penalty_valid),
+      .penalty_i      (penalty),
+      .leaf_valid_i   (leaf_valid),
+      .leaf_split_i   (leaf_split),
+      .leaf_last_i    (last && leaf_split),
+      .leaf_index_i   (leaf_index),
+      .leaf_llr_i     (leaf_llr),
+      .child_fail_i   (child_fail),
+      .list_stop_i    (pm_t'(ListStopOff)),
+      .select_o       (select),
+      .slot_live_o    (slot_live),
+      .slot_parent_o  (slot_parent),
+      .slot_bit_o     (slot_bit),
+      .slot_flag_o    (slot_flag),
+      .slot_pm_o      (slot_pm),
+      .stop_o         (stop),
+      .pass_o         (pass),
+      .winner_o       (winner),
+      .pm_i           (u_list.pm_q),
+      .pm_charged_i   (u_list.pm_charged),
+      .leaf_i         (u_list.leaf_q),
+      .child_pm_i     (u_list.child_pm),
+      .leaf_penalty_i (u_list.penalty)
+  );
+
   ff_list_crc u_crc (
       .clk_i        (clk),
       .rst_ni       (rst_n),

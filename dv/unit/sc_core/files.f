@@ -17,3 +17,4 @@ rtl/ff_sc_core.sv
 dv/model/ff_model_pkg.sv
 dv/unit/sc_core/tb_sc_core.sv
 formal/ff_flip_props.sv
+formal/ff_list_ptr_props.sv

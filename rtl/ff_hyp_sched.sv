@@ -623,6 +623,13 @@ module ff_hyp_sched
     assert property (@(posedge clk_i) disable iff (!rst_ni) attempt_req_o[c].valid |-> !occ_start_o)
     else $error("attempt start in an occasion start cycle");
 
+    // a list set starts or is skipped in the cycle its prep ends
+    a_list_set_taken :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        list_occ && prep_last_cycle && prep_core_q == 1'(c) && !abort_o
+        |=> abort_o || attempt_req_o[c].valid || result_done[c])
+    else $error("list input set left waiting after its prep");
+
     if (c >= NumCores) begin : gen_unused_core
       a_core_off :
       assert property (@(posedge clk_i) disable iff (!rst_ni) !attempt_rsp_i[c].valid)

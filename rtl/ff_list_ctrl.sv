@@ -259,7 +259,7 @@ module ff_list_ctrl
       end
       gap_q <= '0;
       for (int unsigned s = 1; s <= LogNMax; s++) begin
-        below_root_q[s] <= LogNWidth'(s) <= first_log_n;
+        below_root_q[s] <= (LogNWidth'(s) <= first_log_n);
         root_q[s] <= LogNWidth'(s) == first_log_n;
       end
     end else if (halt_i || stop_i || (take_succ && walk_done && gap_q == '0)) begin
@@ -338,6 +338,19 @@ module ff_list_ctrl
   assign busy_o = run_q;
 
 `ifndef SYNTHESIS
+  logic leaf_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) leaf_seen_q <= 1'b0;
+    else if (start_i) leaf_seen_q <= 1'b0;
+    else if (issue && list_leaf) leaf_seen_q <= 1'b1;
+  end
+
+  // wide steps up to and including the first list leaf, narrow after it
+  a_wide_until_first_leaf :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> next_wide_o == !leaf_seen_q)
+  else $error("step width does not follow the first list leaf");
+
   a_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !run_q);
   a_stage_onehot :

@@ -80,7 +80,7 @@ module ff_sc_core
   logic start_list;
   logic finish;
   logic crc_stop;
-  logic list_stop;
+  logic list_done;
   logic list_q;
 
   logic set_q;
@@ -97,7 +97,7 @@ module ff_sc_core
   assign start_list = start && (param[attempt_req_i.set].dec_mode == ModeList);
   assign start_flip = start && !start_list;
   assign running = state_q != AttemptIdle;
-  assign finish = (state_q == AttemptRun) && (list_q ? list_stop : crc_stop) && !abort_i;
+  assign finish = (state_q == AttemptRun) && (list_q ? list_done : crc_stop) && !abort_i;
   assign halt = finish || abort_i;
 
   always_comb begin
@@ -386,7 +386,7 @@ module ff_sc_core
       .param_i      (param),
       .rnti_i       (rnti_i),
       .list_stop_i  (list_stop_i),
-      .stop_o       (list_stop),
+      .stop_o       (list_done),
       .pass_o       (list_pass),
       .stop_bit_o   (list_stop_bit),
       .rnti_idx_o   (list_rnti_idx),
@@ -480,7 +480,7 @@ module ff_sc_core
   a_list_one_attempt :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_list |-> attempt_req_i.retry == '0);
   a_flip_quiet_list :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !list_q |-> !list_select && !list_stop);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !list_q |-> !list_select && !list_done);
   a_no_decision_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == AttemptFirst |-> !leaf_valid);
   a_start_set_setup :

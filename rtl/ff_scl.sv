@@ -57,7 +57,7 @@ module ff_scl
   assign log_n_onehot = set_log_n_onehot[set_q];
 
   // walk
-  logic list_stop;
+  logic list_done;
   logic next_valid;
   logic next_wide;
   logic next_root;
@@ -81,7 +81,7 @@ module ff_scl
       .log_n_i          (set_log_n),
       .frozen_i         (frozen_i[set_q]),
       .halt_i           (abort_i),
-      .stop_i           (list_stop),
+      .stop_i           (list_done),
       .next_valid_o     (next_valid),
       .next_wide_o      (next_wide),
       .next_root_o      (next_root),
@@ -183,14 +183,14 @@ module ff_scl
       .slot_bit_o     (list_bit),
       .slot_flag_o    (list_flag),
       .slot_pm_o      (list_pm),
-      .stop_o         (list_stop),
+      .stop_o         (list_done),
       .pass_o         (list_pass),
       .winner_o       (list_winner)
   );
 
   // leaf, split flag and index of c, held for c + 2
-  // row copies follow these registers rather than the selection output, to keep the abort input
-  // off them. A copy in the cycle of an abort is discarded with the attempt.
+  // row copies follow these registers to keep the abort input off them; a copy in the cycle of an
+  // abort is discarded with the attempt
   logic [1:0] leaf_pipe_q;
   logic [1:0] split_pipe_q;
   logic [1:0][BitIdxWidth-1:0] index_pipe_q;
@@ -253,8 +253,8 @@ module ff_scl
       pass_q <= 1'b0;
       stop_bit_q <= '0;
     end else begin
-      stop_q <= list_stop && !start_i;
-      if (list_stop) begin
+      stop_q <= list_done && !start_i;
+      if (list_done) begin
         pass_q <= list_pass;
         stop_bit_q <= index_pipe_q[1];
       end
@@ -283,11 +283,13 @@ module ff_scl
   a_select_follows_leaf :
   assert property (@(posedge clk_i) disable iff (!rst_ni) list_select == (leaf_select && !abort_i));
   a_stop_at_split :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) list_stop |-> split_pipe_q[1]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) list_done |-> split_pipe_q[1]);
   a_no_step_at_stop :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) list_stop |-> !next_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) list_done |-> !next_valid);
   a_walk_runs_to_stop :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) list_stop |-> walk_busy);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) list_done |-> walk_busy);
+  a_start_pipe_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> leaf_pipe_q == '0);
   a_rate0_not_leaf :
   assert property (@(posedge clk_i) disable iff (!rst_ni) penalty_valid |-> !leaf_valid);
 `endif

@@ -153,7 +153,7 @@ The working set is RETRIES, DEADLINE, MODE, SIZE, RNTI and CAND. Reads always re
 ========  ==============  ======  =============================================================  =============
 Offset    Name            Access  Fields                                                         Reset
 ========  ==============  ======  =============================================================  =============
-0x000     ID              RO      31:16 identifier 0x4646, 15:8 major and 7:0 minor release      0x46460100
+0x000     ID              RO      31:16 identifier 0x4646, 15:8 major and 7:0 minor release      0x46460101
 0x004     BUILD           RO      1:0 cores, 2 sink (0 FIFO, 1 ring), 15:8 FIFO records,         build value
                                   23:16 reorder slots, 27:24 outstanding bursts
 0x008     CTRL            RW      0 ARM (write 1 arms, reads ARMED), 1 QUIESCE                   0
@@ -180,8 +180,8 @@ Offset    Name            Access  Fields                                        
                                   FIFO sink)
 ========  ==============  ======  =============================================================  =============
 
-Unlisted bits read as zero and ignore writes. Reads of ABORT return zero. ID reads 0x4646_0100 in both
-builds, which is release 1.0. BUILD reads 0x0008_2001 in ``ff_scf_ue`` (one core, FIFO of 32 records, 8
+Unlisted bits read as zero and ignore writes. Reads of ABORT return zero. ID reads 0x4646_0101 in both
+builds, which is release 1.1. BUILD reads 0x0008_2001 in ``ff_scf_ue`` (one core, FIFO of 32 records, 8
 reorder slots) and 0x0208_0006 in ``ff_scf_ue2`` (two cores, ring, 8 reorder slots, 2 outstanding
 bursts).
 

@@ -31,10 +31,10 @@ module ff_csr
     output logic                                irq_o
 );
 
-  // identifier "FF" and release 1.0
+  // identifier "FF" and release 1.1
   localparam logic [15:0] IdMagic = 16'h4646;
   localparam logic [7:0] IdMajor = 8'd1;
-  localparam logic [7:0] IdMinor = 8'd0;
+  localparam logic [7:0] IdMinor = 8'd1;
   localparam logic [31:0] IdValue = {IdMagic, IdMajor, IdMinor};
   localparam int unsigned NumErr = 8;
   localparam int unsigned NumIrq = 3;

@@ -32,7 +32,7 @@
 #define FF_SCF_MAX_HYPOTHESES             64u
 #define FF_SCF_MAX_RETRIES                8u
 
-/* ID: "FF" and release 1.0 */
+/* ID: "FF" and release 1.1 */
 #define FF_SCF_ID_MAGIC_SHIFT             16u
 #define FF_SCF_ID_MAGIC_MASK              0xFFFF0000u
 #define FF_SCF_ID_MAJOR_SHIFT             8u
@@ -41,8 +41,8 @@
 #define FF_SCF_ID_MINOR_MASK              0x000000FFu
 #define FF_SCF_ID_MAGIC                   0x4646u
 #define FF_SCF_ID_RELEASE_MAJOR           1u
-#define FF_SCF_ID_RELEASE_MINOR           0u
-#define FF_SCF_ID_VALUE                   0x46460100u
+#define FF_SCF_ID_RELEASE_MINOR           1u
+#define FF_SCF_ID_VALUE                   0x46460101u
 
 /* BUILD */
 #define FF_SCF_BUILD_CORES_SHIFT          0u

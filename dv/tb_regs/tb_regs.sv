@@ -17,19 +17,19 @@ module tb_regs;
   localparam logic [11:0] AddrDeadline = 12'h024;
   localparam logic [11:0] AddrHypCount = 12'h028;
   localparam logic [11:0] AddrMode = 12'h02C;
-  localparam int ModeListStopShift = 16;
   localparam logic [31:0] ModeMask = 32'hFFFF_0001;
   localparam logic [11:0] AddrSize = 12'h040;
   localparam logic [11:0] AddrRnti = 12'h060;
   localparam logic [11:0] AddrCand = 12'h100;
   localparam logic [11:0] AddrRecord = 12'h200;
 
-  localparam logic [31:0] IdValue = 32'h4646_0100;
+  localparam logic [31:0] IdValue = 32'h4646_0101;
   localparam logic [31:0] BuildValue = 32'h0008_2001;
   localparam logic [31:0] CandMask = 32'h000F_7F1F;
   localparam logic [31:0] SizeMask = 32'h8000_00FF;
   localparam logic [31:0] RntiMask = 32'h8000_FFFF;
   localparam logic [31:0] DeadlineReset = 32'h000F_FFFF;
+  localparam logic [31:0] ModeReset = 32'h0020_0000;
 
   // err bits
   localparam int ErrPartial = 0;
@@ -152,7 +152,7 @@ module tb_regs;
     foreach (m_rnti[i]) m_rnti[i] = '0;
     m_retries = '0;
     m_deadline = DeadlineReset;
-    m_mode = 32'(ListStopReset) << ModeListStopShift;
+    m_mode = ModeReset;
     m_irq_enable = '0;
     m_err = '0;
     m_quiesce = 1'b0;
@@ -978,6 +978,7 @@ module tb_regs;
       "reset": test_reset();
       "random_start": test_random_start();
       "mode": test_mode();
+      "mode_values": test_mode_values();
       default: fail($sformatf("unknown test %s", name));
     endcase
     step(10);

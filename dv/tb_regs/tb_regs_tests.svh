@@ -936,12 +936,10 @@ task automatic expect_mode(input logic [31:0] value, input mode_e latched, input
 endtask
 
 task automatic test_mode();
-  logic [31:0] values      [$];
-  logic [31:0] reset_value;
+  logic [31:0] values[$];
   logic        error;
 
-  reset_value = 32'(ListStopReset) << ModeListStopShift;
-  expect_mode(reset_value, ModeFlip, -1, "reset");
+  expect_mode(ModeReset, ModeFlip, -1, "reset");
 
   // bit 0 and bits 31:16 are kept, bits 15:1 read zero
   values = '{
@@ -996,6 +994,40 @@ task automatic test_mode();
   expect_mode(32'hFFFF_0001, ModeList, 'hFFFF, "third occasion");
   drain_and_check("mode occasion");
   do_reset();
-  expect_mode(reset_value, ModeFlip, -1, "second reset");
+  expect_mode(ModeReset, ModeFlip, -1, "second reset");
   check_all_regs("second reset");
+endtask
+
+// MODE: every LIST_STOP with either decoding bit, then each of bits 15:1 alone
+task automatic test_mode_values();
+  logic [31:0] data;
+  logic        error;
+
+  rd(AddrMode, data, error);
+  if (data !== 32'h0020_0000 || error) begin
+    fail($sformatf("MODE reads 0x%08h PSLVERR %b after reset, expected 0x00200000", data, error));
+  end
+
+  for (int value = 0; value < 65536; value++) begin
+    logic [14:0] reserved;
+    reserved = 15'($urandom);
+    wr(AddrMode, {16'(value), reserved, 1'(value >> 8) ^ 1'(value)});
+    rd_check(AddrMode, $sformatf("LIST_STOP 0x%04h", value));
+  end
+
+  for (int k = 1; k < 16; k++) begin
+    wr(AddrMode, 32'h1 << k);
+    rd_check(AddrMode, $sformatf("bit %0d alone", k));
+    wr(AddrMode, 32'hFFFF_0001 | (32'h1 << k));
+    rd_check(AddrMode, $sformatf("bit %0d with every field set", k));
+  end
+  wr(AddrMode, 32'h0000_FFFE);
+  rd_check(AddrMode, "bits 15:1");
+  if (m_mode !== 32'h0) fail("testbench: MODE model keeps bits 15:1");
+
+  do_reset();
+  rd(AddrMode, data, error);
+  if (data !== 32'h0020_0000 || error) begin
+    fail($sformatf("MODE reads 0x%08h PSLVERR %b after a reset, expected 0x00200000", data, error));
+  end
 endtask

@@ -78,6 +78,7 @@ STRONG_LLR = 24
 # before N - 1
 NOISE_INPUT_MAX = 31
 STOP_FIRST_CODE = (140, 4)
+STOP_LATER_CODE = (64, 8)
 STOP_OFF_CODES = ((40, 4), (64, 8))
 STOP_NEAR_CODES = ((24, 1), (40, 1), (64, 1))
 STOP_NEAR_DB = (2.0, 10.0)
@@ -1196,6 +1197,36 @@ def case_stop_first(rng):
     raise SystemExit("stop_first: nothing found")
 
 
+def case_stop_later(rng):
+    # uniform noise that the early stop ends at a split after the first and before the last, with an
+    # unflagged path left over the bound
+    a, level = STOP_LATER_CODE
+    code = nr_polar.dci_code(a, level)
+    table = random_table(rng, 1.0)
+    first, last = int(code.info[0]), int(code.info[-1])
+    for round_index in range(SEARCH_ROUNDS):
+        llrs = noise_llrs((SEARCH_BATCH, code.e), rng)
+        alpha = decoder.rate_recover(code, llrs, fixed=True)
+        traced = decoder.scl(code, alpha, *rnti_arrays(table), True, trace=True)
+        for row in range(SEARCH_BATCH):
+            stop = int(traced["stop_bit"][row])
+            if traced["found"][row] or stop in (first, last):
+                continue
+            gaps = split_gaps(traced["selections"][row])
+            if gaps[-1] is None:
+                continue
+            occasion = noise_occasion(2 * level, table, rng)
+            occasion.sizes = [(a, True)] + [(0, False)] * (NUM_SIZES - 1)
+            occasion.candidates = [(level, 0, 1), (level, level, 1)]
+            occasion.place(0, llrs[row])
+            return occasion, (
+                f"A={a} L={level}, draw {round_index * SEARCH_BATCH + row}: the early stop at LIST_STOP "
+                f"{decoder.LIST_STOP_RESET} ends the attempt at bit {stop}, split {len(gaps)} of {code.k}, "
+                f"with the smallest unflagged PM {gaps[-1]} over the bit index"
+            )
+    raise SystemExit("stop_later: nothing found")
+
+
 def near_draws(rng):
     # clean DCIs under an absent RNTI, with one table entry that differs from it in the last
     # information or CRC bit only, so every path that follows the hard decisions empties its mask
@@ -1256,6 +1287,43 @@ def case_stop_last(rng):
     raise SystemExit("stop_last: nothing found")
 
 
+def case_stop_flagged(rng):
+    # a clean DCI under an absent RNTI, with one table entry that differs from it in the last
+    # information or CRC bit only, where no path is left unflagged after the last split
+    for round_index in range(SEARCH_ROUNDS):
+        a, level = STOP_NEAR_CODES[round_index % len(STOP_NEAR_CODES)]
+        code = nr_polar.dci_code(a, level)
+        crc_bit = int(code.roles[-1]) - code.a
+        last = int(code.info[-1])
+        entry = int(rng.integers(NUM_RNTI))
+        table = random_table(rng, 1.0)
+        rnti = int(rng.integers(1 << 16))
+        near = rnti ^ (1 << (nr_polar.CRC_LEN - 1 - crc_bit))
+        if any(value in (rnti, near) for value, _ in table):
+            continue
+        table[entry] = (near, True)
+        esn0_db = float(rng.uniform(*STOP_NEAR_DB))
+        payloads = random_payloads(code, SEARCH_BATCH, rng)
+        llrs = codeword_llrs(code, payloads, rnti, esn0_db, rng)
+        alpha = decoder.rate_recover(code, llrs, fixed=True)
+        traced = decoder.scl(code, alpha, *rnti_arrays(table), True, trace=True)
+        for row in range(SEARCH_BATCH):
+            gaps = split_gaps(traced["selections"][row])
+            if traced["found"][row] or int(traced["stop_bit"][row]) != last or gaps[-1] is not None:
+                continue
+            if any(gap is None for gap in gaps[:-1]):
+                continue
+            occasion = case_occasion(2 * level, 0, table, a, [(level, 0), (level, level)], esn0_db, rng)
+            occasion.mode = MODE_LIST
+            occasion.place(0, llrs[row])
+            return occasion, (
+                f"A={a} L={level} at {esn0_db:.2f} dB, draw {round_index * SEARCH_BATCH + row}: entry {entry} "
+                f"differs from the sent RNTI in CRC bit {crc_bit}, and every live path is flagged after the "
+                f"last split, bit {last}"
+            )
+    raise SystemExit("stop_flagged: nothing found")
+
+
 def case_stop_edge(rng):
     # one DCI twice: LIST_STOP equal to the winner's final PM less the last bit index, where it
     # passes on the bound, then one lower, where the rule stops it
@@ -1313,7 +1381,9 @@ CASES = {
     "dup_full": case_dup_full,
     "list_rescue": case_list_rescue,
     "stop_first": case_stop_first,
+    "stop_later": case_stop_later,
     "stop_last": case_stop_last,
+    "stop_flagged": case_stop_flagged,
     "stop_edge": case_stop_edge,
     "stop_off": case_stop_off,
 }

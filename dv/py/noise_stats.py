@@ -1,4 +1,5 @@
 import argparse
+import concurrent.futures
 import multiprocessing
 import sys
 import time
@@ -30,6 +31,8 @@ def parser():
                    help="SC-flip at T = 0, or the list mode, whose FOUND count is also judged")
     p.add_argument("--list-stop", type=int, default=decoder.LIST_STOP_RESET,
                    help=f"early-stop offset of the list mode, {decoder.LIST_STOP_OFF} for none")
+    p.add_argument("--found-only", action="store_true",
+                   help="list mode: judge the FOUND count alone, for a run with the early stop off")
     return p
 
 
@@ -52,7 +55,7 @@ def chunk_sums(job):
     return point, count, int(length.sum()), int((length * length).sum()), found
 
 
-def list_report(totals, draws):
+def list_report(totals, draws, judge_lengths):
     found = int(totals[:, 3].sum())
     verdict = "ok" if found <= LIST_FOUND_MAX else "MISSED"
     print(f"list mode: {found} FOUND in {int(totals[:, 0].sum())} noise-only draws, at most {LIST_FOUND_MAX}  "
@@ -73,8 +76,11 @@ def list_report(totals, draws):
         ratio = mean / full
         error = np.sqrt(variance / count) / full
         bound = ratio + SIGMAS * error
-        verdict = "ok" if bound <= TARGET else "MISSED"
-        lengths_failed |= not bound <= TARGET
+        if judge_lengths:
+            verdict = "ok" if bound <= TARGET else "MISSED"
+            lengths_failed |= not bound <= TARGET
+        else:
+            verdict = "not judged"
         print(f"{a:4d} {level:3d} {code.n:4d} {full:7d} {count:8d}  {ratio:.4f}   {error:.4f}    "
               f"{bound:.4f}    {TARGET:.2f}  {hits:5d}  {verdict}")
     return 1 if failed or lengths_failed else 0
@@ -85,6 +91,12 @@ def main():
     if args.draws < 1 or args.jobs < 1:
         print("nothing to measure")
         return 1
+    if not 0 <= args.list_stop <= decoder.LIST_STOP_OFF:
+        print(f"early-stop offset {args.list_stop} outside 0 to {decoder.LIST_STOP_OFF}")
+        return 1
+    if args.found_only and args.mode != "list":
+        print("only the list mode has a FOUND count to judge")
+        return 1
 
     size = LIST_CHUNK if args.mode == "list" else CHUNK
     jobs = []
@@ -93,8 +105,9 @@ def main():
             jobs.append((point, chunk, min(size, args.draws - start), args.seed, args.mode, args.list_stop))
 
     began = time.monotonic()
-    with multiprocessing.Pool(args.jobs) as pool:
-        results = pool.map(chunk_sums, jobs)
+    # a worker that dies raises here rather than leaving the run waiting
+    with concurrent.futures.ProcessPoolExecutor(args.jobs) as pool:
+        results = list(pool.map(chunk_sums, jobs))
     seconds = time.monotonic() - began
 
     totals = np.zeros((len(POINTS), 4), dtype=np.int64)
@@ -103,9 +116,10 @@ def main():
 
     if args.mode == "list":
         stop = "none" if args.list_stop >= decoder.LIST_STOP_OFF else args.list_stop
+        judged = "FOUND count only" if args.found_only else "lengths and FOUND count"
         print(f"noise-only mean list attempt length over L_full(list), {NUM_RNTI} enabled RNTIs, early-stop offset "
-              f"{stop}, seed {args.seed}, {seconds:.0f} s on {args.jobs} processes")
-        return list_report(totals, args.draws)
+              f"{stop}, {judged} judged, seed {args.seed}, {seconds:.0f} s on {args.jobs} processes")
+        return list_report(totals, args.draws, not args.found_only)
 
     print(f"noise-only mean attempt length over L_full, T = 0, {NUM_RNTI} enabled RNTIs, seed {args.seed}, "
           f"{seconds:.0f} s on {args.jobs} processes")

@@ -521,6 +521,56 @@ module ff_scf_ue_tb;
     if ($test$plusargs("EXPECT_UNCHECKED") && unchecked == 0) fail("no unchecked FOUND record");
   endfunction
 
+  // list attempts of every core, filled by the list observer below
+  typedef struct {
+    int unsigned       occ_index;
+    int unsigned       core;
+    int unsigned       hyp;
+    longint unsigned   start;
+    longint unsigned   stop;
+    bit                closed;
+    bit                aborted;
+    bit                pass;
+    int unsigned       stop_bit;
+    int unsigned       selects;
+    int                last_index;
+    bit [NumSlots-1:0] live;
+    bit [NumSlots-1:0] flag;
+    pm_t               pm[NumSlots];
+    bit [NMax-1:0]     path[NumSlots];
+    int unsigned       ties;
+    bit                final_tie;
+    bit                two_rnti;
+    int                final_rnti[NumSlots];
+    int                winner;
+    logic [AMax-1:0]   payload;
+    int                rnti_idx;
+    pm_t               list_stop;
+    bit                past_reset;
+    bit                in_bound;
+    bit                must_stop;
+    int                open_pm;
+  } tb_list_attempt_t;
+
+  tb_list_attempt_t list_attempts[$];
+
+  // list scenarios seen in the design
+  int unsigned list_stop_parity;
+  int unsigned list_flagged_last;
+  int unsigned list_rule_later;
+  int unsigned list_stop_mask;
+  int unsigned list_fail_last;
+  int unsigned list_tie_selects;
+  int unsigned list_tie_end;
+  int unsigned list_two_rnti;
+  int unsigned list_selects;
+  int unsigned list_rule_stops;
+  int unsigned list_rule_first;
+  int unsigned list_rule_last;
+  int unsigned list_edge_pass;
+  int unsigned list_edge_fail;
+  int unsigned list_past_reset;
+
   // what a list scenario asked to see in the design's attempts
   function automatic void check_expected_list();
     int unsigned attempts;
@@ -528,13 +578,13 @@ module ff_scf_ue_tb;
     foreach (list_attempts[i]) attempts += list_attempts[i].closed && !list_attempts[i].aborted;
     if (attempts != 0 || list_selects != 0) begin
       $display(
-          "list attempts %0d, selections %0d: stopped with every path flagged by parity %0d, by empty masks %0d, failed at the last bit %0d; selections with equal PMs %0d, ends with equal PMs %0d, ends with two RNTIs %0d",
+          "list attempts %0d, selections %0d: stopped with every path flagged by parity %0d, by empty masks %0d, failed at the last bit %0d (every path flagged %0d); selections with equal PMs %0d, ends with equal PMs %0d, ends with two RNTIs %0d",
           attempts, list_selects, list_stop_parity, list_stop_mask, list_fail_last,
-          list_tie_selects, list_tie_end, list_two_rnti);
+          list_flagged_last, list_tie_selects, list_tie_end, list_two_rnti);
       $display(
-          "early stops %0d (at the first split %0d, at the last split %0d, one over the bound %0d), passes on the bound %0d, attempts past the reset bound %0d",
-          list_rule_stops, list_rule_first, list_rule_last, list_edge_fail, list_edge_pass,
-          list_past_reset);
+          "early stops %0d (at the first split %0d, at a later split %0d, at the last split %0d, one over the bound %0d), passes on the bound %0d, attempts past the reset bound %0d",
+          list_rule_stops, list_rule_first, list_rule_later, list_rule_last, list_edge_fail,
+          list_edge_pass, list_past_reset);
     end
     if ($test$plusargs("EXPECT_LIST") && attempts == 0) fail("no list attempt ended");
     if ($test$plusargs("EXPECT_LIST_PARITY") && list_stop_parity == 0) begin
@@ -555,8 +605,14 @@ module ff_scf_ue_tb;
     if ($test$plusargs("EXPECT_LIST_STOP_FIRST") && list_rule_first == 0) begin
       fail("no list attempt stopped by the early stop at the first split of its code");
     end
+    if ($test$plusargs("EXPECT_LIST_STOP_LATER") && list_rule_later == 0) begin
+      fail("no list attempt stopped by the early stop between its first and last splits");
+    end
     if ($test$plusargs("EXPECT_LIST_STOP_LAST") && list_rule_last == 0) begin
       fail("no list attempt stopped by the early stop at its last split with an unflagged path");
+    end
+    if ($test$plusargs("EXPECT_LIST_FLAGGED_LAST") && list_flagged_last == 0) begin
+      fail("no list attempt failed at its last split with every path flagged");
     end
     if ($test$plusargs("EXPECT_LIST_EDGE") && (list_edge_pass == 0 || list_edge_fail == 0)) begin
       fail($sformatf(
@@ -873,67 +929,23 @@ module ff_scf_ue_tb;
   end
 
   // list attempts of every core, with each slot's path rebuilt from the selections; these processes
-  // and variables come after every other one and have no initializers, so the random seeds of the
-  // processes above stay as they were
-  typedef struct {
-    int unsigned       occ_index;
-    int unsigned       core;
-    int unsigned       hyp;
-    longint unsigned   start;
-    longint unsigned   stop;
-    bit                closed;
-    bit                aborted;
-    bit                pass;
-    int unsigned       stop_bit;
-    int unsigned       selects;
-    int                last_index;
-    bit [NumSlots-1:0] live;
-    bit [NumSlots-1:0] flag;
-    pm_t               pm[NumSlots];
-    bit [NMax-1:0]     path[NumSlots];
-    int unsigned       ties;
-    bit                final_tie;
-    bit                two_rnti;
-    int                final_rnti[NumSlots];
-    int                winner;
-    logic [AMax-1:0]   payload;
-    int                rnti_idx;
-    pm_t               list_stop;
-    bit                past_reset;
-    bit                in_bound;
-    bit                must_stop;
-    int                open_pm;
-  } tb_list_attempt_t;
-
-  tb_list_attempt_t list_attempts    [       $];
-  int               list_open        [MaxCores];
-
-  // list scenarios seen in the design
-  int unsigned      list_stop_parity;
-  int unsigned      list_stop_mask;
-  int unsigned      list_fail_last;
-  int unsigned      list_tie_selects;
-  int unsigned      list_tie_end;
-  int unsigned      list_two_rnti;
-  int unsigned      list_selects;
-  int unsigned      list_rule_stops;
-  int unsigned      list_rule_first;
-  int unsigned      list_rule_last;
-  int unsigned      list_edge_pass;
-  int unsigned      list_edge_fail;
-  int unsigned      list_past_reset;
+  // come after every other one, and the variables they share are declared above without
+  // initializers, so the random seeds of the processes above stay as they were
+  int list_open[MaxCores];
 
   initial begin
     list_open = '{default: -1};
     list_stop_parity = 0;
     list_stop_mask = 0;
     list_fail_last = 0;
+    list_flagged_last = 0;
     list_tie_selects = 0;
     list_tie_end = 0;
     list_two_rnti = 0;
     list_selects = 0;
     list_rule_stops = 0;
     list_rule_first = 0;
+    list_rule_later = 0;
     list_rule_last = 0;
     list_edge_pass = 0;
     list_edge_fail = 0;
@@ -1228,9 +1240,11 @@ module ff_scf_ue_tb;
       else if (role >= h.a) list_stop_parity++;
     end
     if (!core.pass && int'(core.stop_bit) == last_bit) list_fail_last++;
+    if (!core.pass && int'(core.stop_bit) == last_bit && all_flagged) list_flagged_last++;
     if (!core.pass && !all_flagged) begin
       list_rule_stops++;
       if (int'(core.stop_bit) == h.code.info_bits[0]) list_rule_first++;
+      else if (int'(core.stop_bit) != last_bit) list_rule_later++;
       if (int'(core.stop_bit) == last_bit) list_rule_last++;
       if (a.open_pm == int'(core.stop_bit) + int'(a.list_stop) + 1) list_edge_fail++;
     end

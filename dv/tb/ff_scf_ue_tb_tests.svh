@@ -1783,6 +1783,9 @@ task automatic run_test(input string name);
         "list_flagged", "list_rescue", "list_lengths", "list_deadline", "list_mode_change",
         "list_abort", "list_abort_select", "list_measure", "list_stop":
     run_list_test(name, plan);
+    "spec_regs", "spec_mode_switch", "spec_list_records": run_spec_test(name);
+    "list_codes", "list_stop_range", "list_mode_rob", "list_abort_cut", "list_cores", "list_collide":
+    run_stress_test(name, plan);
 `ifdef FF_TB_UE2
     default: run_ue2_test(name);
 `else
@@ -3699,7 +3702,8 @@ task automatic test_list_abort_select();
 endtask
 
 // vector files of an early-stop case, checked to carry the LIST_STOP of the case: the reset value
-// (CASE=first or last), one block at two values one apart (CASE=edge), or the rule off (CASE=off)
+// (CASE=first, later, last or flagged), one block at two values one apart (CASE=edge), or the rule
+// off (CASE=off)
 function automatic void plan_list_stop(inout tb_occasion plan[$]);
   string kind;
   if (!$value$plusargs("CASE=%s", kind)) kind = "first";
@@ -3708,7 +3712,7 @@ function automatic void plan_list_stop(inout tb_occasion plan[$]);
     if (plan[i].set.mode != ModeList) $fatal(1, "%s is not in list mode", plan[i].label);
   end
   case (kind)
-    "first", "last": begin
+    "first", "later", "last", "flagged": begin
       foreach (plan[i]) begin
         if (plan[i].set.list_stop != ListStopReset) begin
           $fatal(1, "%s has LIST_STOP %0d", plan[i].label, plan[i].set.list_stop);
@@ -3814,3 +3818,6 @@ task automatic run_list_test(input string name, inout tb_occasion plan[$]);
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
+
+`include "ff_tb_spec_tests.svh"
+`include "ff_tb_list_stress.svh"

@@ -242,6 +242,92 @@ module ff_tb_cover
   cg_cores cores_cover;
 `endif
 
+  // list mode
+  typedef enum int {
+    ListFlagParity,
+    ListFlagRnti
+  } list_flag_e;
+
+  typedef enum int {
+    ListAllFlaggedParity,
+    ListAllFlaggedRnti,
+    ListAllFlaggedLast,
+    ListRuleFirst,
+    ListRuleLater,
+    ListRuleLast,
+    ListNoStop,
+    ListNoStopOnBound
+  } list_stop_e;
+
+  typedef enum int {
+    ListTieCut,
+    ListTiePlace,
+    ListTieEnd
+  } list_tie_e;
+
+  typedef enum int {
+    ModeFlipToList,
+    ModeListToFlip
+  } mode_change_e;
+
+  covergroup cg_list_select with function sample (int live);
+    live: coverpoint live {
+      bins l1 = {1};
+      bins l2 = {2};
+      bins l3 = {3};
+      bins l4 = {4};
+      bins l5 = {5};
+      bins l6 = {6};
+      bins l7 = {7};
+      bins l8 = {8};
+    }
+  endgroup
+
+  covergroup cg_list_flag with function sample (int kind);
+    flagged_by: coverpoint kind {bins parity = {ListFlagParity}; bins rnti_mask = {ListFlagRnti};}
+  endgroup
+
+  covergroup cg_list_stop with function sample (int kind);
+    stop: coverpoint kind {
+      bins all_flagged_parity = {ListAllFlaggedParity};
+      bins all_flagged_rnti = {ListAllFlaggedRnti};
+      bins all_flagged_last = {ListAllFlaggedLast};
+      bins rule_first_split = {ListRuleFirst};
+      bins rule_later_split = {ListRuleLater};
+      bins rule_last_split = {ListRuleLast};
+      bins not_stopped = {ListNoStop};
+      bins not_stopped_on_bound = {ListNoStopOnBound};
+    }
+  endgroup
+
+  covergroup cg_list_tie with function sample (int kind);
+    tie: coverpoint kind {
+      bins at_selection = {ListTieCut};
+      bins at_placement = {ListTiePlace};
+      bins at_end = {ListTieEnd};
+    }
+  endgroup
+
+  covergroup cg_mode with function sample (int kind);
+    change: coverpoint kind {
+      bins flip_to_list = {ModeFlipToList}; bins list_to_flip = {ModeListToFlip};
+    }
+  endgroup
+
+  cg_list_select list_select_cover;
+  cg_list_flag   list_flag_cover;
+  cg_list_stop   list_stop_cover;
+  cg_list_tie    list_tie_cover;
+  cg_mode        mode_cover;
+
+  initial begin
+    list_select_cover = new();
+    list_flag_cover   = new();
+    list_stop_cover   = new();
+    list_tie_cover    = new();
+    mode_cover        = new();
+  end
+
   initial begin
     record_cover   = new();
     prep_cover     = new();
@@ -371,7 +457,7 @@ module ff_tb_cover
       end
     end
 
-    if (ev.attempt_stop && !ev.attempt_abort) begin
+    if (ev.attempt_stop && !ev.attempt_abort && at.mode != ModeList) begin
       stop_cover.sample(int'(stop_cause(h, at)), at.retry != 0);
       if (at.pass && at.retry != 0) flip_cover.sample(int'(flip_kind(h, at.flip_bit)), 1'b1);
     end
@@ -515,6 +601,133 @@ module ff_tb_cover
     if (sched.attempt_writes.size() > 1) cores_cover.sample(1'b1);
 `endif
   endfunction
+
+`ifndef FF_TB_GATE
+  // list mode, from the list engine of each core
+  // read at the falling edge: ranks and candidate metrics in the commit cycle of a selection, and
+  // the slots, stop and winner in the cycle after it, when the selection is shown
+  for (genvar c = 0; c < NumCores; c++) begin : g_list
+    localparam int unsigned NumChildren = 2 * NumSlots;
+
+    logic                                      start;
+    logic                                      start_list;
+    logic                                      set;
+    logic                                      commit;
+    logic                                      split;
+    logic                                      last;
+    logic                                      plain;
+    logic [ NumChildren-1:0]                   child_live;
+    logic [ NumChildren-1:0]                   child_flag;
+    pm_t  [ NumChildren-1:0]                   child_pm;
+    logic [ NumChildren-1:0][             4:0] rank;
+    logic [    NumSlots-1:0]                   flag_before;
+    logic                                      select;
+    logic                                      stop;
+    logic                                      pass;
+    logic [    NumSlots-1:0]                   live;
+    logic [    NumSlots-1:0]                   clear;
+    logic [    NumSlots-1:0][SlotIdxWidth-1:0] parent;
+    pm_t  [    NumSlots-1:0]                   pm;
+    logic [SlotIdxWidth-1:0]                   winner;
+    logic [       PmWidth:0]                   bound;
+
+    assign start = ff_scf_ue_tb.dut.u_scf.g_core[c].g_on.u_core.start;
+    assign start_list = ff_scf_ue_tb.dut.u_scf.g_core[c].g_on.u_core.start_list;
+    assign set = ff_scf_ue_tb.dut.u_scf.g_core[c].g_on.u_core.attempt_req_i.set;
+    assign commit = ff_scf_ue_tb.dut.u_scf.g_core[c].g_on.u_core.u_scl.u_list.commit;
+    assign split = ff_scf_ue_tb.dut.u_scf.g_core[c].g_on.u_core.u_scl.u_list.split_q;
+    assign last = ff_scf_ue_tb.dut.u_scf.g_core[c].g_on.u_core.u_scl.u_list.last_q;
+    assign plain = ff_scf_ue_tb.dut.u_scf.g_core[c].g_on.u_core.u_scl.u_crc.info_q.plain;
+    assign child_live = ff_scf_ue_tb.dut.u_scf.g_core[c].g_on.u_core.u_scl.u_list.child_live;
+    assign child_flag = ff_scf_ue_tb.dut.u_scf.g_core[c].g_on.u_core.u_scl.u_list.child_flag;
+    assign child_pm = ff_scf_ue_tb.dut.u_scf.g_core[c].g_on.u_core.u_scl.u_list.child_pm;
+    assign rank = ff_scf_ue_tb.dut.u_scf.g_core[c].g_on.u_core.u_scl.u_list.rank;
+    assign flag_before = ff_scf_ue_tb.dut.u_scf.g_core[c].g_on.u_core.u_scl.u_list.flag_q;
+    assign select = ff_scf_ue_tb.dut.u_scf.g_core[c].g_on.u_core.u_scl.u_list.select_o;
+    assign stop = ff_scf_ue_tb.dut.u_scf.g_core[c].g_on.u_core.u_scl.u_list.stop_o;
+    assign pass = ff_scf_ue_tb.dut.u_scf.g_core[c].g_on.u_core.u_scl.u_list.pass_o;
+    assign live = ff_scf_ue_tb.dut.u_scf.g_core[c].g_on.u_core.u_scl.u_list.slot_live_o;
+    assign clear = ff_scf_ue_tb.dut.u_scf.g_core[c].g_on.u_core.u_scl.u_list.clear;
+    assign parent = ff_scf_ue_tb.dut.u_scf.g_core[c].g_on.u_core.u_scl.u_list.slot_parent_o;
+    assign pm = ff_scf_ue_tb.dut.u_scf.g_core[c].g_on.u_core.u_scl.u_list.slot_pm_o;
+    assign winner = ff_scf_ue_tb.dut.u_scf.g_core[c].g_on.u_core.u_scl.u_list.winner_o;
+    assign bound = ff_scf_ue_tb.dut.u_scf.g_core[c].g_on.u_core.u_scl.u_list.check_bound_q;
+
+    // a design started from a random state may show a selection at a falling clock edge before its
+    // first reset, so nothing is sampled until a reset has been seen
+    bit reset_seen = 1'b0;
+
+    // mode and set of the last attempt started on the core, and splits shown since it started
+    bit started;
+    bit last_list;
+    bit last_set;
+    int splits;
+
+    // two live candidates of different parents with equal metrics, so that their order came from
+    // the metric compare, at the cut (one kept, one dropped) or both kept
+    function automatic void sample_commit();
+      for (int x = 0; x < NumChildren; x++) begin
+        if (!child_live[x]) continue;
+        if (child_flag[x] && !flag_before[x/2] && rank[x] < NumSlots) begin
+          list_flag_cover.sample(plain ? ListFlagParity : ListFlagRnti);
+        end
+        for (int y = x + 1; y < NumChildren; y++) begin
+          if (!child_live[y] || x / 2 == y / 2 || child_pm[x] != child_pm[y]) continue;
+          if ((rank[x] < NumSlots) != (rank[y] < NumSlots)) list_tie_cover.sample(ListTieCut);
+          else if (rank[x] < NumSlots) list_tie_cover.sample(ListTiePlace);
+        end
+      end
+    endfunction
+
+    function automatic void sample_shown();
+      list_select_cover.sample($countones(live));
+      if (!split) return;
+      splits++;
+      if (stop && !pass) begin
+        if (clear == '0 && last) begin
+          list_stop_cover.sample(ListAllFlaggedLast);
+        end else if (clear == '0) begin
+          list_stop_cover.sample(plain ? ListAllFlaggedParity : ListAllFlaggedRnti);
+        end else begin
+          if (splits == 1) list_stop_cover.sample(ListRuleFirst);
+          else if (last) list_stop_cover.sample(ListRuleLast);
+          else list_stop_cover.sample(ListRuleLater);
+        end
+      end
+      if (pass) begin
+        list_stop_cover.sample(ListNoStop);
+        if ((PmWidth + 1)'(pm[winner]) == bound) list_stop_cover.sample(ListNoStopOnBound);
+        for (int r = 0; r < NumSlots; r++) begin
+          if (r != int'(winner) && clear[r] && pm[r] == pm[winner] && parent[r] != parent[winner]) begin
+            list_tie_cover.sample(ListTieEnd);
+          end
+        end
+      end
+    endfunction
+
+    always @(negedge clk_i) begin
+      if (!rst_ni) begin
+        reset_seen = 1'b1;
+        started = 1'b0;
+        last_list = 1'b0;
+        last_set = 1'b0;
+        splits = 0;
+      end else if (reset_seen) begin
+        if (commit && split) sample_commit();
+        if (select) sample_shown();
+        if (start) begin
+          if (started && last_set == set && last_list != start_list) begin
+            mode_cover.sample(start_list ? ModeFlipToList : ModeListToFlip);
+          end
+          started = 1'b1;
+          last_list = start_list;
+          last_set = set;
+          splits = 0;
+        end
+      end
+    end
+  end
+`endif
 
   // ABORT writes as the scoreboard handed them to the model
   function automatic void sample_abort_writes();

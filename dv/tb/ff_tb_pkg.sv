@@ -19,7 +19,7 @@ package ff_tb_pkg;
   localparam logic [11:0] RegCand = 12'h100;
   localparam logic [11:0] RegRecord = 12'h200;
 
-  localparam logic [31:0] IdValue = 32'h4646_0100;
+  localparam logic [31:0] IdValue = 32'h4646_0101;
 
   // error flags
   localparam int unsigned ErrPartial = 0;

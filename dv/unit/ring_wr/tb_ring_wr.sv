@@ -95,6 +95,7 @@ module tb_ring_wr;
   int both_outstanding = 0;
   int resets_with_outstanding = 0;
   int aw_waits = 0;
+  int okays_after_clear = 0;
 
   // software view of RING_RD and ERR.RING_ERROR
   int rd_count = 0;
@@ -262,6 +263,7 @@ module tb_ring_wr;
       if (outstanding_stale.pop_front()) begin
         stale--;
         stale_responses++;
+        if (!ring_cfg.halt && !axi_rsp.b_resp[1]) okays_after_clear++;
       end else if (b_okay) begin
         model_wr_ptr++;
         wr_count++;
@@ -462,6 +464,48 @@ module tb_ring_wr;
     if (responses.size() != 0 || write_bursts.size() != 0) fail("subordinate not idle");
   endtask
 
+  // two records, the first fails, and RING_ERROR is cleared while the second is still outstanding,
+  // so the second's OKAY arrives with the error clear and must not move RING_WR
+  task automatic clear_before_okay();
+    int okays_before;
+    int waited;
+    okays_before = okays_after_clear;
+    aw_ready_pct = 100;
+    w_ready_pct = 100;
+    b_latency_min = 30;
+    b_latency_max = 30;
+    error_pct = 0;
+    spurious_clear_pct = 0;
+    send_gap_max = 0;
+    failing_base = slot_addr(ring_cfg, model_issue_ptr);
+    failing_bytes = RecordBytes;
+    records_to_send = 2;
+
+    waited = 0;
+    while (responses.size() == 0 && waited < 1000) begin
+      step();
+      waited++;
+    end
+    failing_bytes = 0;
+    b_latency_min = 100;
+    b_latency_max = 100;
+
+    waited = 0;
+    while (!halt_q && waited < 1000) begin
+      step();
+      waited++;
+    end
+    if (!halt_q) fail("no error from the failing slot");
+    if (stale == 0) fail("no burst outstanding behind the error");
+    clear_error_bit();
+    if (stale == 0) fail("the burst behind the error was answered before the clear");
+
+    serve(100000);
+    finish_checks();
+    if (okays_after_clear == okays_before)
+      fail("the OKAY behind the error came while the error was set");
+  endtask
+
   task automatic reset_pulse();
     rst_n = 1'b0;
     repeat ($urandom_range(3, 1)) step();
@@ -542,6 +586,10 @@ module tb_ring_wr;
           finish_checks();
         end
         if (error_responses == 0 || stale_responses == 0) fail("no error with a burst behind it");
+
+        // the error is cleared before the OKAY of the burst behind the failed one
+        clear_before_okay();
+        if (okays_after_clear == 0) fail("no OKAY discarded after the error was cleared");
       end
 
       // a range that fails every burst: once the error is set and every burst answered, the
@@ -631,6 +679,7 @@ module tb_ring_wr;
              bursts, okays, error_responses, stale_responses, issue_with_error, full_stalls);
     $display("two outstanding %0d, resets with outstanding %0d, AW waits %0d", both_outstanding,
              resets_with_outstanding, aw_waits);
+    $display("OKAY discarded after the error was cleared %0d", okays_after_clear);
     finish_test();
   end
 

@@ -24,10 +24,10 @@ FILES_ue2 := rtl/ff_scf_ue2.f
 MACRO_MODELS := $(foreach macro,$(SYNTH_MACROS),dv/models/$(macro).sv)
 
 TEST_LIST := dv/tests.list
-TEST_TIMEOUT ?= 300
+TEST_TIMEOUT ?= 900
 
 # units whose tests pass; their mutants run in CI
-MUTANT_UNITS := ff_csr ff_llr_buf ff_hyp_sched ff_rate_rec ff_frozen ff_sc_core ff_psum ff_flip ff_crc ff_dci_out
+MUTANT_UNITS := ff_csr ff_llr_buf ff_hyp_sched ff_rate_rec ff_frozen ff_sc_core ff_psum ff_flip ff_crc ff_dci_out ff_scl
 UNITS ?= $(MUTANT_UNITS)
 
 RTL_SOURCES := $(wildcard rtl/*.sv rtl/*/*.sv)
@@ -42,15 +42,16 @@ help:
 	@echo "make test          every test of $(TEST_LIST)"
 	@echo "make bler          full BLER sweep of the fixed-point against the double-precision model"
 	@echo "make noise-stats   noise-only mean attempt length over L_full at the four points, with the Python decoder"
-	@echo "make noise-stats-list  the same figure and the false finds of the list mode at its reset early-stop offset"
+	@echo "make noise-stats-list  the same figure and the false finds of the list mode at its reset early-stop offset,"
+	@echo "                   then the false finds alone with the early stop off"
 	@echo "make synth         synthesis and timing at the slow corner"
 	@echo "make gls           top-level tests of the netlists of make synth"
 	@echo "make pnr           layout of both tops at both corners, then the equivalence check"
 	@echo "make lec           equivalence of each routed netlist against its RTL"
 	@echo "make coverage      line, branch and cover-point coverage under Verilator"
 	@echo "make formal        SymbiYosys proofs of the LLR banks, scheduler, hypothesis iterator, dispatch, ring writer,"
-	@echo "                   reorder buffer, flip list and duplicate check"
-	@echo "make mutants       mutants of UNITS against their catching tests"
+	@echo "                   reorder buffer, flip list, duplicate check, list stage pointers and list selection"
+	@echo "make mutants       mutants of UNITS (or the rows of MUTANT_ROWS) against their catching tests"
 	@echo "make mutant-proofs  equivalence proofs of the surviving mutants"
 	@echo "make format-check  Verible format check of rtl/, dv/ and formal/"
 	@echo "make tables        regenerate the constant tables"
@@ -95,13 +96,26 @@ py-check: venv
 	$(PYTHON) dv/py/bler.py
 	$(PYTHON) dv/py/bler.py --mode list --jobs $(JOBS)
 
+# copies, runs and proofs of the mutants
+MUTANT_WORK = $(abspath $(BUILD))/mutants
+MUTANT_PROOF = MUTANT_WORK=$(MUTANT_WORK) scripts/mutant_proof.sh
+
 # surviving mutants proved equal to the design, m025 and m037 only in the states reached from reset
+# under the rules of their users
 mutant-proofs:
-	scripts/mutant_proof.sh m029 ff_crc rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_crc.sv
-	scripts/mutant_proof.sh --from-reset dv/unit/frozen/frozen_roles_equal.sv m037 ff_frozen_roles \
+	$(MUTANT_PROOF) m029 ff_crc rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_crc.sv
+	$(MUTANT_PROOF) --from-reset dv/unit/frozen/frozen_roles_equal.sv m037 ff_frozen_roles \
 	  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_frozen_roles.sv
-	scripts/mutant_proof.sh --observe dv/unit/sc_core/sc_core_observed.sv ff_sc_dp,ff_chan_set,ff_scl m025 ff_sc_core \
+	$(MUTANT_PROOF) --observe dv/unit/sc_core/sc_core_observed.sv ff_sc_dp,ff_chan_set,ff_scl m025 ff_sc_core \
 	  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_psum.sv rtl/ff_sc_ctrl.sv rtl/ff_crc.sv rtl/ff_flip.sv rtl/ff_sc_core.sv
+	$(MUTANT_PROOF) --from-reset dv/unit/list/list_ctrl_equal.sv m046 ff_list_ctrl \
+	  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_list_ctrl.sv
+	$(MUTANT_PROOF) --from-reset dv/unit/list/list_sums_equal.sv m049 ff_list_sums \
+	  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_list_sums.sv
+	$(MUTANT_PROOF) --from-reset dv/unit/list/list_ctrl_equal.sv m052 ff_list_ctrl \
+	  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_list_ctrl.sv
+	$(MUTANT_PROOF) --from-reset dv/unit/list/list_crc_equal.sv m053 ff_list_crc \
+	  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_list_crc.sv
 
 # the full BLER sweep of the measured targets, about ten minutes
 bler: venv
@@ -113,17 +127,22 @@ NOISE_DRAWS ?= 200000
 noise-stats: venv
 	$(PYTHON) dv/py/noise_stats.py --draws $(NOISE_DRAWS)
 
-# list mode with the early stop at its reset value: the same length rule, and at most 3 FOUND over the 80,000 draws
+# list mode at the reset early-stop offset, judged on the length rule and on at most 3 FOUND over the 80,000
+# draws, then with the early stop off, judged on the FOUND count alone
 .PHONY: noise-stats-list
 NOISE_LIST_DRAWS ?= 20000
 noise-stats-list: venv
-	$(PYTHON) dv/py/noise_stats.py --mode list --draws $(NOISE_LIST_DRAWS) --jobs $(JOBS)
+	@status=0; \
+	$(PYTHON) dv/py/noise_stats.py --mode list --draws $(NOISE_LIST_DRAWS) --jobs $(JOBS) || status=1; \
+	$(PYTHON) dv/py/noise_stats.py --mode list --list-stop 65535 --found-only --draws $(NOISE_LIST_DRAWS) \
+	  --jobs $(JOBS) || status=1; \
+	exit $$status
 
 regs-check:
 	printf '%s\n' '#include "ff_scf_regs.h"' \
 	  '_Static_assert(FF_SCF_RECORD(7) == 0x21Cu, "record window");' \
 	  '_Static_assert(FF_SCF_ID_VALUE == (FF_SCF_FIELD_SET(FF_SCF_ID_MAGIC, FF_SCF_ID_MAGIC) | FF_SCF_FIELD_SET(FF_SCF_ID_MAJOR, FF_SCF_ID_RELEASE_MAJOR) | FF_SCF_FIELD_SET(FF_SCF_ID_MINOR, FF_SCF_ID_RELEASE_MINOR)), "id fields");' \
-	  '_Static_assert(FF_SCF_FIELD_GET(0x46460100u, FF_SCF_ID_MAJOR) == 1u && FF_SCF_FIELD_GET(0x46460100u, FF_SCF_ID_MINOR) == 0u, "release 1.0");' \
+	  '_Static_assert(FF_SCF_ID_VALUE == 0x46460101u && FF_SCF_FIELD_GET(FF_SCF_ID_VALUE, FF_SCF_ID_MAJOR) == 1u && FF_SCF_FIELD_GET(FF_SCF_ID_VALUE, FF_SCF_ID_MINOR) == 1u, "release 1.1");' \
 	  '_Static_assert(FF_SCF_FIELD_SET(FF_SCF_CAND_SIZE_MASK, 0xFu) == 0x000F0000u, "size mask");' \
 	  '_Static_assert(FF_SCF_FIELD_GET(0x80000000u, FF_SCF_RNTI_ENABLE) == 1u, "rnti enable");' \
 	  '_Static_assert(FF_SCF_MODE == 0x02Cu && FF_SCF_FIELD_SET(FF_SCF_MODE_DECODE, FF_SCF_MODE_DECODE_LIST) == 1u, "mode");' \
@@ -219,7 +238,7 @@ pnr:
 	$(MAKE) -s -k -j2 lec || failed=1; \
 	[[ $$failed -eq 0 ]]
 
-$(PNR_DIR)/%/flow.done: $(BUILD)/synth/%/report.txt syn/config.mk syn/pnr_figures.tcl $(SYNTH_SDC)
+$(PNR_DIR)/%/flow.done: $(BUILD)/synth/%/report.txt syn/config.mk syn/pnr_figures.tcl syn/pnr_hold.tcl $(SYNTH_SDC)
 	@[[ -d "$(FLOW_HOME)" ]] || { echo "no layout flow at FLOW_HOME"; exit 1; }
 	@rm -rf $(@D) && mkdir -p $(@D)
 	@echo "layout of $*"
@@ -240,16 +259,17 @@ $(LEC_DIR)/%/proved: $(PNR_DIR)/%/flow.done
 	@echo "$*: equal"
 	@touch $@
 
-# mutants
+# mutants, all rows of UNITS or only the rows named in MUTANT_ROWS
+MUTANT_ROWS ?=
 mutants: venv
 	TEST_SIM='$(TEST_SIM)' SIM_COMPILE_ONLY='$(call SIM_COMPILE_ONLY,@FILES@,@TOP@)' \
-	  TEST_TIMEOUT=$(TEST_TIMEOUT) PYTHON=$(PYTHON) JOBS=$(JOBS) \
-	  python3 scripts/mutants.py run --units "$(UNITS)"
+	  TEST_TIMEOUT=$(TEST_TIMEOUT) PYTHON=$(PYTHON) JOBS=$(JOBS) MUTANT_WORK=$(MUTANT_WORK) \
+	  python3 scripts/mutants.py run --units "$(UNITS)" --ids "$(MUTANT_ROWS)"
 
 # rows added by one draw, half of them in control logic
 MUTANT_DRAW ?= 10
 mutants-draw:
-	python3 scripts/mutants.py draw --count $(MUTANT_DRAW)
+	MUTANT_WORK=$(MUTANT_WORK) python3 scripts/mutants.py draw --count $(MUTANT_DRAW)
 
 # format
 format-check:

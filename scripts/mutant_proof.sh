@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Usage: mutant_proof.sh [--from-reset HARNESS | --observe WRAPPER CUT] ID TOP FILE...
 # Proves mutant ID of dv/mutants.tsv equal to the design on module TOP, read from the listed
-# RTL files (packages first).
+# RTL files (packages first). MUTANT_WORK names the folder of the work (build/mutants by default).
 set -euo pipefail
 
 harness=""
@@ -18,7 +18,7 @@ id=${1:?mutant id}
 top=${2:?top module}
 shift 2
 repo=$(cd "$(dirname "$(readlink -f "$0")")/.." && pwd)
-work=$repo/build/mutants/proofs/$id
+work=${MUTANT_WORK:-$repo/build/mutants}/proofs/$id
 rm -rf "$work"
 mkdir -p "$work"
 
@@ -36,11 +36,15 @@ done
 
 cd "$work"
 
+# the list engine's sums unroll past the reader's default limit
+read="read_slang --unroll-limit=100000"
+
 # A unit too large for a miter as a whole is compared through WRAPPER, which instantiates it and
 # passes on only the output fields that count. The modules of CUT (comma-separated) become empty
 # boxes whose outputs are shared inputs of both copies and whose inputs are compared. Both copies
 # start with every register at zero and a free reset, so every state reached from reset is
-# covered.
+# covered. A register without reset is cut as in the miters below, so that it may start at any
+# value that both copies share.
 if [[ -n $wrapper ]]; then
   top=$(basename "$wrapper" .sv)
   stubs=()
@@ -51,10 +55,11 @@ if [[ -n $wrapper ]]; then
     boxes+=" t:$module"
   done
   side() {
-    echo "read_slang -D SYNTHESIS $* ${stubs[*]} $repo/$wrapper --top $top"
+    echo "$read -D SYNTHESIS $* ${stubs[*]} $repo/$wrapper --top $top"
     echo "hierarchy -top $top"
     echo "proc"
     echo "flatten"
+    echo "expose -evert-dff -sep __ t:\$dff"
     echo "expose -evert -sep __$boxes"
   }
   cat >"$id.sby" <<CONFIG
@@ -74,7 +79,7 @@ rename $top gate
 design -stash gate
 design -copy-from gold -as gold gold
 design -copy-from gate -as gate gate
-miter -equiv -flatten -make_assert -ignore_gold_x gold gate miter
+miter -equiv -flatten -make_assert gold gate miter
 hierarchy -top miter
 async2sync
 setundef -init -zero
@@ -86,11 +91,11 @@ fi
 if [[ -z $harness ]]; then
   cat >"$id.eqy" <<CONFIG
 [gold]
-read_slang -D SYNTHESIS ${gold[*]} --top $top
+$read -D SYNTHESIS ${gold[*]} --top $top
 prep -top $top
 
 [gate]
-read_slang -D SYNTHESIS ${gate[*]} --top $top
+$read -D SYNTHESIS ${gate[*]} --top $top
 prep -top $top
 
 [strategy sat]
@@ -105,6 +110,9 @@ fi
 # reached from reset. Those are joined into one module, miter, that HARNESS instantiates, resets
 # in its first cycle and drives as the design's users do. Every register starts at zero in both
 # copies, so that scorr can pair up the registers that the mutant leaves alone.
+# A register without reset would then start at zero only, where the design starts it at any
+# value. Each one is cut into a shared input (its output) and a compared output (its next value),
+# so the proof holds from any start value that both copies share.
 bench=$(basename "$harness" .sv)
 cat >"$id.sby" <<CONFIG
 [options]
@@ -115,19 +123,23 @@ timeout 900
 abc scorr; pdr
 
 [script]
-read_slang -D SYNTHESIS ${gold[*]} --top $top
+$read -D SYNTHESIS ${gold[*]} --top $top
 proc
+expose -evert-dff t:\$dff
 rename $top gold
 design -stash gold
-read_slang -D SYNTHESIS ${gate[*]} --top $top
+$read -D SYNTHESIS ${gate[*]} --top $top
 proc
+expose -evert-dff t:\$dff
 rename $top gate
 design -stash gate
 design -copy-from gold -as gold gold
 design -copy-from gate -as gate gate
-miter -equiv -flatten -make_outputs -ignore_gold_x gold gate miter
-read_slang ${packages[*]} $repo/$harness --top $bench
+miter -equiv -flatten -make_outputs gold gate miter
+$read ${packages[*]} $repo/$harness --top $bench
 prep -top $bench
+flatten
+setundef -undriven -anyseq
 setundef -init -zero
 CONFIG
 sby -f "$id.sby"

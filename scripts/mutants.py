@@ -2,8 +2,15 @@
 """One-line RTL mutants: draw them into dv/mutants.tsv, or run them.
 
   mutants.py draw [--count 30]   add a new draw of lines to the table
+      [--files "F .."]           only from these RTL files (names without rtl/ and .sv)
+      [--since REV]              only from lines added or changed since commit REV
+      [--prefer WORD]            catching tests named with WORD first
   mutants.py run --units "U .."  run the mutants of these units ("all" for every one)
+      [--ids "m001 .."]          only these rows of them
+  mutants.py repoint             follow each row's old text to where it now stands in rtl/
   mutants.py list                print the table
+
+MUTANT_WORK names the folder of the copies, runs and draw files (build/mutants by default).
 """
 
 import argparse
@@ -21,7 +28,7 @@ from pathlib import Path
 REPO = Path(__file__).resolve().parent.parent
 TABLE = REPO / "dv" / "mutants.tsv"
 TEST_LIST = REPO / "dv" / "tests.list"
-WORK = REPO / "build" / "mutants"
+WORK = Path(os.environ.get("MUTANT_WORK") or REPO / "build" / "mutants").resolve()
 RUNNER = REPO / "scripts" / "run_tests.sh"
 COLUMNS = ["id", "draw", "unit", "kind", "operator", "file", "line", "old", "new", "test", "waiver"]
 
@@ -37,6 +44,7 @@ UNITS = [
     "ff_flip",
     "ff_crc",
     "ff_dci_out",
+    "ff_scl",
 ]
 
 CONTROL_WORDS = re.compile(
@@ -218,9 +226,10 @@ def list_sources(list_path, seen=None):
     return sources
 
 
-def catching_test(file_name, unit):
+def catching_test(file_name, unit, prefer=None):
     """A test that compiles this file and is not an expected failure: first one named after the
-    file (ring_wr_* for ff_ring_wr), then one named after its unit, then any; fewest sources first."""
+    file (ring_wr_* for ff_ring_wr), then one named after its unit, then any; fewest sources first.
+    With prefer, a test with that word in its name goes ahead of the others."""
     short_names = [Path(file_name).stem.removeprefix("ff_") + "_", unit.removeprefix("ff_") + "_"]
     best = None
     for order, line in enumerate(test_lines(TEST_LIST)):
@@ -231,10 +240,25 @@ def catching_test(file_name, unit):
         if file_name not in sources:
             continue
         tier = next((index for index, prefix in enumerate(short_names) if words[0].startswith(prefix)), 2)
-        key = (tier, len(sources), order)
+        preferred = prefer is None or prefer in words[0].split("_")
+        key = (not preferred, tier, len(sources), order)
         if best is None or key < best[0]:
             best = (key, words[0])
     return best[1] if best else "none"
+
+
+def changed_lines(path, since):
+    """Numbers of the lines of path added or changed since commit since (all of a new file)."""
+    diff = subprocess.run(
+        ["git", "-C", str(REPO), "diff", "-U0", since, "--", str(path.relative_to(REPO))],
+        capture_output=True,
+        text=True,
+        check=True,
+    ).stdout
+    numbers = set()
+    for start, count in re.findall(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
+        numbers.update(range(int(start), int(start) + int(count or 1)))
+    return numbers
 
 
 def random_source(seed_word, path):
@@ -265,12 +289,19 @@ def draw(arguments):
     taken = {(row["file"], row["old"]) for row in rows}
     files = rtl_files()
     units = unit_of_files(files)
+    if arguments.files:
+        wanted = set(arguments.files.split())
+        unknown = wanted - {path.stem for path in files}
+        if unknown:
+            sys.exit(f"no RTL file {' '.join(sorted(unknown))}")
+        files = [path for path in files if path.stem in wanted]
 
     pools = {"control": [], "datapath": []}
     for path in files:
         name = str(path.relative_to(REPO))
+        changed = changed_lines(path, arguments.since) if arguments.since else None
         for number, text in candidate_lines(path):
-            if (name, text) in taken:
+            if (name, text) in taken or (changed is not None and number not in changed):
                 continue
             kind = "control" if CONTROL_WORDS.search(text.split("//", 1)[0]) else "datapath"
             pools[kind].append(f"{name}:{number}")
@@ -298,7 +329,7 @@ def draw(arguments):
                 "line": number,
                 "old": text,
                 "new": new_text,
-                "test": catching_test(name, units[Path(name).stem]),
+                "test": catching_test(name, units[Path(name).stem], arguments.prefer),
                 "waiver": "",
             }
             next_id += 1
@@ -341,7 +372,7 @@ def mirror(root, row):
         shutil.rmtree(root)
     root.mkdir(parents=True)
     for entry in REPO.iterdir():
-        if entry.name in ("build", ".git", "rtl"):
+        if entry.name in ("build", ".git", "rtl") or WORK.is_relative_to(entry):
             continue
         (root / entry.name).symlink_to(entry)
     shutil.copytree(REPO / "rtl", root / "rtl", symlinks=False)
@@ -404,6 +435,12 @@ def run(arguments):
         for unit in sorted(set(wanted) - {row["unit"] for row in rows}):
             print(f"no mutants of {unit} in the table")
         rows = [row for row in rows if row["unit"] in wanted]
+    if arguments.ids:
+        named = arguments.ids.split()
+        missing = sorted(set(named) - {row["id"] for row in rows})
+        if missing:
+            sys.exit(f"no row {' '.join(missing)} among the mutants of the units named")
+        rows = [row for row in rows if row["id"] in named]
     limit = int(os.environ.get("TEST_TIMEOUT", "300"))
     jobs = int(os.environ.get("JOBS", "2"))
 
@@ -460,6 +497,32 @@ def mirror_one(arguments):
         sys.exit(f"{arguments.id}: {problem} in {rows[0]['file']}")
 
 
+def repoint(_arguments):
+    """A row whose line has moved takes its new place, within its file first, then in another file
+    of rtl/; a row whose text stands at several places or nowhere is only reported."""
+    rows = read_table()
+    texts = {}
+    for path in sorted((REPO / "rtl").glob("*.sv")):
+        texts[str(path.relative_to(REPO))] = path.read_text().split("\n")
+    for row in rows:
+        lines = texts.get(row["file"], [])
+        number = int(row["line"])
+        if 0 < number <= len(lines) and lines[number - 1] == row["old"]:
+            continue
+        places = [(row["file"], index + 1) for index, text in enumerate(lines) if text == row["old"]]
+        if not places:
+            places = [
+                (name, index + 1) for name, other in texts.items() for index, text in enumerate(other) if text == row["old"]
+            ]
+        if len(places) != 1:
+            found = ", ".join(f"{name}:{line}" for name, line in places) or "nowhere"
+            print(f"{row['id']} {row['file']}:{row['line']} not moved, the text stands at {found}")
+            continue
+        print(f"{row['id']} {row['file']}:{row['line']} -> {places[0][0]}:{places[0][1]}")
+        row["file"], row["line"] = places[0][0], str(places[0][1])
+    write_table(rows)
+
+
 def show(_arguments):
     for row in read_table():
         print(f"{row['id']} {row['unit']:<13} {row['kind']:<8} {row['operator']:<22} {row['file']}:{row['line']} {row['test']}")
@@ -472,14 +535,20 @@ def main():
     commands = parser.add_subparsers(dest="command", required=True)
     draw_parser = commands.add_parser("draw")
     draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--files", default="")
+    draw_parser.add_argument("--since", default="")
+    draw_parser.add_argument("--prefer", default=None)
     draw_parser.set_defaults(action=draw)
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--units", default="")
+    run_parser.add_argument("--ids", default="")
     run_parser.set_defaults(action=run)
     mirror_parser = commands.add_parser("mirror")
     mirror_parser.add_argument("id")
     mirror_parser.add_argument("out")
     mirror_parser.set_defaults(action=mirror_one)
+    repoint_parser = commands.add_parser("repoint")
+    repoint_parser.set_defaults(action=repoint)
     list_parser = commands.add_parser("list")
     list_parser.set_defaults(action=show)
     arguments = parser.parse_args()

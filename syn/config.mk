@@ -32,5 +32,8 @@ export PLACE_DENSITY = 0.60
 export SETUP_SLACK_MARGIN = 60
 export HOLD_SLACK_MARGIN = 30
 
+# hold repair past the stock buffer cap, after the clock tree
+export POST_CTS_TCL = $(FF_SYN_DIR)/pnr_hold.tcl
+
 # per-corner figures, routed nets and the clock after the final report
 export POST_FINAL_REPORT_TCL = $(FF_SYN_DIR)/pnr_figures.tcl

@@ -1,15 +1,15 @@
 Flatfish-SCF design
 ===================
 
-Both builds are a chain of units on one clock with one active-low asynchronous reset, held in one
-body ``ff_scf``. ``ff_llr_buf`` takes the stream into two LLR banks, ``ff_csr`` holds the working and
-shadow sets, ``ff_hyp_sched`` walks the hypotheses of the running occasion and hands each to the prep
-stage, where ``ff_rate_rec`` and ``ff_frozen`` fill a free input set of a core side by side. Each core
-(``ff_sc_core``, one in ``ff_scf_ue`` and two in ``ff_scf_ue2``) decodes one attempt at a time, the
-scheduler writes each outcome into its reorder buffer, and ``ff_dci_out`` passes retired records
-through the duplicate check into the FIFO that software reads (ue) or the AXI4 ring writer (ue2).
-Every rule visible at the ports is in the interface specification, which this document refers to by
-section title.
+Both builds are a chain of units on one clock with one active-low asynchronous reset, held in one body
+``ff_scf``. ``ff_llr_buf`` takes the stream into two LLR banks, ``ff_csr`` holds the working and shadow
+sets, ``ff_hyp_sched`` walks the hypotheses of the running occasion and hands each to the prep stage,
+where ``ff_rate_rec`` and ``ff_frozen`` fill a free input set of a core side by side. Each core
+(``ff_sc_core``, one in ``ff_scf_ue`` and two in ``ff_scf_ue2``) decodes one attempt at a time, by
+SC-flip or, in a list occasion, with its list engine ``ff_scl``. The scheduler writes each outcome into
+its reorder buffer, and ``ff_dci_out`` passes retired records through the duplicate check into the FIFO
+that software reads (ue) or the AXI4 ring writer (ue2). Every rule visible at the ports is in the
+interface specification, which this document refers to by section title.
 
 .. code-block:: text
 
@@ -33,7 +33,7 @@ Internal interfaces
 =====================  ========================  ==================================================================
 Struct                 From, to                  Content
 =====================  ========================  ==================================================================
-``ff_set_t``           ff_csr, scheduler/core    shadow set: 64 candidates, 4 sizes, 8 RNTIs, T, deadline, mode
+``ff_set_t``           ff_csr, scheduler/core    shadow set: 64 candidates, 4 sizes, 8 RNTIs, T, deadline, MODE with LIST_STOP
 ``ff_bank_info_t``     ff_llr_buf, scheduler     next full bank in order: bank, occasion, C, stamp
 ``ff_bank_release_t``  scheduler, ff_llr_buf     bank and occasion number of a release
 ``ff_bank_rd_req_t``   ff_rate_rec, ff_llr_buf   read of one pair (12 LLRs) of a bank
@@ -100,7 +100,7 @@ request and the ring status must stay zero.
 ff_csr
 ------
 
-The register file holds the working set and the shadow set (``ff_set_t``, 1,220 bits each), ARMED,
+The register file holds the working set and the shadow set (``ff_set_t``, 1,237 bits each), ARMED,
 QUIESCE, a running HYP_COUNT, ERR, IRQ_STATUS, IRQ_ENABLE and the interrupt flop. HYP_COUNT is kept up
 to date on every CAND write by adding the new mask's population and subtracting the old one, so an ARM
 decides its refusal without a scan of the table. The shadow set is copied from the working set at the
@@ -146,7 +146,7 @@ The RING_RD check is two 16-bit subtractions and a compare on the PSLVERR path. 
 7 (RING_ERROR) is set by ``ring_status_i.error`` and is also ``ring_cfg_o.halt``, so a W1C of the bit
 releases the writer from the next cycle, and an error response in the clearing cycle keeps it set and
 the writer halted. ID is built from three named fields, 0x4646 (``FF``), major release 1 and minor
-release 0, the same in both builds. BUILD is built from ``Cfg`` and reads 0x0008_2001 in ``ff_scf_ue``
+release 1, the same in both builds. BUILD is built from ``Cfg`` and reads 0x0008_2001 in ``ff_scf_ue``
 and 0x0208_0006 in ``ff_scf_ue2``. STATUS.FIFO_LEVEL is forced to zero in the ring build. PSLVERR and
 PRDATA are gated by PREADY, which keeps PSLVERR low while ``rst_ni`` is low and in the first cycle after
 it. The module's own assertions cover the interrupt (it follows IRQ_STATUS AND IRQ_ENABLE of the
@@ -299,19 +299,20 @@ ff_frozen
 
 ``ff_frozen`` registers the hypothesis, derives the pre-frozen bounds of TS 38.212 clause 5.3.1.2 a
 cycle later, and then starts the scan and the role filter side by side. ``ff_frozen_scan`` walks the
-reliability order of N from the most reliable end, 16 ranks a cycle (8, 16 or 32 cycles), and finds
-the rank of the K-th position outside the pre-frozen set by prefix counts. For N = 512 it does this
-for two bound sets at once, the hypothesis's own and the partner case (L = 4 puncturing against L = 8
+reliability order of N from the most reliable end, 16 ranks a cycle (8, 16 or 32 cycles), and finds the
+rank of the K-th position outside the pre-frozen set by prefix counts. For N = 512 it does this for two
+bound sets at once, the hypothesis's own and the partner case (L = 4 puncturing against L = 8
 repetition), which gives the schedule mask of the interface specification, section Schedule mask.
 ``ff_frozen_roles`` filters the DCI interleaver for K, eight entries a cycle over 21 chunks, and packs
 the roles eight to a 64-bit word. ``ff_frozen_mask`` then emits eight schedule words and eight frozen
 words, one a cycle, from a per-lane table of rank and inverse sub-block index (``MaskRom`` in
-``ff_frozen_pkg``). ``ff_frozen_len`` counts, per schedule word, the live nodes of stages 0 to 6 and
-the pair nodes whose first step out is absorbed, adds two cycles per live stage-7 node and four per
-live stage-8 node, and gives L_full. The parameter word goes last. An assertion bounds done to 71 cycles after the request, inside
-the shortest prep of 72 cycles.
+``ff_frozen_pkg``). ``ff_frozen_len`` counts, per schedule word, the live nodes of stages 0 to 6 and the
+pair nodes whose first step out is absorbed, adds two cycles per live stage-7 node and four per live
+stage-8 node, and gives L_full of the set's mode (see Prep and scheduling in list mode). The parameter
+word goes last. An assertion bounds done to 71 cycles after the request, inside the shortest prep of 72
+cycles.
 
-Storage is pipeline registers only (1,385 flops over the five modules). The widest logic is the
+Storage is pipeline registers only (see Storage). The widest logic is the
 16-lane prefix count of the scan and the 127-bit population count of the length unit, each in its own
 stage.
 
@@ -343,19 +344,19 @@ assertion requires that no read of a bank is requested in the cycle of its relea
 ff_sc_core
 ----------
 
-The core owns two input sets (``ff_chan_set``), the step controller, the datapath, the partial sums,
-the distributed CRC and the flip list of SC-flip mode, and the list engine (see List engine). Its attempt control goes idle, first, run. For an attempt
-started in cycle t, the first step is chunk 0 of the step out of the root, whose controls depend only
-on N and on whether the root's left child is Rate-0. While the walk is idle the controller presents
-that step for the requested set, and the datapath reads its root operands from both sets in the start
-cycle and picks one at the operand registers with the set select, which arrives late in the cycle.
-The first step thus executes in t + 1, so S = 1. A leaf decided in step cycle c goes to ``ff_crc`` in
-that cycle. ``ff_crc`` works out both outcomes of the next decision from its registers (syndrome,
-RNTI mask, stop and pass), the decided bit selects one at the end of c, and the verdict is registered
-there. The response is valid in c + 1 and is driven from registers, so D = 1. The walk halts on the
-response, and a decision of cycle c + 1 reaches neither the CRC nor the flip list. The core reads the RNTI table and T from the shadow set
-without a copy, which holds because an occasion starts only after every attempt of the previous one
-has stopped.
+The core owns two input sets (``ff_chan_set``), the step controller, the datapath, the partial sums, the
+distributed CRC and the flip list of SC-flip mode, and the list engine (see List engine). Its attempt
+control goes idle, first, run. For an attempt started in cycle t, the first step is chunk 0 of the step
+out of the root, whose controls depend only on N and on whether the root's left child is Rate-0. While
+the walk is idle the controller presents that step for the requested set, and the datapath reads its
+root operands from both sets in the start cycle and picks one at the operand registers with the set
+select, which arrives late in the cycle. The first step thus executes in t + 1, so S = 1. A leaf decided
+in step cycle c goes to ``ff_crc`` in that cycle. ``ff_crc`` works out both outcomes of the next
+decision from its registers (syndrome, RNTI mask, stop and pass), the decided bit selects one at the end
+of c, and the verdict is registered there. The response is valid in c + 1 and is driven from registers,
+so D = 1. The walk halts on the response, and a decision of cycle c + 1 reaches neither the CRC nor the
+flip list. The core reads the RNTI table, T and LIST_STOP from the shadow set rather than from its input
+sets, which holds because an occasion starts only after every attempt of the previous one has stopped.
 
 ``ff_chan_set`` is one input set: 512 channel LLRs of 8 bits in rate-matching order (4,096 flops), the
 frozen and schedule masks (512 bits each), 21 role words of 64 bits and the parameter word. A channel
@@ -406,8 +407,9 @@ the stage memory, with the partial sum arriving through the read-side fold. The 
 leaves the same loop as the select between the two precomputed outcomes of ``ff_crc``. The decision
 enable runs from the registered set through the frozen bit of the leaf into ``ff_crc``'s role
 pipeline. The channel write runs from the one-hot quad selects through a 128-way read and a saturating
-add into the set's flops. With paired cycles on elements 0 to 47, ``make synth`` gives the core alone
-a worst slack of 90.5 ps at 2,083 ps, on the decision enable.
+add into the set's flops. With paired cycles on elements 0 to 47, ``make synth`` gave the core of
+release 1.0 alone a worst slack of 90.5 ps at 2,083 ps, on the decision enable, with its observation
+port still timed.
 
 Step schedule
 ~~~~~~~~~~~~~
@@ -680,7 +682,9 @@ The candidates below were compared on the same draws: the 20,000 noise-only draw
 noise figure, and 5,000 blocks at each of four Es/N0 values around the 1% point for the BLER cost.
 A stop only turns FOUND into FAILED, so no candidate can raise the false FOUND count, which is 0 in
 80,000 draws without a further stop. PM below is the smallest PM of the unflagged live slots, and a
-cost shown as > 0.3 means that 1% BLER was not reached within the measured range.
+cost shown as > 0.3 means that 1% BLER was not reached within the measured range. No make target
+gives the two tables. Only the first row (LIST_STOP = 0xFFFF) and the rows of a bound in b can be
+rerun, with the ``--list-stop`` option of ``noise_stats.py`` and ``bler.py``.
 
 ================================================  ============  ============  ============  ============
 Rule, noise-only mean attempt over L_full(list)   A 40, L 2     A 40, L 8     A 64, L 2     A 64, L 8
@@ -744,7 +748,8 @@ No noise-only draw of the 80,000 ended FOUND. Away from the four points, 10,000 
 at any of the Es/N0 values measured (2 to 7 dB). The largest loss was at A = 140, L = 2 and 5 dB,
 where the errors went from 52 to 58. The rule acts on loud noise. Noise-only input taken through the
 demapper at the Es/N0 of the 1% point gives LLRs so small that the rule seldom fires, and its mean
-attempt stays at 0.72 to 0.83 of L_full(list), as without the rule.
+attempt stays at 0.72 to 0.83 of L_full(list), as without the rule. These figures away from the four
+points come from runs that no make target repeats.
 
 Prep and scheduling in list mode
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -770,7 +775,9 @@ length of the current hypothesis, from a constant table over L, is at least ``le
 11-bit compare per core, with no sum of occasion cycles. The core is chosen by the count of free
 sets of the cores that may take the prep, which is the SC-flip choice over the usable sets. Dispatch
 needs no other change for list mode, since a list set never becomes ready for a retry and its L_full
-is that of its parameter word.
+is that of its parameter word. An assertion of the scheduler (``a_list_set_taken``) requires that a
+list set starts its attempt, or is skipped, in the cycle after its prep, unless an abort takes
+effect.
 
 Storage of the list engine
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -939,50 +946,63 @@ Setting                                   Value                                 
 ``SETUP_SLACK_MARGIN``                    60 ps                                      timing is repaired on estimated wires
 ``HOLD_SLACK_MARGIN``                     30 ps                                      the same
 ``RESET_TREE_BUILT``                      set                                        the SDC then times ``rst_ni``
+``POST_CTS_TCL``                          ``syn/pnr_hold.tcl``                       hold repair past the stock buffer cap
 ``POST_FINAL_REPORT_TCL``                 ``syn/pnr_figures.tcl``                    slacks per corner and unrouted nets
 ========================================  =========================================  ======================================
 
-Setup and hold are repaired before detailed routing, on estimated wires, and the routed wires move
-the slacks. Layouts of ``ff_scf_ue`` with hold margins of 0 and 10 ps and no setup margin missed hold
-at the fast corner by 0.5 and 5.6 ps, at the write data pins of an LLR macro, where the routed clock
-and data wires took about 15 ps from the estimate. A hold margin of 40 ps alone padded the APB write
-paths, whose inputs need some 250 ps of delay for hold against the propagated clock, until one of
-them missed setup at the slow corner by 38 ps after routing, 45 ps below its estimate. The setup
-margin keeps that room on the long paths while hold is padded.
+Setup and hold are repaired before detailed routing, on estimated wires, and the routed wires move the
+slacks. The registers of the list slices and of the SC-flip stage memory are loaded straight from the
+elements, so each of them needs a hold buffer at the fast corner, more than the stock repair inserts.
+``syn/pnr_hold.tcl`` therefore repairs hold again after the clock tree, with buffers allowed up to half
+the instance count, and legalizes the placement. Layouts of ``ff_scf_ue`` with hold margins of 0 and 10
+ps and no setup margin missed hold at the fast corner by 0.5 and 5.6 ps, at the write data pins of an
+LLR macro, where the routed clock and data wires took about 15 ps from the estimate. A hold margin of 40
+ps alone padded the APB write paths, whose inputs need some 250 ps of delay for hold against the
+propagated clock, until one of them missed setup at the slow corner by 38 ps after routing, 45 ps below
+its estimate. The setup margin keeps that room on the long paths while hold is padded.
 
 A layout passes only if every signal net is routed, the router reports no DRC violation, no setup or
 hold slack is negative at either corner, the clock period is 2,083 ps, and every input except
 ``clk_i`` and every output has both a minimum and a maximum delay. ``scripts/pnr_report.py`` reads
 these from the flow's reports and fails on a missing report or figure.
 
-Both tops pass. The figures below are from ``make pnr``, with setup at the slow corner (``WC``) and
-hold at both, after extraction of the routed wires.
+Both tops of release 1.1 passed. The figures below are from ``make pnr`` on the release RTL, with setup
+at the slow corner (``WC``) and hold at both, after extraction of the routed wires. The layout of
+``ff_scf_ue`` took 55 minutes and that of ``ff_scf_ue2`` 94 minutes, each on four threads of a shared
+eight-core machine.
 
-====================================  ===================  ===================
-Figure                                ``ff_scf_ue``        ``ff_scf_ue2``
-====================================  ===================  ===================
-setup worst slack, TNS at ``WC``      +86.6 ps, 0          +9.7 ps, 0
-hold worst slack, TNS at ``WC``       +93.0 ps, 0          +84.9 ps, 0
-setup worst slack, TNS at ``BC``      +476.2 ps, 0         +447.3 ps, 0
-hold worst slack, TNS at ``BC``       +6.1 ps, 0           +5.6 ps, 0
-standard cells without fill           270,390              453,709
-area of cells and macros              46,510 um^2          68,705 um^2
-utilization                           52.9%                53.7%
-signal nets routed                    263,855 of 263,855   444,069 of 444,069
-router DRC violations                 0                    0
-====================================  ===================  ===================
+====================================  =======================  =======================
+Figure                                ``ff_scf_ue``            ``ff_scf_ue2``
+====================================  =======================  =======================
+setup worst slack, TNS at ``WC``      +6.0 ps, 0               +19.1 ps, 0
+hold worst slack, TNS at ``WC``       +82.5 ps, 0              +91.1 ps, 0
+setup worst slack, TNS at ``BC``      +458.2 ps, 0             +443.5 ps, 0
+hold worst slack, TNS at ``BC``       +3.2 ps, 0               +21.1 ps, 0
+standard cells without fill           644,199                  1,177,858
+area of cells and macros              91,496 um^2              155,891 um^2
+utilization                           55.8%                    56.1%
+signal nets routed                    631,273 of 631,273       1,158,277 of 1,158,277
+router DRC violations                 0                        0
+====================================  =======================  =======================
 
-The latest paths of both tops start at input ports, a TDATA bit into the write register of
-``ff_llr_buf`` in ``ff_scf_ue`` and an APB input into the working registers of ``ff_csr`` in
-``ff_scf_ue2``. The inputs' minimum delay of 20 ps is taken against a clock that reaches the registers
-160 to 220 ps later at the fast corner, so hold repair pads these paths with buffers that the slow
-corner then pays for. The worst hold paths at the fast corner end at the write data pins of an LLR
-macro in both tops.
+Hold repair inserted about 168,000 buffers in ``ff_scf_ue`` and 303,000 in ``ff_scf_ue2``, summed over
+the repair steps of the flow's logs, against 270,390 and 453,709 cells in all for the two layouts of
+release 1.0, which had neither the list engine nor the hook.
+
+The latest path of each top starts at an APB input and ends in ``ff_csr``, at the read data register
+in ``ff_scf_ue`` and at a working register in ``ff_scf_ue2``. The inputs' minimum delay of 20 ps is
+taken against a clock that reaches the registers later at the fast corner, so hold repair pads these
+paths with buffers that the slow corner then pays for. The latest path between registers has +92.6 ps
+in ``ff_scf_ue``, from the list controller into an operand register of the list datapath. The worst
+hold paths at the fast corner end at the pins of a macro, the record FIFO's write data in
+``ff_scf_ue`` and an LLR bank in ``ff_scf_ue2``.
 
 Paths that miss the clock are fixed in the RTL, by pipelining or by moving logic, never by a longer
-period. The SDC holds one exception, the false path from ``rst_ni`` before layout, because the reset
-net has no buffer tree until placement, and every exception added later must carry its reason in a
-comment beside it.
+period. The SDC holds two exceptions, each with its reason in a comment beside it. The path from
+``rst_ni`` is false before layout, because the reset net has no buffer tree until placement. Paths to
+the observation port of ``ff_sc_core`` are false, because that port exists only when the core is
+synthesized alone and is removed in both tops. Every exception added later must carry its reason in
+the same way.
 
 Each routed netlist is proved equal to its RTL by ``make lec``, which ``make pnr`` runs after the
 layouts. The reference is the flat word-level copy of the RTL that synthesis writes, the macros are
@@ -1018,9 +1038,14 @@ ff_rec_fifo (ue)                       281          8,192 (256 x 32)
 ff_ring_wr (ue2)                       593
 =====================================  ===========  ===========================================
 
-The core figures are per core, and ``ff_scf_ue2`` holds two. A core holds about 21,100 flops. Its
-largest arrays are one set's channel LLRs (4,096 bits) and the stage memory (4,080 bits), both at or
-under the macro threshold.
+The core figures are per core, and ``ff_scf_ue2`` holds two. Without the list engine a core holds
+about 21,100 flops. Its largest arrays are one set's channel LLRs (4,096 bits), the stage memory and
+each list slice (4,080 bits each), all at or under the macro threshold.
 
-The table holds the units of release 1.0. The arrays that the list engine adds to every core are given
-in List engine, section Storage of the list engine.
+The table was counted while release 1.0 was designed, and ``ff_chan_set``, ``ff_crc``, ``ff_csr``,
+``ff_dup``, ``ff_hyp_sched``, ``ff_ring_wr``, ``ff_sc_core``, ``ff_sc_ctrl`` and ``ff_sc_dp`` changed
+after the count and before that release. It is not recounted for release 1.1. The arrays that the list
+engine adds to every core are given in List engine, section Storage of the list engine. Outside the
+engine, a count of the elaborated RTL of both releases finds 334 more flops in ``ff_scf_ue``, of which
+287 are in ``ff_frozen_len`` for the list length and 34 in ``ff_csr`` for MODE, and the rest in
+``ff_dispatch``, ``ff_frozen`` and the core control.

@@ -65,15 +65,16 @@ First review
      - high
      - The ring counts a record from the cycle its burst is issued, and RING_WR advances in order on
        each OKAY.
-     - ``tb2_dr_ring_full``, ``ring_wr_full_s1`` and ``ring_wr_full_s2`` (ring of 4 kept full with B
-       latency 20 to 300)
+     - ``tb2_dr_ring_full`` (ring of 4 kept full with B latency 20 to 600), ``ring_wr_full_s1`` and
+       ``ring_wr_full_s2`` (ring of 4 kept full with B latency 20 to 300)
    * - DR-8
      - The noise-only mean attempt length came to 0.63 to 0.68 of a full attempt, against 0.60.
      - high
      - S + D is at most 4 and single-child steps are merged, later S = 1 and D = 1 with pairs through
        the nodes of stages 1 to 5 that are neither Rate-0 nor Rate-1. The figure is measured by the
        reference model and the Python decoder, and a miss is listed as a known issue.
-     - ``model_stats``, ``test_lengths`` (``make test``), ``make noise-stats``
+     - ``model_stats``, ``test_lengths`` of ``make py-check`` (run by ``make test``),
+       ``make noise-stats``
    * - DR-9
      - Prep at one macro word a cycle and a serial frozen-set scan could not keep two cores busy.
      - high
@@ -85,7 +86,7 @@ First review
      - medium
      - f by parallel sign compares, g with both saturated sums and a late select, the step sequence
        computed ahead.
-     - ``make synth`` (core)
+     - ``make synth`` (``ff_sc_core``)
    * - DR-11
      - With a stopped reader, records wait for reorder slots and start cycles depend on the reader.
      - low
@@ -124,14 +125,14 @@ Second review
      - high
      - Merges are limited to nodes at stage 5 or below, so a merged cycle uses at most 48 elements. The
        two-operation path is synthesized at the slow corner.
-     - ``make synth`` (core), ``model_stats``
+     - ``make synth`` (``ff_sc_core``), ``model_stats``
 
 Findings of the retry, abort and dual-core work
 -----------------------------------------------
 
-These cases were found while the specification of flip retries, abort, the duplicate check and the
-ring writer was written and built, by the people writing the units, the model and the tests. They were
-not found by a separate review.
+These cases came up while the specification of flip retries, abort, the duplicate check and the
+ring writer was written and while its units, the model and the tests were built. They were not found
+by a separate review.
 
 .. list-table::
    :header-rows: 1
@@ -150,21 +151,25 @@ not found by a separate review.
      - A core takes the set that became ready first, so it alternates between its two input sets, and
        each set keeps its own flip list. An attempt waits for at most one attempt of the other set.
      - ``tb_measure_retry``, ``tb2_measure_retry``, ``hyp_sched_retry``, ``hyp_sched_retry_random_s1``,
-       ``hyp_sched_retry_random_s2``, ``hyp_sched_ue2_retry_random``, the ``dispatch`` proof
+       ``hyp_sched_retry_random_s2``, ``hyp_sched_ue2_retry_random``, the ``dispatch`` proof of
+       ``make formal``
    * - R3-2
      - For L = 1 and K = 108 every position outside the pre-frozen set is an information bit, bit 0
        included, so a flipped bit of 0 in a record cannot mean "no flip".
      - low
      - The record's attempt count tells a retry from a first attempt, and the flipped bit is read only
        when attempts exceed one.
-     - ``sc_core_fixed``
+     - ``sc_core_fixed``, whose L = 1, A = 84 case (K = 108) has a first retry that flips bit 0 and
+       checks the flipped bit of every attempt, 0 for the first
    * - R3-3
      - The ring writer gets SLVERR for record k while record k + 1 is outstanding. If software clears
        RING_ERROR before k + 1's OKAY arrives, that OKAY advances RING_WR over the failed record.
      - high
      - The responses of every burst outstanding at an error are discarded whenever they arrive, and
        the writer issues again only after the last of them.
-     - ``ring_wr_error_s1``, ``ring_wr_error_s2``, ``tb2_ring_error``, ``tb2_random_axi_errors``
+     - ``ring_wr_error_s1`` and ``ring_wr_error_s2`` (each fails unless the OKAY of a discarded
+       burst arrives after RING_ERROR is cleared and leaves RING_WR in place, and ends with a directed
+       case of it), ``tb2_ring_error``, ``tb2_random_axi_errors``
    * - R3-4
      - An abort in the last cycles of a prep leaves rate recovery's registered channel write and a
        stale frozen-set done flag, which a later prep of the same set could meet.
@@ -381,9 +386,12 @@ finding before the specification's List mode and List attempt timing sections we
      - Failing children are flagged, not dropped, and flags are inherited. Selection uses the path
        metric alone, the attempt stops when every kept path is flagged, and the winner is the
        unflagged path with the smallest metric.
-     - ``make noise-stats-list`` (false FOUND count over 80,000 draws), ``tb_list_noise``,
-       ``tb2_list_noise``, ``tb_list_flagged_parity``, ``tb_list_flagged_mask``,
-       ``tb2_list_flagged_parity``, ``tb2_list_flagged_mask``
+     - ``make noise-stats-list`` (false FOUND count over 80,000 draws, first with the early stop at
+       its reset value, then with LIST_STOP = 0xFFFF and the FOUND count alone judged),
+       ``tb_list_noise``, ``tb2_list_noise``, ``tb_list_flagged_parity``,
+       ``tb_list_flagged_mask``, ``tb2_list_flagged_parity``, ``tb2_list_flagged_mask``, ``list_s1``,
+       ``list_s2``, ``list_s3``,
+       ``tb_hunt_collide`` (a flagged path of lower PM loses to an unflagged one under another entry)
    * - LM-2
      - ``ff_scf_ue``, list occasion, A = 140, L = 8. Hypothesis 1 is prepared into the second set while
        hypothesis 0 runs, then waits for its core and ends some 1,820 cycles after its input was ready,
@@ -392,7 +400,9 @@ finding before the specification's List mode and List attempt timing sections we
      - In a list occasion the prep into a set of a busy core is timed so that it ends no earlier than
        the latest last cycle of the running attempt (Prep stage).
      - ``tb_measure_list``, ``tb2_measure_list``, ``hyp_sched_list_late``,
-       ``hyp_sched_ue2_list_dual``, the late-prep property of ``make formal``
+       ``hyp_sched_ue2_list_dual``, ``a_list_prep_late`` in the ``hyp_sched`` proof of ``make formal``,
+       ``tb_hunt_abort_cut``, ``tb2_hunt_abort_cut``, ``tb2_hunt_cores`` (late preps under aborts,
+       deadlines and one idle core, in lockstep with the model)
    * - LM-3
      - The noise-only ratio target was only reported for list mode. With the flag rule alone the
        noise-only mean list attempt is 0.72 to 0.83 of L_full(list), because no path is flagged
@@ -400,8 +410,9 @@ finding before the specification's List mode and List attempt timing sections we
      - medium
      - The 0.60 target holds for list mode with the same margin. The early stop of List mode (PM of
        every unflagged path above the bit index plus LIST_STOP) brings it to 0.21 to 0.57.
-     - ``make noise-stats-list``, ``model_stats_list``, ``tb_stop_first``, ``tb2_stop_first``,
-       ``tb_stop_off``, ``tb2_stop_off``
+     - ``make noise-stats-list``, ``model_stats_list``, ``make bler`` (list sweep with the early stop
+       at its reset value), ``tb_stop_first``, ``tb2_stop_first``, ``tb_stop_off``, ``tb2_stop_off``,
+       ``tb_hunt_stop_range``, ``tb2_hunt_stop_range`` (LIST_STOP from 0 to 0xFFFF)
    * - LM-4
      - A = 140, K = 164, N = 512. The first leaf outside the schedule mask is an information bit at
        L = 8 and pre-frozen at L = 4. Steps of 64 elements while one slot is live would make the
@@ -410,7 +421,8 @@ finding before the specification's List mode and List attempt timing sections we
      - Steps take 64 LLRs a cycle only up to and including the first leaf outside the schedule mask,
        and 8 a slot after it whatever the live count. Every timing rule refers to the schedule mask.
      - ``tb_list_lengths``, ``tb2_list_lengths``, ``test_lengths`` of ``make py-check``,
-       ``frozen_list_s1``, ``frozen_list_s2``
+       ``frozen_list_s1``, ``frozen_list_s2``,
+       ``tb_hunt_codes``, ``tb2_hunt_codes`` (every code class, lengths against the step walk)
    * - LM-5
      - The plan's test of sets of both modes held on one core cannot be built, because an occasion
        starts only after the previous one has finished. The real risk is stale flip lists, flags,
@@ -418,7 +430,9 @@ finding before the specification's List mode and List attempt timing sections we
      - low
      - The claim was dropped. Mode changes are tested as back-to-back occasions.
      - ``tb_list_from_flip``, ``tb_list_to_flip``, ``tb2_list_from_flip``, ``tb2_list_to_flip``,
-       ``tb_list_abort``, ``tb2_list_abort``
+       ``tb_list_abort``, ``tb2_list_abort``, ``tb_list_abort_select``, ``tb2_list_abort_select``,
+       ``tb_hunt_mode_rob``, ``tb2_hunt_mode_rob`` (mode changes with the reorder buffer full),
+       ``tb_hunt_abort_cut``, ``tb2_hunt_abort_cut`` (aborted list occasions before SC-flip ones)
 
 Review of the list early stop
 -----------------------------
@@ -446,20 +460,23 @@ mode, List attempt timing). The reviewer worked cases through the text by hand.
        LIST_STOP counts in input LLR units and that its reset value assumes inputs that use the 6-bit
        range. A bound counted from b0 was not taken, since the measured figures meet their targets.
        The dependence on the input scale is in the known issues.
-     - ``make noise-stats-list``, ``make bler``, ``model_stats_list``
+     - ``make noise-stats-list`` and ``model_stats_list`` (noise-only target at the reset value),
+       ``make bler``, which judges the BLER targets with the early stop and reports its cost against
+       no stop without judging it. No run varies the input scale.
    * - ES-2
      - A driver that writes MODE = 0x0000_0001 to select list mode also writes LIST_STOP = 0, because
        a write must carry all four bytes, and the bound becomes b.
      - medium
      - Registers says that every MODE write sets LIST_STOP and that software changing the mode alone
        reads MODE first. The register header gives both fields.
-     - ``regs_mode_s1``, ``tb_registers``
+     - ``regs_mode_s1``, ``tb_registers``, ``make regs-check`` (both fields in the header)
    * - ES-3
      - "When MODE of the shadow set is 1" can be read as a compare of the whole register, which fails
        for MODE = 0x0020_0001.
      - low
      - List mode now names bit 0 of MODE.
-     - ``tb_list_n512``, ``tb2_list_n512`` (MODE written with LIST_STOP set)
+     - ``tb_list_n512``, ``tb2_list_n512`` (MODE written as 0x0020_0001, LIST_STOP at its reset
+       value), ``gls_list_n512``, ``gls2_list_n512`` (``make gls``)
    * - ES-4
      - Both worked examples show two live slots at a parity bit and a last bit that is a parity bit,
        states that cannot occur, since eight slots are live at every CRC bit and the last bit is CRC
@@ -467,7 +484,8 @@ mode, List attempt timing). The reviewer worked cases through the text by hand.
      - low
      - The examples now say that they show two of the live slots, and the sentences about a last
        parity bit are gone.
-     - none needed, the rule itself is covered by ``list_s1`` and ``model_selftest_s1``
+     - No test runs the two examples. The rule they show is covered by ``list_s1`` and
+       ``model_selftest_s1``.
    * - ES-5
      - "The cycles of every step up to the step into the stop bit" can be read as leaving that step
        out, which makes L_list one cycle shorter.

@@ -1,7 +1,7 @@
 Flatfish-SCF verification
 =========================
 
-Both builds are verified against one bit-accurate and cycle-accurate reference model, the SystemVerilog
+Both builds are checked against one bit-accurate and cycle-accurate reference model, the SystemVerilog
 package ``ff_model_pkg`` in ``dv/model``, written from the interface specification. The model covers
 rate recovery, every decoding attempt with its flip list and retries, every list attempt with its
 selections, the scheduler with the alternation rule between the two input sets of a core and the late
@@ -303,8 +303,9 @@ ring_wr_full_s1, _s2                  a ring of four kept full by a slow reader 
                                       two outstanding bursts
 ring_wr_wrap                          rings of 4 to 4,096 records, each filled three times over, one
                                       ending at the top of the address space
-ring_wr_error_s1, _s2                 20% of responses SLVERR or DECERR, clears at random times, and an
-                                      error with a burst behind it
+ring_wr_error_s1, _s2                 20% of responses SLVERR or DECERR, clears at random times, an
+                                      error with a burst behind it, and the OKAY of a discarded burst
+                                      after RING_ERROR is cleared, also as a directed case at the end
 ring_wr_error_move                    a range that fails every burst, cleared once and failing again,
                                       then the ring moved with records staged, which must reach the new
                                       range exactly once
@@ -802,11 +803,8 @@ cycle is no later than the prep's last cycle, and ``a_left_match`` ties the coun
 that attempt. They belong to the deadline task of ``make formal``, beside the cover point
 ``c_list_prep_late``, and every RTL test checks them through the bind.
 
-The plan further holds SymbiYosys proofs of ``ff_list`` at reduced width (the kept set is the best
-candidates, ties go in candidate order, a flag is inherited, the attempt stops exactly when no kept
-slot is unflagged and within the early-stop bound, and each slot takes exactly one candidate), one
-list occasion in ``make gls`` for each build, rows of the mutant table drawn over the list engine by
-``make mutants-draw``, and cover points of list mode.
+``make gls`` runs ``gls_list_n512`` and ``gls2_list_n512``, the stimulus of ``tb_list_n512`` and
+``tb2_list_n512``, on the synthesized netlists (see Gate-level runs).
 
 The list mode has these figures. The occasion and latency figures are those of SC-flip mode at T = 0,
 taken as the targets of list mode.
@@ -822,8 +820,8 @@ fixed point against a double-precision     within 0.2 dB at 1% BLER, A = 40 and 
 list decoder with the same rules           64 at L = 2 and 8
 list mode against SC-flip mode at T = 8    1% BLER at a lower Es/N0 at each of     ``make bler``
                                            the four points
-py3gpp's list decoder with L = 8           reported beside the two above, no       ``make bler``
-                                           target
+py3gpp's decoder given a list length of    reported beside the two above, no       ``make bler``
+8, which decodes by plain SC               target
 noise-only mean list attempt over          0.60, mean plus three standard errors   ``make noise-stats-list``,
 L_full(list)                                                                       ``model_stats_list``
 FOUND on noise-only input, eight RNTIs     at most 3 in 80,000 draws over the      ``make noise-stats-list``
@@ -832,12 +830,17 @@ enabled                                    four points
 
 Every list figure is taken with LIST_STOP at its reset value. ``make bler`` runs the list sweep after
 the SC-flip one, and beside it the fixed-point list decoder with the early stop off, which gives the
-cost of the stop. It runs py3gpp's list decoder only at L = 8. That decoder checks its CRC at the end
-and not bit by bit, so its figure shows the cost of the distributed CRC and bounds no result.
+cost of the stop. At L = 8 it also runs py3gpp's ``nrPolarDecode`` with a list length of 8 on the first
+2,000 blocks of each point, followed by the full CRC check. py3gpp 0.6.0 takes the list length but
+decodes by plain successive cancellation, so that figure is an SC curve and bounds no result. No list
+decoder from outside the project is run, and the double-precision list model is the only peer of the
+fixed-point list mode.
 ``make noise-stats-list`` decodes 20,000 draws a point (``NOISE_LIST_DRAWS``) with the Python list
 decoder, as ``make noise-stats`` does for SC-flip mode. It fails when the mean list attempt over
 L_full(list) plus three standard errors exceeds 0.60 at any point, on more than three FOUND over the
-four points, and on a point with fewer draws than asked for.
+four points, and on a point with fewer draws than asked for. It then decodes the same draws with
+LIST_STOP = 0xFFFF and judges the FOUND count alone against the same limit, because the attempts are
+then longer than the length target allows. Either run fails when a worker process dies.
 
 List early stop
 ~~~~~~~~~~~~~~~
@@ -860,19 +863,24 @@ list_s1, _s2, _s3                     also the early stop in ``ff_list``, with `
                                       it that must not stop, a flagged candidate within the bound beside
                                       a clear one on it or just above it, the smallest bound, and the
                                       rule off at the largest index, where a 16-bit bound would wrap
-model_selftest_s1, _s2                also the early stop on the model: the examples of List mode in the
-                                      interface specification, the bound met exactly and missed by one,
-                                      a fail by the rule at the last split, no stop at a frozen list
-                                      leaf or a Rate-0 node, LIST_STOP = 0xFFFF against the all-flagged
-                                      rule alone, and lengths equal to L_list of the stop bit
+model_selftest_s1, _s2                also the early stop on the model: the bound met exactly and missed
+                                      by one, a fail by the rule at the last split, no stop at a frozen
+                                      list leaf or a Rate-0 node, LIST_STOP = 0xFFFF against the
+                                      all-flagged rule alone, and lengths equal to L_list of the stop bit
 py_model_trace_list_s1, _s2           the list trace also holds blocks of uniform noise, drawn as in
                                       ``make noise-stats-list``, which the rule stops. The test fails
                                       unless some block of the trace is stopped by the rule
 tb_stop_first, tb2_stop_first         uniform noise that the early stop ends at the first split of its
                                       code, before any CRC bit, at the reset value
+tb_stop_later, tb2_stop_later         uniform noise that the early stop ends at a split after the first
+                                      and before the last, with an unflagged path over the bound
 tb_stop_last, tb2_stop_last           a DCI that passes with the early stop off and that the rule at
                                       its reset value stops at the last split only, with an unflagged
                                       path
+tb_stop_flagged, tb2_stop_flagged     a DCI under an absent RNTI with an entry one bit away in the last
+                                      CRC bit, where every live path is flagged after the last split,
+                                      so the attempt fails there with no unflagged slot, at the reset
+                                      value
 tb_stop_edge, tb2_stop_edge           one DCI twice, first with LIST_STOP equal to the winner's final
                                       PM less the last bit index, where it passes on the bound, then
                                       with one less, where the rule stops it
@@ -880,12 +888,37 @@ tb_stop_off, tb2_stop_off             uniform noise with LIST_STOP = 0xFFFF, whe
                                       must go on past a split at which the reset value would stop it
 ====================================  ==================================================================
 
-``regs_map_s1`` and ``_s2`` check the reset value of MODE with LIST_STOP, every bit of LIST_STOP as
-part of the working set, and bits 15:1 reading zero. ``model_stats_list`` is the regression of the
-noise-only target. It runs in ``make test`` at the reset value and fails when the mean list attempt
-over L_full(list) exceeds 0.60 at any of the four points on its 1,000 draws. ``make noise-stats-list``
-gives the figure with its margin and runs in CI. Its figures are in the design description, section
-List early stop.
+The two worked examples of the interface specification, section List mode, are not run by any test.
+The rules that they show are the rank with its tie order, the flag of a failing child and its
+inheritance, and the stop when no unflagged slot is within the bound. ``list_s1`` checks these rules
+in ``ff_list`` against the testbench's reference and ``model_selftest_s1`` checks them on the model,
+and each test fails unless it reaches tied selections, all-flagged stops and PMs on the bound and one
+above it.
+
+``regs_map_s1`` and ``_s2`` read the reset value of MODE with LIST_STOP. ``tb_spec_mode_values`` writes
+every value of LIST_STOP with both values of bit 0 and checks that bits 15:1 read zero whatever else is
+written. ``tb_spec_regs`` and ``tb2_spec_regs`` check the ID, the edges of LIST_STOP, each reserved bit
+and the refused partial strobes in both builds, then run occasions with those values.
+``tb_spec_to_list`` and ``tb_spec_to_flip``, with their ``tb2_`` twins, write MODE in the occasion start
+cycle, in the next cycle and during attempts, and check that the running occasion keeps the mode it
+took and the next one takes the new mode and LIST_STOP. ``tb_spec_list_records`` and
+``tb2_spec_list_records`` decode list records field by field from the raw words at the boundary values
+of hypothesis, aggregation level, RNTI entry, stop bit, CCE, duplicate table and deadline.
+The ``tb_hunt_`` and ``tb2_hunt_`` tests run list occasions where several rules meet, in both builds
+(scenario table in ``dv/tb/README.rst``). ``tb_hunt_codes`` covers the six code classes with every
+RNTI entry, ``tb_hunt_stop_range`` LIST_STOP from 0 to 0xFFFF with the value at which the first split
+stops, ``tb_hunt_mode_rob`` mode and LIST_STOP changes with the reorder buffer full, ``tb_hunt_abort_cut``
+aborts and deadline cuts at the edges of preps, selections and verdicts, ``tb2_hunt_cores`` one core in
+a long list attempt while the other finishes, is skipped or ends in the same cycle, and
+``tb_hunt_collide`` payloads that share a CRC under two enabled RNTI entries. Each fails unless it
+reaches the cases it names. No test resets the block during a list attempt.
+
+``model_stats_list`` is the regression of the
+noise-only target. It runs in ``make test`` at the reset value on 1,000 draws a point and fails when
+the mean list attempt over L_full(list) plus three standard errors exceeds 0.60 at any of the four
+points, or when more than three of its 4,000 noise-only attempts end FOUND. ``make noise-stats-list``
+measures the same figure on 20,000 draws a point with the Python decoder and runs in CI. Its figures
+are in the design description, section List early stop.
 
 Measured targets
 ~~~~~~~~~~~~~~~~
@@ -976,7 +1009,8 @@ Target                      What it does
 ``make noise-stats``        the noise-only mean attempt length at the four points with the Python
                             decoder, against 0.60 with a margin of three standard errors
 ``make noise-stats-list``   the same for list mode at the reset value of LIST_STOP, which also fails
-                            on the FOUND count (see List mode)
+                            on the FOUND count, then the FOUND count alone with the early stop off
+                            (see List mode)
 ``make format-check``       the Verible format check of the RTL and the testbenches
 ==========================  ==========================================================================
 
@@ -987,9 +1021,10 @@ marked ``xfail`` is reported as an expected failure. Test folders are under ``bu
 
 ``.ci/run`` installs the packages that the flow needs, checks that the open tools are present, and
 runs ``make lint test elab`` with ``-k`` into ``build/ci.log``. It then runs ``make formal``,
-``make coverage`` with a test time-out of 600 seconds, ``make noise-stats``, ``make noise-stats-list``,
-``make mutants`` for every unit of ``MUTANT_UNITS`` and ``make mutant-proofs``. It fails when any of them
-fails or when the log holds no test summary line. ``make synth``, ``make gls``, ``make bler`` and
+``make coverage`` with ``TEST_TIMEOUT=1500``, so each test may run for 1,500 seconds under Verilator
+against the 900 seconds of the default, then ``make noise-stats``, ``make noise-stats-list``,
+``make mutants`` for every unit of ``MUTANT_UNITS`` and ``make mutant-proofs``. It fails when any of
+them fails or when the log holds no test summary line. ``make synth``, ``make gls``, ``make bler`` and
 ``make format-check`` are not run in CI.
 
 Coverage
@@ -1030,7 +1065,34 @@ File                   Lines         Reason
 ``ff_pkg.sv``          whole file    types, constants and functions that are only used in
                                      continuous assignments, which carry no points
 ``ff_tables_pkg.sv``   whole file    generated constant tables
+``ff_list_ctrl.sv``    246           first step of a list attempt into the root's right child,
+                                     which needs a Rate-0 left child of the root, and no code
+                                     of the specification has one
+``ff_sc_ctrl.sv``      265           the same first step of an SC-flip attempt
 =====================  ============  =========================================================
+
+Verilator 5.052 never counts the taken branch of an ``if`` whose body returns from a function, so
+such branches read as missed although the tests take them. They are kept in the figures. In the list
+engine these are four branches of ``ff_list_dp.sv`` and two of ``ff_list_ctrl.sv``.
+
+The figures below come from ``make coverage JOBS=2 TEST_TIMEOUT=1500`` on the release 1.1 RTL, with
+the list mode included, run on two cores. It took 2 hours 4 minutes, 25 of them in the Verilator
+builds. The lowest files are ``ff_frozen_pkg.sv`` (70.0% of line points) and ``ff_hyp_sched.sv``
+(73.7% of line points, 96.6% of branch points).
+
+===============================  ============================================================
+Figure                           Result
+===============================  ============================================================
+tests                            313 passed, 0 failed, with no expected failure
+line points of ``rtl/``          97.6% (820 of 840)
+branch points of ``rtl/``        98.1% (893 of 910)
+excluded points                  4 branch points, the two arms of the first-step select in
+                                 ``ff_list_ctrl.sv`` and in ``ff_sc_ctrl.sv``
+cover points                     122 of 122 hit, 7 excluded, 129 in the plan
+===============================  ============================================================
+
+An exclusion takes every point of its line, so the two exclusions also remove the else arm of each
+select, which the tests hit. Without them the branch figure is 97.9% (895 of 914).
 
 Cover points
 ~~~~~~~~~~~~
@@ -1040,7 +1102,11 @@ The cover points of the test plan are the covergroups and cover properties of ``
 ports, the records read from the sink, the model's events of each cycle and the scoreboard's intake
 and abort bookkeeping. The model's events are read at the falling clock edge, after the scoreboard has
 stepped the model for the cycle and compared it with ``dut.mon``, so an event that the design did not
-show fails the test before it can count.
+show fails the test before it can count. The list-mode groups and ``cg_mode`` read the design itself:
+the candidates, ranks and flags of ``ff_list`` in the commit cycle of each selection, its slots, stop
+and winner in the cycle that shows the selection, and the start request of ``ff_sc_core``, all at the
+falling edge of each core. The gate-level testbench has none of these signals, so these groups are
+not sampled there.
 
 =================================  ==================================================================
 Group                              Sampled from
@@ -1050,9 +1116,10 @@ Group                              Sampled from
                                    attempts, and the outcome of the duplicate check
 ``cg_prep``                        every prep start, with L, N and the rate matching of its
                                    hypothesis from the model
-``cg_stop``                        every attempt that ends with a verdict, by the model's role of its
-                                   stop bit: a parity of CRC bits 0 to 7, an empty RNTI mask before
-                                   the last bit, a pass, or a fail at the last information or CRC bit
+``cg_stop``                        every SC-flip attempt that ends with a verdict, by the model's role
+                                   of its stop bit: a parity of CRC bits 0 to 7, an empty RNTI mask
+                                   before the last bit, a pass, or a fail at the last information or
+                                   CRC bit
 ``cg_flip``                        every retry start, by the role of the bit that it inverts, and
                                    every retry that passes
 ``cg_deadline``                    DEADLINE_SKIPPED written by the prep stage or at dispatch, and
@@ -1075,6 +1142,24 @@ Group                              Sampled from
                                    dispatch in a cycle that plus L_full is DEADLINE or one past it,
                                    and in ta an attempt in its first step cycle or in the cycle of its
                                    stop bit, or a free core with a ready set
+``cg_list_select``                 every selection shown by a core's list engine, by its live count
+``cg_list_flag``                   every kept candidate of a split that the split flags while its
+                                   parent slot was unflagged, by the kind of CRC bit that the list
+                                   CRC unit holds for the split: a parity of CRC bits 0 to 7 or an
+                                   RNTI bit
+``cg_list_stop``                   every split shown with a stop or a pass: every live slot flagged
+                                   before the last split, at a parity or at an RNTI bit, a failed
+                                   stop with an unflagged slot left, at the attempt's first split, at
+                                   a later split before the last or at the last split, and a pass,
+                                   also one whose winner's PM equals the bound of the split
+``cg_list_tie``                    every pair of live candidates of different parents with equal
+                                   PM in the commit cycle of a split, so that the metric compare
+                                   found them equal and the candidate index ordered them, with one
+                                   kept and one dropped (``at_selection``) or both kept
+                                   (``at_placement``), and every pass with an unflagged slot of
+                                   another parent and the winner's PM
+``cg_mode``                        every attempt start on a core whose previous start was on the same
+                                   set and of the other mode, from SC-flip to list or back
 ``c_fifo_full_stopped``            ``ff_scf_ue`` only: a STATUS read at the APB port that shows 32
                                    records after the reader has stopped
 ``c_ring_slverr``,                 ``ff_scf_ue2`` only: SLVERR and DECERR write responses at the AXI4
@@ -1095,12 +1180,20 @@ the number of tests that hit it. The counts are read from ``coverage.dat``, beca
 
 Three points are excluded because the code parameters of the specification never produce them: with
 E = 108 L, N = 128 and N = 256 are only reached with E below N, and N = 512 with E below N only at
-L = 4, where every K punctures. The named test is one that hit the point in the last full run. Some
-points are hit by one directed test alone, such as the abort phases, ``c_fifo_full_stopped`` and the
-responder's points of ``cg_ring``, so a change to that test's stimulus can fail the gate. In the last
-run of ``make coverage`` every one of the 91 points that are not excluded was hit. The twelve points
-of ``cg_timing`` came later and have been checked in the tests of the Attempt timing table only,
-each hit by the test named for it.
+L = 4, where every K punctures. Four points of ``cg_list_select`` are excluded because the rules of
+list mode never produce them: the live count starts at 1 and a split makes it min(8, 2n), so a
+selection has 1, 2, 4 or 8 live slots. A live count of 1 is seen only at a list leaf in the frozen
+set before the first split, which some N = 512 codes have. An excluded point that is hit fails the
+gate, so a test that reaches one of these cases is caught rather than counted.
+
+In the release 1.1 run of ``make coverage`` (see Coverage) each of the 122 points that are not
+excluded was hit, by the test named for it and in most cases by several, and none of the 7 excluded
+points was hit. The named test is one that hit the point in that run. Some points are hit by one
+directed test alone, such as the abort phases, ``c_fifo_full_stopped`` and the responder's points of
+``cg_ring``, so a change to that test's stimulus can fail the gate. In list mode the fail at the last
+split with every slot flagged, the pass on the bound and the tie at the end are each hit only by the
+directed test of each build (``tb_stop_flagged``, ``tb_stop_edge`` and ``tb_list_tie_end``, and their
+``tb2_`` forms).
 
 .. csv-table:: Cover points of the test plan
    :file: ../dv/cover_points.txt
@@ -1113,48 +1206,145 @@ Mutants
 
 Thirty one-line faults were drawn once across the units, half of them in control logic. Eight left the
 table when their lines were rewritten (``m004``, ``m005``, ``m009``, ``m010``, ``m012``, ``m019``, ``m022``
-and ``m039``), and a second draw added ten, so ``dv/mutants.tsv`` holds 32, each with the test that must
-catch it. ``make mutants`` applies each to a copy of the RTL and runs that test, and CI runs all of
-them. Of these, 29 are killed, ``m038`` by the directed test ``hyp_sched_first_invalid``. ``make mutant-proofs`` proves
-``m029`` equal to the design with eqy and shows ``m037`` and ``m025`` equal from reset with SymbiYosys
-miters. ``m025`` and ``m037`` are the two waivers, with their reasons in the table. ``make mutants-draw``
-adds the rows of a further draw and never changes the existing ones.
+and ``m039``), and a second draw added ten.
+
+List mode added 2,678 lines to the RTL files of ``rtl/`` since release 1.0 (2,690 with the file lists),
+which at one row for every 150 lines calls for 18 rows. A third draw added 18 rows (``m041`` to
+``m058``), nine of them in control logic. It took its lines from the list engine (``ff_scl``,
+``ff_list_ctrl``, ``ff_list_dp``, ``ff_list``, ``ff_list_crc`` and ``ff_list_sums``) and from the lines
+that list mode added or changed in ``ff_sc_core``, ``ff_csr``, ``ff_hyp_sched``, ``ff_dispatch`` and
+``ff_frozen_len``::
+
+   scripts/mutants.py draw --count 18 --since <release 1.0 commit> --prefer list \
+     --files "ff_scl ff_list_ctrl ff_list_dp ff_list ff_list_crc ff_list_sums ff_sc_core ff_csr ff_hyp_sched ff_dispatch ff_frozen_len"
+
+``m042`` left the table when ``list_stop`` of ``ff_scl`` was renamed ``list_done``, which changed its
+line. A fourth draw over the same files with ``--count 2`` added ``m059`` in control logic and ``m060``
+in the datapath, so list mode has 19 rows, nine of them in control logic. The script sorts a line by
+the words it holds, so the two payload lines of ``m043`` and ``m048`` count as control. With ``--prefer list`` the
+catching test is one with ``list`` in its name wherever such a test compiles the file. The rows of the
+list engine belong to the unit ``ff_scl`` and the others to ``ff_sc_core`` and ``ff_hyp_sched``. All
+three units are in ``MUTANT_UNITS``, so CI runs their rows.
+
+``dv/mutants.tsv`` holds 51 rows, each with the test that must catch it. ``make mutants`` applies each
+row to a copy of the RTL, compiles the copy alone and then runs the catching test on it. Each catching
+test must first pass on the unchanged design. A copy that does not compile, a wall-clock time-out and a
+catching test that fails on the design all fail the run and never count as kills. A test that stops on
+its own cycle watchdog does kill. ``MUTANT_ROWS`` keeps a run to the named rows, for example
+``make mutants BUILD=build JOBS=2 MUTANT_ROWS="m041 m043"``. ``make mutants-draw`` adds the rows of a
+further draw and never changes the existing ones. Both targets and ``make mutant-proofs`` keep their
+copies, runs and proofs in ``mutants`` under the ``BUILD`` folder (``build/mutants`` by default), which
+the Makefile passes to the scripts as ``MUTANT_WORK``.
+
+In the last run, on the release 1.1 RTL, every row was run with two jobs in 21 minutes 49 seconds on a
+shared machine at a load average near 28. ``m060`` ran out of its wall time there, which is no kill,
+and was killed when its row was run again alone with ``TEST_TIMEOUT=1500``. Of the 51 rows, 44 are
+killed, five are proved equal and two are waived.
+
+=========  ================  ============================  ==========================  ============
+Row        Unit and kind     Line                          Catching test               Outcome
+=========  ================  ============================  ==========================  ============
+``m041``   ff_scl, control   ``ff_list_dp.sv`` 195         ``sc_core_list``            killed
+``m043``   ff_scl, control   ``ff_list_crc.sv`` 251        ``list_state_s1``           killed
+``m044``   ff_hyp_sched,     ``ff_hyp_sched.sv`` 252       ``hyp_sched_list_late``     killed
+           control
+``m045``   ff_scl, control   ``ff_list_dp.sv`` 511         ``sc_core_list``            killed
+``m046``   ff_scl, control   ``ff_list_ctrl.sv`` 252       ``sc_core_list``            proved equal
+``m047``   ff_scl, control   ``ff_list.sv`` 176            ``list_s1``                 killed
+``m048``   ff_sc_core,       ``ff_sc_core.sv`` 412         ``sc_core_list``            killed
+           control
+``m049``   ff_scl, control   ``ff_list_sums.sv`` 45        ``list_state_s1``           proved equal
+``m050``   ff_scl, datapath  ``ff_list_dp.sv`` 163         ``sc_core_list``            killed
+``m051``   ff_scl, datapath  ``ff_list_dp.sv`` 94          ``sc_core_list``            killed
+``m052``   ff_scl, datapath  ``ff_list_ctrl.sv`` 328       ``sc_core_list``            proved equal
+``m053``   ff_scl, datapath  ``ff_list_crc.sv`` 168        ``list_state_s1``           proved equal
+``m054``   ff_scl, datapath  ``ff_list_dp.sv`` 108         ``sc_core_list``            killed
+``m055``   ff_scl, datapath  ``ff_list_ctrl.sv`` 65        ``tb_list_flagged_parity``  killed
+``m056``   ff_scl, datapath  ``ff_list_ctrl.sv`` 308       ``sc_core_list``            killed
+``m057``   ff_scl, datapath  ``ff_list_sums.sv`` 76        ``list_state_s1``           killed
+``m058``   ff_scl, datapath  ``ff_scl.sv`` 52              ``sc_core_list``            killed
+``m059``   ff_sc_core,       ``ff_sc_core.sv`` 101         ``sc_core_list``            killed
+           control
+``m060``   ff_scl, datapath  ``ff_list_ctrl.sv`` 199       ``sc_core_list``            killed
+=========  ================  ============================  ==========================  ============
+
+Every kill of a list row ends with the simulator's exit code 1, from a failed assertion of the design
+or an error of the testbench's scoreboard. ``m055`` breaks the Rate-0 flags of the list walk. Its row
+names ``tb_list_flagged_parity``, whose scoreboard ends the run, in place of the drawn
+``sc_core_list``. A run of ``sc_core_list`` by hand on a copy of ``m055`` also ended with exit code 1,
+after 89 seconds, within the 164 seconds that ``make mutants`` gives that test. Of the 32 older rows, 29 are killed, ``m038`` by the directed test
+``hyp_sched_first_invalid``.
+
+``make mutant-proofs`` proves ``m029`` equal to the design with eqy. It proves ``m046``, ``m049``,
+``m052`` and ``m053`` equal from reset for every input sequence with SymbiYosys miters, and it shows
+``m037`` and ``m025`` equal from reset under the rules of their users. ``m025`` and ``m037`` are the two
+waivers, with their reasons in the table. In the last run every proof passed and the target took 14
+minutes 50 seconds on two cores of a shared machine, 5 minutes 37 seconds of it for ``m037``, 3 minutes
+34 seconds for ``m025``, 1 minute 38 seconds for ``m029`` and 28 to 77 seconds for each list row.
+
+The list rows are proved through harnesses in ``dv/unit/list`` (``list_ctrl_equal``,
+``list_sums_equal`` and ``list_crc_equal``). Each one instantiates the miter of the unit and its
+mutant, resets both in the first cycle and leaves every input free after it. A later reset would bring
+both copies back to the state of the first, so it is not applied. The miter compares every output bit
+of the two copies from the second cycle on, and ABC's ``scorr`` and ``pdr`` prove it for every depth.
+Both copies start with every register at zero. A register without reset would then start at zero
+only, so each such register is cut. Its output becomes an input that both copies share and its next
+value an output that the miter compares, which covers every start value that the two copies share.
+Of the list units only ``ff_list_sums`` has such a register (``beta_q``). ``m053`` narrows the cast of a
+constant that fits either way and is equal from any state, but eqy splits ``ff_list_crc`` into some
+970 partitions, so it is proved through its harness as well. A miter can fail, as copies of killed
+rows show:
+
+==========  =======================  ===============================
+Row         Harness                  Miter fails at step
+==========  =======================  ===============================
+``m057``    ``list_sums_equal``      1
+``m056``    ``list_ctrl_equal``      1
+``m060``    ``list_ctrl_equal``      2
+``m043``    ``list_crc_equal``       3
+==========  =======================  ===============================
 
 The miter of ``m037`` joins the whole of ``ff_frozen_roles`` and its mutant, which a harness resets in
-the first cycle and drives as ``ff_frozen`` does. ``ff_sc_core`` is too large for that, so the miter of
-``m025`` compares it through ``sc_core_observed`` (``dv/unit/sc_core``), which passes on the response
-fields only while the response is valid and the monitor fields only while their flag is high, and
-starts an attempt only while none runs and never in an abort cycle, as the scheduler does.
-``ff_sc_dp``, ``ff_chan_set`` and the list engine ``ff_scl`` are cut: they become empty boxes whose
-outputs are shared inputs of both copies and whose inputs are compared in every cycle. Both copies start with every register at
-zero and a free reset, so every state reached from reset is covered, and ABC's ``scorr`` and ``pdr``
-prove the miter. Without the rule on attempt starts the miter failed, on a second start in the first
-cycle of an attempt, which the scheduler never gives. A copy of the mutant that also sets
-``flip_en_q`` in the first cycle of every attempt, so that first attempts are flipped, failed the
-miter in its third step, as it should. In the last run ``make mutant-proofs`` took 11 minutes 14 seconds on a shared
-machine, 4 minutes 15 seconds of it for ``m025`` and 5 minutes 30 seconds for ``m037``.
+the first cycle and drives as ``ff_frozen`` does. Every register of ``ff_frozen_roles`` has a reset.
+``ff_sc_core`` is too large for that, so the miter of ``m025`` compares it through
+``sc_core_observed`` (``dv/unit/sc_core``), which passes on the response fields only while the
+response is valid and the monitor fields only while their flag is high, and starts an attempt only
+while none runs and never in an abort cycle, as the scheduler does. ``ff_sc_dp``, ``ff_chan_set`` and
+the list engine ``ff_scl`` are cut: they become empty boxes whose outputs are shared inputs of both
+copies and whose inputs are compared in every cycle. Both copies start with every register at zero and
+a free reset. The partial-sum register ``beta_q`` of ``ff_psum`` has no reset, so it is cut as in the
+list miters, and the proof of ``m025`` holds from any start value of ``beta_q`` that the two copies
+share. Without the rule on attempt starts the miter failed, on a second start in the first cycle of an
+attempt, which the scheduler never gives. A copy of the mutant that also sets ``flip_en_q`` in the first
+cycle of every attempt, so that first attempts are flipped, failed the miter in its third step, as it
+should.
 
 Formal proofs
 -------------
 
-``make formal`` proves eight units with SymbiYosys. For each unit, ``formal/`` holds a property module
+``make formal`` proves ten units with SymbiYosys. For each unit, ``formal/`` holds a property module
 (``ff_llr_buf_props``, ``ff_hyp_sched_props``, ``ff_hyp_iter_props``, ``ff_dispatch_props``,
-``ff_ring_wr_props``, ``ff_rob_props``, ``ff_flip_props`` and ``ff_dup_props``) that keeps a history of
-the unit's ports by the rules of the interface specification and checks the ports and the unit's
-registers against it. A ``bind`` statement in the same file places the module in every instance of the
-unit. The deadline rule has a property module of its own, ``ff_deadline_props``, which
-``dv/tb/ff_tb_bind.sv`` binds into every ``ff_hyp_sched``. A formal top per
-unit (``ff_llr_buf_formal`` and so on) leaves every input free, starts in reset and lets reset be
-asserted again in any later cycle. The design is read with ``SYNTHESIS`` defined, because its own
-assertions use implications that the formal front end does not take.
+``ff_ring_wr_props``, ``ff_rob_props``, ``ff_flip_props``, ``ff_dup_props``, ``ff_list_ptr_props`` and
+``ff_list_props``)
+that keeps a history of the unit's ports by the rules of the interface specification and checks the
+ports and the unit's registers against it. A ``bind`` statement in the same file places the module in
+every instance of the unit. The deadline rule has a property module of its own, ``ff_deadline_props``,
+which ``dv/tb/ff_tb_bind.sv`` binds into every ``ff_hyp_sched``. The same file binds ``ff_list_props``
+into every ``ff_list``. A formal top per unit
+(``ff_llr_buf_formal`` and so on) leaves every input free, starts in reset and lets reset be asserted
+again in any later cycle. The design is read with ``SYNTHESIS`` defined, because its own assertions use
+implications that the formal front end does not take.
 
 Every property is a concurrent assertion of one expression, so the simulator runs the same modules. The
 unit file lists of ``llr_buf``, ``ring_wr``, ``dci_out`` (ring sink), ``hyp_sched`` (scheduler, iterator,
-dispatch, reorder buffer and the deadline rule), ``crc_flip``, ``sc_core`` and ``dup`` read them, and
-there the constraints on the inputs (names starting with ``m_``) are checked as assertions too. The
-top-level file list ``dv/tb/ff_tb.f`` reads ``ff_deadline_props`` and its bind file, so every RTL test
-of both builds checks the deadline rule and its constraints. The bind is left out under
-``FF_TB_GATE``, because the netlist keeps no scheduler.
+dispatch, reorder buffer and the deadline rule), ``crc_flip``, ``sc_core``, ``dup`` and ``list``
+(``ff_list`` alone and the chain of the three list units) read them, and there the constraints on the
+inputs (names starting with ``m_``) are checked as assertions too. The top-level file list
+``dv/tb/ff_tb.f`` reads ``ff_deadline_props``, ``ff_list_props`` and their bind file, so every RTL test
+of both builds checks the deadline rule, the list selection and their constraints. The binds are left
+out under ``FF_TB_GATE``, because the netlist keeps neither the scheduler nor ``ff_list``. The RTL file lists of the two builds
+(``ff_scf_ue_tb.f`` and ``ff_scf_ue2_tb.f``) read ``ff_list_ptr_props`` in the same way, and its bind
+is left out under ``FF_TB_GATE`` too. The gate-level lists do not read it.
 
 Every proof is unbounded, by k-induction with smtbmc. The depth is that of the induction step, and the
 base case is checked to the same depth. A cover task per unit must reach every cover point of the
@@ -1179,6 +1369,13 @@ Unit              Size                                                  Proof   
 ``ff_flip``       8 entries, every T from 0 to 8                        depth 4, Yices         16 steps
 ``ff_dup``        16 entries, and 2 entries                             depth 4, Bitwuzla,     16 steps,
                                                                         for each size          2 entries
+``ff_list_dp``    as built, elements cut with free outputs, bit 0 of    depth 4, Bitwuzla      12 steps
+                  one slice entry chosen freely and watched in all
+                  eight slices, step order free within the walk
+                  rules, controller not read
+``ff_list``       8 slots, 5-bit path metrics and bit index, 3-bit      depth 1 to 4 by step,  16 steps
+                  leaf LLRs, 5-bit Rate-0 penalties, no path metric     Bitwuzla
+                  above 31
 ================  ====================================================  =====================  ==========
 
 The sizes of ``ff_ring_wr``, ``ff_rob`` and ``ff_flip`` are fixed by ``ff_pkg`` and are small enough to
@@ -1239,6 +1436,77 @@ its validity and the last flag, and no position after the last. So every hypothe
 issued exactly once and in hypothesis order, and ANY_VALID matches the set. The scheduler proof cuts
 the iterator and relies on ``m_iter_rules`` of ``ff_hyp_sched_props``, which this proof does not
 derive. Those rules stay checked against the real iterator in every ``hyp_sched`` unit test.
+
+``ff_list_dp`` is proved for the rule of Stage slices and pointers in the design description: a slice
+area that a slot's pointer entry names is not written while that slot can still read it. The formal
+top ``ff_list_ptr_formal`` holds the datapath as built with the step inputs, selections and parents
+free. The 64 elements are read as an empty blackbox and cut, so every LLR written into a slice is a
+value of the solver's choosing, and the datapath outputs stay open. What is left is the step decode,
+the pointer table and bit 0 of every slice entry, which suffices because no enable or pointer depends
+on the data. One of the 510 entries is chosen in the first cycle and watched in all eight slices.
+``ff_list_ptr_props`` keeps a reference in which every slot holds a private copy of that entry,
+written with what its own group of elements produces and copied from its parent at every selection,
+as a datapath that copies LLRs would do. The slots checked are those descended from slot 0 since the
+start, because only they can be live. The controller is not read, and the step order is free within
+the walk rules that the pointer table relies on. The same module is bound into every ``ff_list_dp``
+of the ``sc_core`` unit tests and of the RTL top-level tests of both builds, where it watches all 510
+entries at full width and checks the walk rules against ``ff_list_ctrl``. The operand select from the
+slices to the element inputs is cut with the elements, and the design's own ``a_narrow_operands`` and
+``a_wide_operands`` check it against a plain read through the pointer table in simulation. The cover
+points are a read through another slot's slice, a write to an entry that another slot names, a read
+by one of two slots that name each other's slices (a pointer swap without a copy), a write to an entry
+that no slot names after a selection (a freed area), and a shared read past the first chunk of a
+stage. ``a_reference``, ``a_own_after_write`` and ``a_one_path_before_split`` serve only the
+induction.
+
+``ff_list`` is proved for the selection of the interface specification, section List mode, with its
+eight slots and 16 candidates as built and narrow words: 5-bit path metrics, bit index and LIST_STOP,
+3-bit leaf LLRs and 5-bit Rate-0 penalties. The formal top ``ff_list_formal`` sets these through the
+width parameters of the unit and leaves the leaf LLRs, failure bits, penalties, bit index, LIST_STOP,
+start and halt free within the constraints below. ``ff_list_props`` forms the 16 candidates of every
+leaf from the slot state that the unit shows, in one bit more than a path metric, ranks them by path
+metric and then by candidate index, and holds them for the selection. The proof is unbounded in time
+but bounded in its data. The constraints ``m_penalty_fits`` and ``m_leaf_fits`` keep the metric of
+every live slot with its pending penalty, and every candidate metric, at or below 31, so attempts in
+which a metric would pass 31 are not covered. At full width the same two constraints are checked in the
+list unit tests and in every RTL top-level test, and ``list_s1`` drives path metrics up to 60,100.
+
+The rank is a count over 16 candidates, and a solver does not find the counting argument in one run.
+The proof therefore goes in ten steps, run as 17 tasks of ``formal/list.sby``. Each task proves its own
+claims and takes the claims of earlier steps as assumptions. Every claim taken as given is proved in
+its own task, so the result holds only when all 17 tasks pass. The claims of steps 0 to 8 belong to the
+formal top, which reads the internal signals of ``ff_list`` and ``ff_list_props`` by hierarchical name.
+They serve only the proof and are not run in the simulator. Their tasks remove the assertions of the
+property module with ``chformal`` and keep its input constraints. The claims of steps 0 to 5 and 7 are
+made in the cycle after a leaf.
+
+====  ================  ==================================================  ==============  =====
+Step  Task              Claim                                               Given           Depth
+====  ================  ==================================================  ==============  =====
+0     ``prove_order``   the unit's candidate metrics, flags, open bits and  none            4
+                        pairwise order equal those of the property module
+1     ``prove_rank``    the unit's ranks equal those of the property        0               4
+                        module
+2     ``prove_rise``    a candidate ahead of another has the lower rank,    none            2
+                        and every rank is below the candidate count
+3     ``prove_step``    the rank of a candidate is one more than that of    none            2
+                        the candidate just ahead of it
+4     ``prove_ends``    the last candidate has the highest rank, and the    none            2
+                        first of a set is ahead of the rest
+5     ``prove_found0``  the first candidate and each next one behind it     2, 3, 4 and     2
+      to                have ranks 0, 1, 2 and so on, one task for each     the ranks
+      ``prove_found7``  rank up to 7                                        below
+6     ``prove_state``   the leaf, selection, penalty and offset registers   0, 1, 2, 5      2
+                        agree with the property module, the held order is
+                        that of the metrics, dead slots hold zero, and 1,
+                        2, 4 or 8 slots are live
+7     ``prove_onto``    live candidates have distinct ranks and take every  2, 4, 5, 6      1
+                        rank below their count
+8     ``prove_select``  each slot takes one candidate exactly when it       0, 1, 2, 6, 7   2
+                        becomes live, and the selection registers hold the
+                        slots, metrics, flags and open bits of the model
+9     ``prove``         the properties of ``ff_list_props``                 0 to 2, 5 to 8  2
+====  ================  ==================================================  ==============  =====
 
 A bank is owned in the sense of Occasions and banks: from the cycle after its occasion starts (the
 bank take) until the cycle after the running occasion releases it, it holds the LLRs of that occasion
@@ -1356,6 +1624,41 @@ Unit              Property                    Statement
                                               entry
 ``ff_dup``        ``a_table_bound``           the table holds at most 16 entries (2 in the small
                                               proof)
+``ff_list_dp``    ``a_read_own_path``         every read of a slot through its pointer entry returns
+                                              the value of the slot's private copy, which is the last
+                                              value that its own path wrote
+``ff_list_dp``    ``a_named_not_written``     an entry that a slot's pointer names is written only in
+                                              a step that writes the slot's own slice too
+``ff_list_dp``    ``a_written_owner_only``    after a write of a slice entry, no other slot names that
+                                              slice for the entry's stage
+``ff_list``       ``a_select_timing``         a leaf taken in c is shown in c + 2 unless a start or
+                                              halt comes in c + 1 or a halt in c + 2, and no selection
+                                              is shown otherwise
+``ff_list``       ``a_live_count``            a split leaves min(8, 2n) slots live, and a frozen leaf
+                                              leaves the live slots as they were
+``ff_list``       ``a_kept_set``              after a split the live slots hold the candidates of rank
+                                              0 to 7 and no other, each once, which are the eight
+                                              smallest path metrics
+``ff_list``       ``a_slot_placement``        slot r holds the live candidate of rank r, and after a
+                                              frozen leaf the child of bit 0 of its own path
+``ff_list``       ``a_kept_metrics``,         every live slot shows the path metric and flag of its
+                  ``a_flag_inherited``        candidate, the flag being that of the parent or, at a
+                                              split, a failing child
+``ff_list``       ``a_kept_sorted``,          after a split the path metrics rise with the slot, and
+                  ``a_tie_order``             equal metrics keep the candidate order
+``ff_list``       ``a_early_stop``,           a split stops the attempt when it is the last or when no
+                  ``a_pass``                  kept candidate is unflagged with a PM of at most
+                                              b + LIST_STOP, and it passes when it is the last and one
+                                              is
+``ff_list``       ``a_all_flagged_stop``      a split with every kept candidate flagged stops and
+                                              fails
+``ff_list``       ``a_winner``,               the winner of a pass is the lowest unflagged slot, no
+                  ``a_winner_smallest``,      unflagged slot has a smaller path metric or an equal one
+                  ``a_winner_bound``          from an earlier candidate, and its path metric is within
+                                              the bound
+``ff_list``       ``a_charge_no_wrap``,       no path metric sum of the unit wraps, and no leaf
+                  ``a_child_no_wrap``,        penalty exceeds half the leaf LLR range
+                  ``a_leaf_penalty_bound``
 ================  ==========================  ========================================================
 
 The inputs are constrained as follows, and ``ff_dup`` has no constraint:
@@ -1384,11 +1687,25 @@ The inputs are constrained as follows, and ``ff_dup`` has no constraint:
   are allocated and have not ended, each at most once in a cycle, and a result never comes in the
   cycle after its allocation.
 - ``ff_flip``: T is at most 8, and no insert comes in a clear cycle.
+- ``ff_list_dp``: no step lands in a start or selection cycle, and no start comes with a selection.
+  No step is wide after the first selection. A step has one source stage and a chunk below the chunk
+  count of that stage. After a start or a selection a stage is written from its first chunk upwards,
+  and an entry is not read while a step that writes its stage has written a lower chunk but not yet
+  the entry's own.
+- ``ff_list``: a leaf comes only within an attempt, from the cycle after a start until the stop or a
+  halt, never in a start cycle and not in the two cycles after another leaf. A Rate-0 penalty comes
+  only within an attempt, and never with a leaf, in a start cycle or in the two cycles after a leaf.
+  A start in those two cycles comes with a halt. The last leaf is a split, and LIST_STOP at a leaf
+  equals its value in the cycle before. No live metric with its penalty and no candidate metric
+  exceeds 31 (``m_penalty_fits``, ``m_leaf_fits``).
 
 Each property module also ties the unit's registers to its history (``a_intake_match``,
 ``a_stage_match``, ``a_links_match``, ``a_sets_match``, ``a_counts_match``, ``a_slots_match``,
 ``a_state_match``, ``a_counter_match``, ``a_prep_match`` and similar), because the induction does not close without them, and ``a_model_sound``
-states what the bank history of ``ff_llr_buf_props`` itself keeps, which only serves the induction. The
+states what the bank history of ``ff_llr_buf_props`` itself keeps, which only serves the induction.
+In ``ff_list_props``, ``a_start_state``, ``a_live_shape``, ``a_live_held``, ``a_metrics_held`` and
+``a_flags_held`` state the slot state after a start and between selections, where only a Rate-0
+penalty changes a metric, one cycle after it arrives. The
 cover points are a first beat held while both banks are taken, an occasion that finishes after verdicts,
 one that finishes after an abort of held sets, marks of both cores in one cycle, a held beat opening its
 occasion after a release, a release naming another occasion, a take in the cycle of a release, a write
@@ -1399,17 +1716,28 @@ OKAY, a retire with all eight slots used, results of both cores in one cycle, an
 and an abort in the cycle after an allocation, a full flip list giving up an entry and a tie in it, a
 duplicate, a full table, a duplicate found in a full table and a table emptied by a new
 occasion, an attempt that fits the deadline exactly, a first attempt skipped and a retry cut at
-dispatch, and in the iterator three advances in a row, a gap of more than eight candidates between two
-positions, an occasion of six hypotheses with an invalid one, and a second occasion.
+dispatch, in the iterator three advances in a row, a gap of more than eight candidates between two
+positions, an occasion of six hypotheses with an invalid one, and a second occasion, and in the list
+selection a pass and an all-flagged stop with eight live slots, an early stop with an unflagged slot
+above the bound, one at the last split, a tie between children of different parents in a selection of
+eight, a pass whose winner ties with another unflagged slot, a winner other than slot 0, a flag
+inherited and a flag raised at a split, slot 0 taking the child of another slot, and a frozen leaf with
+eight live slots.
 
 A task that ends in FAIL, UNKNOWN, TIMEOUT or ERROR fails the target, and each task stops after 150
-seconds (300 for ``ff_hyp_iter``, 600 for ``ff_hyp_sched``). The logs are in ``build/formal``, with any
-counterexample under ``build/formal/UNIT_TASK/engine_0``. In the last run, on two jobs of a shared
-machine with a load average near 15, the whole target took 5 minutes 49 seconds, of which the three
-tasks of ``ff_hyp_sched`` took 3 minutes 41 seconds together and the two of ``ff_hyp_iter`` 35
-seconds. Run as a pair without the cover task, at a load average near 60, the
+seconds (300 for ``ff_hyp_iter``, 600 for ``ff_hyp_sched`` and ``ff_list_dp``). The limit counts from the
+start of a proof's run, so the 18 tasks of ``ff_list`` share one limit of 1,500 seconds. The logs are in
+``build/formal``, with any counterexample under ``build/formal/UNIT_TASK/engine_0``. In the last run,
+on two jobs of a shared machine with a load average near 15, the whole target took 5 minutes 49
+seconds, of which the three tasks of ``ff_hyp_sched`` took 3 minutes 41 seconds together and the two of
+``ff_hyp_iter`` 35 seconds. Run as a pair without the cover task, at a load average near 60, the
 two-core proof of ``ff_hyp_sched`` took 4 minutes 22 seconds and the one-core proof 2 minutes 31
-seconds.
+seconds. The proof of ``ff_list_dp`` alone (``FORMAL_PROOFS=list_ptr``) took 1 minute on two jobs at a
+load average near 14, 60 seconds for the prove task and 35 for the cover task. The proof of ``ff_list``
+alone (``FORMAL_PROOFS=list``) took 15 minutes 5 seconds on two jobs at a load average near 10. Run one
+or two at a time at load averages between 4 and 35, ``prove_step`` took 4 minutes 1 second,
+``prove_rise`` 3 minutes 16 seconds, ``prove`` 1 minute 51 seconds and the cover task 5 minutes 17
+seconds, and every other task less than a minute.
 
 Every property of the table for ``ff_llr_buf``, ``ff_hyp_sched`` and ``ff_dispatch`` was seen to fail on
 a one-line fault planted in a copy of its unit, in a bounded run of 10 to 20 steps from reset. Where
@@ -1419,6 +1747,30 @@ each property failed on its own. The faulty copies are not kept. The deadline pr
 the other way round: a copy of ``ff_deadline_props`` with the rule one cycle stricter failed
 ``hyp_sched_deadline``, ``tb_deadline``, ``tb_dr_deadline_cut``, ``tb_flip_crc_cut`` and ``tb2_deadline``, and a
 copy of ``ff_hyp_iter_props`` that expected the next size index failed the iterator proof.
+
+Three one-line faults in copies of ``ff_list_dp`` were each found by a bounded run of 12 steps from
+reset, with a counterexample at step 5: a narrow write into the slice of the paired slot (q xor 1)
+(``a_read_own_path``), a stage write that leaves the pointer entries as they were
+(``a_written_owner_only`` and ``a_own_after_write``) and a selection in which every slot keeps its own
+row (``a_reference``, an invariant kept for the induction). With every other assertion removed, the
+last two failed ``a_read_own_path`` at steps 6 and 5. ``a_named_not_written`` compares the write
+enables with the pointer entries only, and under the walk rules it follows from
+``a_one_path_before_split``. No fault was tried for it. In the simulator, the first fault made
+``a_read_own_path`` and ``a_reference`` of the bound module fail in ``sc_core_list``.
+
+Four one-line faults in copies of ``ff_list`` were each found by a bounded run of 12 steps from reset
+that checks every property of ``ff_list_props`` and takes no proof step as given. Ties between children
+of different slots sent to the later slot failed ``a_slot_placement``, ``a_tie_order`` and
+``a_winner_smallest`` at step 8. A child flag that ignores the flag of its parent failed
+``a_flag_inherited`` at step 8. A winner one slot after the lowest unflagged slot failed ``a_winner`` and
+``a_winner_smallest`` at step 5, and an early-stop bound one too large failed ``a_early_stop`` at step 5.
+In the proof, the tasks that read the unit (steps 0, 1, 6, 8 and 9) were run on each fault. The first,
+second and fourth faults end ``prove_order`` in UNKNOWN, and the third ends ``prove`` in UNKNOWN, each
+with a counterexample to the induction, because the first failing trace is longer than the depth of
+the task. The other tasks passed, ``prove`` among them for the faults that step 0 catches, since it
+takes step 0 as given. Steps 2 to 5 and 7 concern the property module alone and were not run on the
+faults. In the simulator, ``list_s1`` failed on each fault, both in the testbench's reference and in the
+bound module (``a_tie_order``, ``a_flag_inherited``, ``a_winner`` and ``a_early_stop`` among others).
 
 Gate-level runs
 ---------------
@@ -1442,6 +1794,8 @@ Test                                      Stimulus and what it must show
 gls_smoke, gls2_smoke                     ``tb_smoke``, ``tb2_smoke``: one L = 8, A = 40 DCI must be found
 gls_n512, gls2_n512                       ``tb_n512``, ``tb2_n512``: directed DCIs at L = 4, 8 and 16, each
                                           valid one must be found
+gls_list_n512, gls2_list_n512             ``tb_list_n512``, ``tb2_list_n512``: the same in list mode, with
+                                          the vector files of the Python list decoder
 gls_flip_crc                              ``tb_flip_crc``: a retry that flips a CRC bit must pass, then a
                                           noise occasion at T = 8
 gls2_dup_levels                           ``tb2_dup_levels``: one DCI at L = 16 and 8, exactly one DUPLICATE
@@ -1476,6 +1830,8 @@ The netlist has no ``dut.mon``, so the gate-level run cannot observe the followi
 
 - prep starts, record writes into the reorder buffer, occasion aborts, and the attempt starts,
   decisions, stops and aborts of each core, which the RTL runs compare with the model in every cycle;
+- the list selections, with the parent, bit, PM and flag of every slot, so a list attempt is checked
+  through its record alone;
 - the occasion start, so the model starts each occasion in the first cycle that the start rule
   allows, and a netlist that started in another cycle would show it only through the records;
 - the retire into the duplicate check. The model predicts it from the window reads, AWVALID and the
@@ -1493,21 +1849,57 @@ race, the measurements) or that require one through an ``+EXPECT_`` plusarg, suc
 stop or attempts on both cores, cannot run at gate level. The tests whose reorder buffer fills run
 with ``+EXPECT_ROB_FULL``, so each fails unless all eight reorder slots were taken in some cycle.
 
-For release 1.0, with four jobs on a shared eight-core machine, ``make gls`` ran all 16 tests in 2
-minutes 32 seconds. Each test compiles its netlist afresh. ``gls_smoke`` took 9 seconds and the
-longest, ``gls2_slow_reader``, 57 seconds. The target needs the netlists of ``make synth``, and neither
-runs in CI.
+For release 1.1, ``make gls JOBS=2`` ran on the netlists that ``make synth`` wrote of the release RTL
+(421,010 cells for ``ff_scf_ue`` and 784,970 for ``ff_scf_ue2``), on a shared eight-core machine at a
+load average near 28, beside two layout runs. All 18 tests passed, and the target took 24 minutes
+21 seconds.
+Each time below includes the vector generation and the compile of the netlist, which every test does
+afresh. The target needs the netlists of ``make synth``, and neither runs in CI.
+
+=======================  ======  =======  =====================================================
+Test                     Result  Seconds  Records read
+=======================  ======  =======  =====================================================
+gls_smoke                pass    14
+gls_n512                 pass    39
+gls_flip_crc             pass    42
+gls_registers            pass    13
+gls_stream_errors        pass    47
+gls_quiesce_irq          pass    17
+gls_dr_slow_reader       pass    410      82, the reorder buffer full in 9,834 cycles
+gls_dr_deadline_cut      pass    87       96, the reorder buffer full in 401 cycles
+gls_list_n512            pass    121      24 in 12 list occasions, 12 of them FOUND
+gls2_smoke               pass    46
+gls2_n512                pass    212
+gls2_dup_levels          pass    79
+gls2_registers           pass    198
+gls2_stream_errors       pass    99
+gls2_slow_reader         pass    277
+gls2_dr_ring_full        pass    268      48, the reorder buffer full in 5,707 cycles
+gls2_ring_error          pass    360      74, the reorder buffer full in 1,562 cycles
+gls2_list_n512           pass    162      24 in 12 list occasions, 12 of them FOUND
+=======================  ======  =======  =====================================================
 
 Layout and equivalence
 ----------------------
 
-``make pnr`` laid out ``ff_scf_ue`` and ``ff_scf_ue2`` whole at the slow and fast corners with a
-period of 2,083 ps and minimum and maximum delays on every port except ``clk_i``. Both layouts have
-every net routed, no router DRC violation and no negative setup or hold slack, and the equivalence
-check proved each routed netlist equal to its RTL, with the macros compared at their pins. The figures
-are in the design description, section Layout. ``make pnr`` is not part of CI. For release 1.0 on a
-shared eight-core machine, the layouts took 9 minutes for ``ff_scf_ue`` and 25 minutes for
-``ff_scf_ue2``, one after the other, and the two equivalence checks 10 minutes side by side.
+``make pnr`` lays out ``ff_scf_ue`` and ``ff_scf_ue2`` whole from the netlists of ``make synth``, with
+the stock layout flow and the settings of ``syn/config.mk``. The period is 2,083 ps, and every port
+except ``clk_i`` has a minimum and a maximum delay. Setup is repaired at the slow corner and hold at
+the slow and the fast corner, with margins of 60 ps for setup and 30 ps for hold, because the routed
+wires move the slacks from their estimates.
+
+After the clock tree, the hook ``syn/pnr_hold.tcl`` repairs hold again when the worst hold slack is
+negative, with buffers allowed up to 50% of the instance count, and then legalizes the placement. The
+stock repair stops short of that, because the registers of the list slices and of the SC-flip stage
+memory are loaded straight from the processing elements, so each of them needs a hold buffer at the
+fast corner. ``syn/pnr_figures.tcl`` writes the figures of each corner, the routed nets and the clock
+after the final report, and ``scripts/pnr_report.py`` fails the layout unless every net is routed,
+the router reports no DRC violation and neither corner has negative setup or hold slack.
+
+``make pnr`` then runs ``make lec``, which proves each routed netlist equal to the reference that
+synthesis writes of its RTL, with the macros compared at their pins. Only a proof counts, and a run
+that ends without an answer or runs out of its time budget fails. ``make pnr`` is not part of CI. The
+figures of the layouts are in the design description, section Layout.
 
 Release 1.0
 -----------
@@ -1539,15 +1931,59 @@ HOME. Not run for the release: a DRC or LVS check beyond the router's own, a gat
 routed netlists or with delays, and a static timing run at corners other than the two of the layout.
 
 
+Release 1.1
+-----------
+
+The release RTL is that of the commit that the README calls release 1.1, the same for both builds.
+These runs were made on it.
+
+===========================  ==============================================================================
+Run                          Result
+===========================  ==============================================================================
+``make synth``               no negative slack: ``ff_scf_ue`` +355.8 ps, 421,010 cells; ``ff_scf_ue2``
+                             +290.4 ps, 784,970 cells; ``ff_sc_core`` +494.3 ps, 364,240 cells
+``make pnr``                 both tops laid out whole, every net routed, no router DRC violation, no
+                             negative setup or hold slack at either corner (figures in the design
+                             description, section Layout)
+``make lec``                 both routed netlists proved equal to the RTL
+``make gls``                 9 of 9 tests of each build passed, one list occasion and two with the reorder
+                             buffer full in each build
+``make coverage``            313 tests passed; 97.6% of line points, 98.1% of branch points, 122 of 122
+                             cover points hit, 7 excluded (two jobs, 2 hours 4 minutes)
+``make formal``              every proof and cover task of the ten units passed: nine in the clean-clone run
+                             below, and the 18 tasks of ``ff_list`` in ``make formal FORMAL_PROOFS=list``
+                             (15 minutes 5 seconds)
+``make mutants``             51 rows: 44 killed, five proved equal, ``m025`` and ``m037`` waived
+``make mutant-proofs``       every one of the seven proofs passed
+``make test`` (measures)     ``tb_measure``, ``tb2_measure``, their ``_retry`` and ``_list`` forms,
+                             ``model_stats`` and ``model_stats_list`` passed with the README's figures
+===========================  ==============================================================================
+
+``.ci/run`` ran on a clean clone with an empty HOME of the commit before the proof of ``ff_list`` was
+merged, whose RTL is the release RTL. Its ``make lint test elab`` passed with 332 tests passed and none
+failed, ``make formal`` passed for the other nine units, ``make coverage`` passed with the figures
+above (332 tests), and ``make noise-stats`` and ``make noise-stats-list`` gave the README's figures.
+Its ``make mutants`` gave the same 51 rows, 44 killed, five proved and two waived, with no time-out.
+Its ``make mutant-proofs`` had not ended when this table was written, so that row comes from the
+separate run. After the merge of the proof, the list unit tests,
+``sc_core_list``, ``tb_list_n512``, ``tb2_list_n512`` and ``tb_list_ties`` passed with the list
+properties bound.
+
+``make bler`` was not run again for release 1.1. Not run for the release: a DRC or LVS check beyond the
+router's own, a gate-level run of the routed netlists or with delays, and a static timing run at
+corners other than the two of the layout.
+
 Not yet covered
 ---------------
 
-- List mode has no proof of ``ff_list`` or of the stage pointer rule, no gate-level test, no mutant
-  rows and no cover points yet. Layout, equivalence and gate-level runs were not repeated after the
-  list mode was added.
+- List mode is checked by the unit, model and top-level tests of ``make test`` and by the late-prep
+  properties of the deadline proof, and at gate level by ``gls_list_n512`` and ``gls2_list_n512``. At
+  gate level a list attempt shows only through its records, so no gate-level run checks the list
+  selections, and no list test with noise, flagged stops, ties or the early stop runs on a netlist.
 - The early stop is measured on the uniform noise of ``make noise-stats-list``. Noise-only input at the
-  scale of a real receiver near the 1% point has small LLRs, which the rule does not stop, so the mean
-  list attempt there stays at 0.72 to 0.83 of L_full(list).
+  scale of a real receiver near the 1% point has small LLRs, which the rule seldom stops, and the mean
+  list attempt there stays at 0.72 to 0.83 of L_full(list). That figure comes from a run of the Python
+  list decoder that no make target repeats.
 
 - The scheduler proof abstracts the hypothesis iterator by rules (``m_iter_rules``) that the proof of
   the iterator does not derive. The unit tests check them against the real iterator, and the cores'
@@ -1566,7 +2002,8 @@ Not yet covered
   rules and are not predicted. The cycles of the sinks' interrupt and ERR events are not compared with
   the model at the top level.
 - The first step of an attempt is a g step when the root's left child is Rate-0. No code of the
-  specification produces that case, so no test runs that branch of the core.
+  specification produces that case, so no test runs that branch of the core, and it is excluded
+  from the coverage figures in both modes.
 - The check of STATUS in the first cycle after reset in the ``reset`` scenario probably starts its
   transfer one cycle late, because of the order in which the testbench releases the reset. The
   ``reset_access`` checks of ``regs_reset_s1``, ``tb_abort_after_reset`` and ``tb2_reset_bursts`` time
@@ -1593,14 +2030,13 @@ no run reached the wall-clock limit. A test named without its prefix in the tabl
 builds, as ``tb_list_*`` and ``tb2_list_*`` (``measure_list`` stands for ``tb_measure_list`` and
 ``tb2_measure_list``), and "all 41" names the whole set.
 
-The campaign was run on main at commit ``1ce95ee``, where all 41 tests pass without a fault. The
-``abort_select`` tests were written after the campaign to close the gap of the ``ff_scl`` fault, and
-were run against that fault alone, on main at ``3977b58`` with the two tests added, where both pass
-without a fault. At ``75f1d19``, the head of main when the campaign started, the Python decoder of
-the vector generator already stops list attempts early and the RTL does not yet, so eight tests fail
-there without a fault (``n512``, ``n128_n256``, ``rep_saturation`` and ``random_1``, in both builds)
-while the other 33 pass. The RTL of the two commits differs only in a package constant and a field
-of the register set that nothing reads yet.
+The campaign was run on an earlier RTL, before the early stop, on which all 41 tests pass without a
+fault. The ``abort_select`` tests were written after the campaign to close the gap of the ``ff_scl``
+fault, and were run against that fault alone on a later RTL that had the early stop, on which both
+pass without a fault. Neither run was repeated on the release RTL. It differs from the first in the
+early stop and from both in the second selection cycle of ``ff_list``, which now picks slot metrics
+and flags from registered candidates, so the line of the winner fault (``winner_d``) no longer exists.
+The table records what the tests caught on those earlier RTLs.
 
 .. list-table::
    :header-rows: 1

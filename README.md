@@ -15,13 +15,10 @@ when it fits before a programmed deadline.
  frame timer ──> stamp                                                                     irq            └─> AXI4 ring writer (ue2)
 ```
 
-Release 1.0 of both builds, `ff_scf_ue` and `ff_scf_ue2`, which the ID register reports as
-0x4646_0100, was synthesized, laid out whole at 480 MHz on ASAP7, proved equal to its RTL and run at
-gate level. The list mode of eight paths with its early stop has since been added to both builds, is
-synthesized in both and is tested by the unit, model and top-level tests of `make test`, but it is not
-yet a release: the ID register still reads
-0x4646_0100, and the layout, equivalence and gate-level rows below were measured on the release 1.0
-RTL, before the list mode (see Known issues). The SC-flip mode decides, records and times every
+Release 1.1 of both builds, `ff_scf_ue` and `ff_scf_ue2`, which the ID register reports as
+0x4646_0101, adds the list mode of eight paths with its early stop to release 1.0. It was synthesized,
+laid out whole at 480 MHz on ASAP7, proved equal to its RTL and run at gate level, with the outcomes
+given under Measured results and Known issues. The SC-flip mode decides, records and times every
 attempt exactly as in release 1.0.
 
 The specification is [doc/interface.rst](doc/interface.rst) and the design is described in
@@ -66,7 +63,7 @@ cores fed by one prep stage, an AXI4 manager writing 32-byte records to a ring i
 
 ## Measured results
 
-Every figure was measured on the release RTL.
+Every figure except those of `make bler`, which come from the Python decoders, was measured on the release RTL.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -80,22 +77,23 @@ Every figure was measured on the release RTL.
 | fixed-point against double-precision decoder at 1% BLER, T = 0 | within 0.2 dB | -0.01 to +0.01 dB for A = 40, 64 at L = 2, 8 | `make bler` |
 | fixed-point against double-precision decoder at 1% BLER, T = 8 | within 0.2 dB | -0.02 to +0.02 dB, same cases | `make bler` |
 | gain of T = 8 over T = 0, fixed point | at least 0.2 dB | 0.70 to 0.90 dB, same cases | `make bler` |
-| `ff_scf_ue` at the ASAP7 slow corner, 480 MHz, before layout | no negative slack | +286.4 ps worst slack, 73,286 flops, 422,512 cells (release 1.0: +163.8 ps, 31,013 flops, 182,782 cells) | `make synth` |
-| `ff_scf_ue2`, same corner and clock, before layout | no negative slack | +250.5 ps worst slack, 136,550 flops, 784,314 cells (release 1.0: +232.3 ps, 52,311 flops, 312,649 cells) | `make synth` |
+| `ff_scf_ue` at the ASAP7 slow corner, 480 MHz, before layout | no negative slack | +355.8 ps worst slack, 73,286 flops, 421,010 cells (release 1.0: +163.8 ps, 31,013 flops, 182,782 cells) | `make synth` |
+| `ff_scf_ue2`, same corner and clock, before layout | no negative slack | +290.4 ps worst slack, 136,550 flops, 784,970 cells (release 1.0: +232.3 ps, 52,311 flops, 312,649 cells) | `make synth` |
 | `ff_sc_core` alone, same corner and clock, before layout | no negative slack | +494.3 ps worst slack, 63,339 flops, 364,240 cells (release 1.0: +90.5 ps with its observation port timed, 21,350 flops, 122,217 cells) | `make synth` |
-| `ff_scf_ue` laid out whole, 2,083 ps: setup worst slack and TNS at the slow corner (WC), hold at WC and at the fast corner (BC) | no negative slack | setup +86.6 ps (WC), +476.2 ps (BC), TNS 0; hold +93.0 ps (WC), +6.1 ps (BC), TNS 0 | `make pnr` |
-| `ff_scf_ue2`, same | no negative slack | setup +9.7 ps (WC), +447.3 ps (BC), TNS 0; hold +84.9 ps (WC), +5.6 ps (BC), TNS 0 | `make pnr` |
-| cells without fill, area with macros, utilization | none set | ue: 270,390 cells, 46,510 um², 52.9%; ue2: 453,709 cells, 68,705 um², 53.7% | `make pnr` |
-| routed nets and router DRC violations | every net routed, no violation | ue: 263,855 of 263,855, 0; ue2: 444,069 of 444,069, 0 | `make pnr` |
+| `ff_scf_ue` laid out whole, 2,083 ps: setup worst slack and TNS at the slow corner (WC), hold at WC and at the fast corner (BC) | no negative slack | setup +6.0 ps (WC), +458.2 ps (BC), TNS 0; hold +82.5 ps (WC), +3.2 ps (BC), TNS 0 | `make pnr` |
+| `ff_scf_ue2`, same | no negative slack | setup +19.1 ps (WC), +443.5 ps (BC), TNS 0; hold +91.1 ps (WC), +21.1 ps (BC), TNS 0 | `make pnr` |
+| cells without fill, area with macros, utilization | none set | ue: 644,199 cells, 91,496 um², 55.8%; ue2: 1,177,858 cells, 155,891 um², 56.1% | `make pnr` |
+| routed nets and router DRC violations | every net routed, no violation | ue: 631,273 of 631,273, 0; ue2: 1,158,277 of 1,158,277, 0 | `make pnr` |
 | routed netlist against RTL | proved equal | both builds proved equal, macros compared at their pins | `make pnr` (`make lec`) |
-| synthesized netlists in top-level tests, started from X | pass, control outputs known after reset | 8 tests of each build pass, two of them in each build with the reorder buffer full; TREADY, PREADY, PSLVERR, the interrupt, AWVALID, WVALID and BREADY known from the first edge | `make gls` |
-| line and branch coverage of `rtl/` over every test under Verilator | at least 90% each | 97.6% of line points (817 of 837), 97.9% of branch points (893 of 912), the list units included | `make coverage` |
-| cover points of the test plan over every test under Verilator | every point hit that is not excluded | 103 of 103 hit, 3 excluded because the code parameters never produce them | `make coverage` |
+| synthesized netlists in top-level tests, started from X | pass, control outputs known after reset | 9 tests of each build pass, one of them in each build a list occasion and two with the reorder buffer full; TREADY, PREADY, PSLVERR, the interrupt, AWVALID, WVALID and BREADY known from the first edge | `make gls` |
+| line and branch coverage of `rtl/` over every test under Verilator | at least 90% each | 97.6% of line points (820 of 840), 98.1% of branch points (893 of 910), the list units included | `make coverage` |
+| cover points of the test plan over every test under Verilator | every point hit that is not excluded | 122 of 122 hit, 7 excluded: three rate-matching cases that the code parameters never produce, and live counts 3, 5, 6 and 7, which a list that doubles at each split up to eight never holds | `make coverage` |
 
-The rows of `make pnr`, `make lec` and `make gls` above were measured on the release 1.0 RTL, before
-the list mode was added. The `make synth` and `make coverage` rows and every other row were measured
-again on the current RTL, where SC-flip gives the same figures. The core synthesized alone no longer times
-its observation port, which exists only in that run and is removed in both tops.
+The release 1.0 figures in parentheses are given for comparison. The core synthesized alone no longer
+times its observation port, which exists only in that run and is removed in both tops. The three
+`make bler` rows of SC-flip were measured for release 1.0 and not run again. The Python decoder they
+come from is checked bit for bit against the reference model by every `make test`
+(`py_model_trace_s1`, `py_model_trace_s2`).
 
 ### List mode
 
@@ -130,14 +128,14 @@ extraction.
 
 | Issue | Reason |
 |---|---|
-| The list mode is not yet a release: `ff_list` and the stage pointer rule have no proofs, the list code has no mutant rows and no cover points, and neither build was laid out, proved equal to its netlist or run at gate level with the list mode. The layout, equivalence and gate-level figures above are those of release 1.0. | These runs close a release and follow once the list mode is complete. |
 | The list engine does not share the stage memory and the 64 elements of the SC-flip datapath. Each core holds eight list slices besides the SC-flip stage memory, about 4,100 flops and 64 elements more than a shared slice 0 would need. | Keeping the SC-flip units untouched keeps that mode exact by construction. Sharing slice 0 and the elements means muxing the SC-flip datapath's reads and writes. |
 | py3gpp 0.6.0's `nrPolarDecode` takes a list length but decodes by plain SC, so its "list of eight" figures in `make bler` are an SC curve, close to the double-precision SC-flip model with T = 0, and no floating-point list peer from outside the project is run. Those figures come from a run before the early stop was added, which does not affect them. | No package served here has a list decoder for NR polar codes. The project's own double-precision list model is the peer of the fixed-point list mode. |
 | The early stop is tuned for input LLRs that use the 6-bit range, as in the noise-only measure. Noise-only input at the LLR scale of a real receiver near the 1% point has small metrics, which the rule does not stop, and there the mean list attempt stays at 0.72 to 0.83 of L_full(list) (Python decoder, 2,000 draws a point, not a make target). | The bound grows by one LLR unit a bit whatever the input scale. LIST_STOP can be set for another demapper scale. |
 | A deliberate fault that lets an abort in a selection cycle complete its slot-row copies is caught only by the engine's assertion `a_select_follows_leaf` (`tb_list_abort_select`, `tb2_list_abort_select`). | The next attempt sets every slot up again, so the copies have no effect that the ports or the model can see. |
 | The noise-only ratio at A = 64, L = 8 is 0.5954 over 200,000 draws (`make noise-stats`), a margin of about 0.005 below 0.60. `model_stats` gives 0.597 on its 4,000 draws, whose spread is about 0.002, so a change of its random stream could take that regression check over the limit. | The margin comes from shortening every attempt by two cycles. The design description lists the other schedules that were estimated. |
-| Several cover points are hit by one test alone (the abort phases, the FIFO full with the reader stopped, the responder's ring points, the attempt timing cases), so a change to that test's stimulus fails the coverage gate. | Each such case needs a directed stimulus. |
-| `ff_scf_ue2` keeps only +9.7 ps of setup slack at the slow corner after layout, and both tops only about +6 ps of hold slack at the fast corner (`make pnr`). | The worst setup paths start at input ports, whose minimum input delay of 20 ps is taken against a clock that arrives 160 to 220 ps later at the fast corner, so hold repair pads them. The worst hold paths end at the write data pins of an LLR macro. Timing is repaired before detailed routing only, with the setup and hold margins of the layout configuration (60 and 30 ps). |
+| Several cover points are hit by one test alone in each build (the abort phases, the FIFO full with the reader stopped, the responder's ring points, the attempt timing cases, and in list mode the all-flagged fail at the last split, a pass exactly on the early-stop bound and a tie at the end), so a change to that test's stimulus fails the coverage gate. | Each such case needs a directed stimulus. |
+| `ff_scf_ue` keeps only +6.0 ps of setup slack at the slow corner after layout and +3.2 ps of hold slack at the fast corner, and `ff_scf_ue2` +19.1 and +21.1 ps (`make pnr`). | Timing is repaired before detailed routing only, with the setup and hold margins of the layout configuration (60 and 30 ps), and the routed wires move the slacks by tens of picoseconds. |
+| Hold repair inserts about 168,000 buffers in `ff_scf_ue` and 303,000 in `ff_scf_ue2` (sums of the flow's repair logs of `make pnr`), over a quarter of the cells, and takes the area to 91,496 and 155,891 um². | The registers of the list slices and of the SC-flip stage memory are loaded straight from the processing elements, so at the fast corner each needs a hold buffer. How many of the buffers sit on those paths was not counted, and retiming those loads or skewing the clock tree was not tried for this release. |
 | The gate-level runs use the synthesized netlist, not the routed one, and cannot see the observation points, so attempt starts, decisions and stops are checked only through the records. | The netlist keeps no `dut.mon`. The retire into the duplicate check is predicted from the ports as in the RTL runs, and a retire in another cycle shows through the records' completion cycles and STATUS.FIFO_LEVEL. |
 | In `ff_scf_ue2` the model takes the cycles in which bursts are issued and answered from the AXI4 ports, so the issue cycle and the W beats are checked against the ring writer's rules by the memory responder, not predicted. The interrupt and ERR event cycles of the sinks are not compared with the model at the top level. | The retire rule needs only those handshakes; the rest is checked by the responder, the ring writer's unit tests and its proof. |
 | The vectors of a succeeding flip on the last information or CRC bit, on each of CRC bits 0 to 7, and on leaves decided in a pair of steps are built by editing the LLRs of a clean codeword, not found by a noise search. | Noise never placed the last bit among the eight least reliable decisions in 400,000 draws, and a noise search of 2,048 draws per point found no succeeding flip on CRC bits 0 to 7. |
@@ -146,6 +144,14 @@ extraction.
 | The first step of an attempt is a g step when the left child of the root is Rate-0. The core handles that case, but no code of the specification produces it, so no test runs it. | Every K from 36 to 164 leaves a live leaf in the left half of the tree. |
 | Two mutants are waived, `m025` and `m037` (see `dv/mutants.tsv`). | Both are equal to the design only in states reached from reset, which eqy cannot show. `make mutant-proofs` shows both equal from reset with SymbiYosys miters; the miter of `m025` compares the response and monitor fields while they are qualified, with the SC-flip datapath, the channel sets and the list engine cut. |
 | The design-review rows on the step-loop timing and the flop budget (DR-10, DR-12, R2-2) are covered by `make synth`, which is a release run, not a test of `make test`, `make formal` or `make gls`. | Timing and size are measured by synthesis and layout. |
+| The list units repeat some logic of the SC-flip units instead of sharing it: the role decode of the distributed CRC (`ff_crc`, `ff_list_crc`), the length adders of the frozen-set walk (`ff_frozen_len`), and the stage offsets and operand reads of the two datapaths (`ff_sc_dp`, `ff_list_dp`). | Sharing them changes the netlists of the SC-flip units, which release 1.1 keeps as in release 1.0. |
+| The proof of `ff_list` in `make formal` runs at 5-bit path metrics, bit index and LIST_STOP, 3-bit leaf LLRs and 5-bit penalties, and covers only attempts in which no path metric passes 31. It is split into 18 tasks, each assuming claims that another task proves. | A solver does not find the rank argument over 16 candidates in one run. At full width the metric bound is checked only by the assertions of the unit and top-level tests, which drive metrics up to 60,100. |
+| The stage-pointer proof of `make formal` assumes the order in which the list controller walks the stages and hands out slices. | Those rules are checked against the real controller only by the assertions of the unit and top-level tests. |
+| The gate-level list runs are one N = 512 list occasion in each build. Ties, the all-flagged stop, the early stop on noise and the mode changes run at RTL only. | A gate-level test of the list mode takes minutes on the dual-core netlist, and the netlist is proved equal to the RTL. |
+| A record does not say which mode decoded it. A list record shows one attempt and no flipped bit, as does an SC-flip record that passed at its first attempt. | The record layout is that of release 1.0. Software knows the mode of each occasion from the MODE value it wrote before arming. |
+| The testbench's timed register write accepts a write that lands one cycle after the cycle asked for without an error of its own. A timed ABORT still reports it, and the list-mode stress tests leave 12 cycles of margin. No test resets the block during a list attempt. | Found after the tests were written. The reset tests run SC-flip occasions only. |
+| A coverage exclusion drops every point on its line. The two lines excluded as the first step into the root's right child (`ff_sc_ctrl.sv`, `ff_list_ctrl.sv`) thereby also drop the other side of each select, which the tests hit; without them the branch figure would be 97.9% (895 of 914). | The coverage tool excludes by line. |
+| Every simulation warns once per core, at time zero, that the unique case on the state of `ff_list_crc` matches no item. | The state register is unknown until the first reset edge. The warning was not silenced because the RTL is frozen for the release. |
 | py3gpp's decoder serves as the floating-point peer only for L = 8 and 16. | py3gpp 0.6.0 has no pre-frozen bits, so its encoder and decoder do not follow TS 38.212 for puncturing and shortening. The generator builds those cases itself. |
 
 ## Build and test
@@ -161,7 +167,7 @@ the mutant proofs.
 | `make elab` | synthesis front end on both builds: no latch, loop, undriven or multiply driven net |
 | `make synth` | synthesis and timing at the ASAP7 slow corner, 480 MHz, of both tops and one core |
 | `make coverage` | line and branch coverage with the same testbenches under Verilator, with a 90% gate, and the test plan's cover points |
-| `make formal` | SymbiYosys proofs of the LLR banks, hypothesis iterator, scheduler in both configurations with the deadline rule, dispatch, ring writer, reorder buffer, flip list and duplicate check |
+| `make formal` | SymbiYosys proofs of the LLR banks, hypothesis iterator, scheduler in both configurations with the deadline rule, dispatch, ring writer, reorder buffer, flip list, duplicate check, list selection (`ff_list`) and the stage-pointer rule of the list datapath |
 | `make gls` | top-level tests of both builds on the netlists of `make synth`, started from X |
 | `make pnr` | synthesis, layout of both tops whole at both corners, the check of the layout reports, then `make lec` |
 | `make lec` | equivalence of each routed netlist against its RTL |

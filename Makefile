@@ -107,11 +107,11 @@ mutant-proofs:
 	$(MUTANT_PROOF) --from-reset dv/unit/frozen/frozen_roles_equal.sv m037 ff_frozen_roles \
 	  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_frozen_roles.sv
 	$(MUTANT_PROOF) --observe dv/unit/sc_core/sc_core_observed.sv ff_sc_dp,ff_chan_set,ff_scl m025 ff_sc_core \
-	  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_psum.sv rtl/ff_sc_ctrl.sv rtl/ff_crc.sv rtl/ff_flip.sv rtl/ff_sc_core.sv
+	  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_core_pkg.sv rtl/ff_psum.sv rtl/ff_sc_ctrl.sv rtl/ff_crc.sv rtl/ff_flip.sv rtl/ff_sc_core.sv
 	$(MUTANT_PROOF) --from-reset dv/unit/list/list_ctrl_equal.sv m046 ff_list_ctrl \
 	  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_list_ctrl.sv
 	$(MUTANT_PROOF) --from-reset dv/unit/list/list_sums_equal.sv m049 ff_list_sums \
-	  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_list_sums.sv
+	  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_core_pkg.sv rtl/ff_list_sums.sv
 	$(MUTANT_PROOF) --from-reset dv/unit/list/list_ctrl_equal.sv m052 ff_list_ctrl \
 	  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_list_ctrl.sv
 	$(MUTANT_PROOF) --from-reset dv/unit/list/list_crc_equal.sv m053 ff_list_crc \

@@ -1,6 +1,7 @@
 module ff_list_dp
   import ff_pkg::*;
   import ff_tables_pkg::*;
+  import ff_core_pkg::*;
 #(
     localparam int unsigned PenaltyWidth = 10
 ) (
@@ -41,19 +42,9 @@ module ff_list_dp
   localparam int unsigned NarrowStage = $clog2(SlotPe);
   localparam int unsigned AlphaEntries = NMax - 2;
   localparam int unsigned StoredStages = LogNMax - 1;
-  localparam int unsigned SubBlocks = 32;
 
   typedef logic [SlotIdxWidth-1:0] slot_t;
   typedef logic [PenaltyWidth-1:0] penalty_t;
-
-  // stage s holds 2^s llrs from entry 2^s - 2
-  function automatic int unsigned alpha_offset(input int unsigned stage);
-    return (1 << stage) - 2;
-  endfunction
-
-  function automatic int unsigned beta_offset(input int unsigned stage);
-    return (1 << (stage - 1)) - 1;
-  endfunction
 
   // chunks of a step out of stage s, 64 or 8 llrs a cycle
   function automatic int unsigned wide_chunks(input int unsigned stage);
@@ -120,22 +111,6 @@ module ff_list_dp
       return mag_t'(LlrMax);
     end
     return value[MagWidth-1:0];
-  endfunction
-
-  // rate-matching index n of codeword bit m, the inverse of the sub-block interleaver
-  function automatic int unsigned chan_index(input int unsigned m, input int unsigned log_n);
-    int unsigned block_len;
-    int unsigned block;
-    int unsigned index;
-    block_len = 1 << (log_n - 5);
-    block = m >> (log_n - 5);
-    index = 0;
-    for (int unsigned i = 0; i < SubBlocks; i++) begin
-      if (int'(FF_SUBBLOCK_PATTERN[i]) == block) begin
-        index = i * block_len + (m & (block_len - 1));
-      end
-    end
-    return index;
   endfunction
 
   // step controls, decoded a cycle ahead

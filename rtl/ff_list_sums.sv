@@ -1,5 +1,6 @@
 module ff_list_sums
   import ff_pkg::*;
+  import ff_core_pkg::*;
 (
     input  logic                                     clk_i,
     input  logic                                     rst_ni,
@@ -14,12 +15,6 @@ module ff_list_sums
 
   localparam int unsigned HalfMax = NMax / 2;
   localparam int unsigned RowWidth = LogNMax - 1;
-
-  // stage s keeps the partial sums of the left child of its open node, 2^(s-1) bits at
-  // offset 2^(s-1) - 1, as in the single-path network
-  function automatic int unsigned stage_offset(input int unsigned stage);
-    return (1 << (stage - 1)) - 1;
-  endfunction
 
   // stages opened by the leaf, known from its index in c
   logic first_q;
@@ -72,7 +67,7 @@ module ff_list_sums
       inherited = beta_q[slot_parent_i[r]];
       for (int unsigned s = 1; s <= LogNMax; s++) begin
         for (int unsigned k = 0; k < (1 << (s - 1)); k++) begin
-          beta_d[r][stage_offset(s)+k] = (inherited[stage_offset(s)+k] && !open_q[s]) ^
+          beta_d[r][beta_offset(s)+k] = (inherited[beta_offset(s)+k] && !open_q[s]) ^
               (slot_bit_i[r] && row[k]);
         end
       end

@@ -1,5 +1,6 @@
 module ff_psum
   import ff_pkg::*;
+  import ff_core_pkg::*;
 (
     input  logic                   clk_i,
     input  logic                   rst_ni,
@@ -16,12 +17,6 @@ module ff_psum
 
   localparam int unsigned HalfMax = NMax / 2;
   localparam int unsigned RowWidth = LogNMax - 1;
-
-  // stage s keeps the partial sums of the left child of its open node, 2^(s-1) bits at
-  // offset 2^(s-1) - 1
-  function automatic int unsigned stage_offset(input int unsigned stage);
-    return (1 << (stage - 1)) - 1;
-  endfunction
 
   // decided bit
   logic flip_hit;
@@ -93,7 +88,7 @@ module ff_psum
     if (pending_q) begin
       for (int unsigned s = 1; s <= LogNMax; s++) begin
         for (int unsigned k = 0; k < (1 << (s - 1)); k++) begin
-          beta_o[stage_offset(s)+k] = (beta_q[stage_offset(s)+k] && !pending_open_q[s]) ^
+          beta_o[beta_offset(s)+k] = (beta_q[beta_offset(s)+k] && !pending_open_q[s]) ^
               (pending_bit_q && row[k]);
         end
       end

@@ -1,5 +1,6 @@
 rtl/ff_pkg.sv
 rtl/ff_tables_pkg.sv
+rtl/ff_core_pkg.sv
 rtl/ff_sc_pe.sv
 rtl/ff_psum.sv
 rtl/ff_chan_set.sv

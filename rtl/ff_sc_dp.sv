@@ -1,6 +1,7 @@
 module ff_sc_dp
   import ff_pkg::*;
   import ff_tables_pkg::*;
+  import ff_core_pkg::*;
 (
     input  logic                                             clk_i,
     input  logic                                             rst_ni,
@@ -33,32 +34,6 @@ module ff_sc_dp
   localparam int unsigned MergeWidth = 1 << (MergeTop - 1);
   localparam int unsigned MergeFirst = 1 << MergeTop;
   localparam int unsigned AlphaEntries = NMax - 2;
-  localparam int unsigned SubBlocks = 32;
-
-  // stage s holds 2^s llrs from entry 2^s - 2
-  function automatic int unsigned alpha_offset(input int unsigned stage);
-    return (1 << stage) - 2;
-  endfunction
-
-  function automatic int unsigned beta_offset(input int unsigned stage);
-    return (1 << (stage - 1)) - 1;
-  endfunction
-
-  // rate-matching index n of codeword bit m, the inverse of the sub-block interleaver
-  function automatic int unsigned chan_index(input int unsigned m, input int unsigned log_n);
-    int unsigned block_len;
-    int unsigned block;
-    int unsigned index;
-    block_len = 1 << (log_n - 5);
-    block = m >> (log_n - 5);
-    index = 0;
-    for (int unsigned i = 0; i < SubBlocks; i++) begin
-      if (int'(FF_SUBBLOCK_PATTERN[i]) == block) begin
-        index = i * block_len + (m & (block_len - 1));
-      end
-    end
-    return index;
-  endfunction
 
   // step controls, decoded a cycle ahead
   logic step_valid_q;

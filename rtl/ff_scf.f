@@ -1,5 +1,6 @@
 rtl/ff_pkg.sv
 rtl/ff_tables_pkg.sv
+rtl/ff_core_pkg.sv
 rtl/ff_frozen_pkg.sv
 rtl/ff_ram_2048x39.sv
 rtl/ff_ram_256x32.sv

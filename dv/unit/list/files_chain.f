@@ -1,5 +1,6 @@
 rtl/ff_pkg.sv
 rtl/ff_tables_pkg.sv
+rtl/ff_core_pkg.sv
 rtl/ff_list.sv
 formal/ff_list_props.sv
 rtl/ff_list_crc.sv

@@ -2,7 +2,7 @@
 
 # simulation: compile and run in one step, assertions on
 SIM := poppy sim
-TEST_SIM := $(SIM) -f @FILES@ --top @TOP@ --seed @SEED@ @PLUSARGS@
+TEST_SIM := $(SIM) --stop-after-errors 10 -f @FILES@ --top @TOP@ --seed @SEED@ @PLUSARGS@
 TEST_RANDOM_START := --two-state=random:@SEED@ --two-state-module @MODULE@
 
 # gate-level runs: the netlist and the cell models as arguments, specify blocks off, four-state

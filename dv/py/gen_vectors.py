@@ -82,6 +82,12 @@ STOP_LATER_CODE = (64, 8)
 STOP_OFF_CODES = ((40, 4), (64, 8))
 STOP_NEAR_CODES = ((24, 1), (40, 1), (64, 1))
 STOP_NEAR_DB = (2.0, 10.0)
+# mode alternation: DCIs on three candidates of N = 512 and 256 and random bits on the fourth, four
+# hypotheses in all, so that both input sets of every core take part and the reorder buffer never fills
+ALTERNATE_CCES = 20
+ALTERNATE_SIZES = (40, 64)
+ALTERNATE_CANDIDATES = ((8, 0, 0b01), (4, 8, 0b10), (2, 12, 0b01), (4, 16, 0b01))
+ALTERNATE_DCIS = 3
 
 
 class Occasion:
@@ -210,6 +216,25 @@ def directed_occasions(args, rng):
                 occasion.dcis.append((level, 0, 0, 0, payload))
             transmit(occasion, args.snr, args.noise_only, rng)
             yield occasion
+
+
+def alternate_occasions(args, rng):
+    for _ in range(args.count):
+        occasion = Occasion(ALTERNATE_CCES)
+        occasion.retries = args.retries
+        occasion.deadline = args.deadline
+        values = rng.choice(1 << 16, size=NUM_RNTI, replace=False)
+        occasion.rntis = [(int(v), True) for v in values]
+        occasion.sizes = [(a, True) for a in ALTERNATE_SIZES] + [(0, False)] * (NUM_SIZES - len(ALTERNATE_SIZES))
+        occasion.candidates = list(ALTERNATE_CANDIDATES)
+        for level, start, mask in ALTERNATE_CANDIDATES[:ALTERNATE_DCIS]:
+            size_index = mask.bit_length() - 1
+            code = occasion.code(level, start, size_index)
+            payload = rng.integers(0, 2, code.a).astype(np.uint8)
+            occasion.dcis.append((level, start, size_index, int(rng.integers(NUM_RNTI)), payload))
+        transmit(occasion, args.snr, False, rng)
+        yield occasion
+
 
 def rnti_arrays(table):
     return np.array([value for value, _ in table]), np.array([on for _, on in table])
@@ -1408,13 +1433,17 @@ def write(args):
         occasions = write_case(args)
     elif args.mode == "random":
         occasions = [random_occasion(args, rng) for _ in range(args.count)]
+    elif args.mode == "alternate":
+        occasions = list(alternate_occasions(args, rng))
     else:
         occasions = list(directed_occasions(args, rng))
-    for occasion in occasions:
+    for index, occasion in enumerate(occasions):
         occasion.case = occasion.case or args.mode
         occasion.seed = args.seed
         if args.list:
             occasion.mode = MODE_LIST
+        if args.modes:
+            occasion.mode = MODE_LIST if args.modes[index % len(args.modes)] == "list" else MODE_FLIP
 
     args.out.mkdir(parents=True, exist_ok=True)
     paths = []
@@ -1428,7 +1457,7 @@ def write(args):
 def parser():
     parser = argparse.ArgumentParser(description="PDCCH occasion vectors for the testbench")
     parser.add_argument("out", type=pathlib.Path, help="build folder to write into")
-    parser.add_argument("--mode", choices=("random", "directed", "trace"), default="random")
+    parser.add_argument("--mode", choices=("random", "directed", "trace", "alternate"), default="random")
     parser.add_argument("--case", choices=sorted(CASES), help="one directed occasion instead of --mode")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--count", type=int, default=4, help="occasions in random mode")
@@ -1441,6 +1470,8 @@ def parser():
     parser.add_argument("--cces", type=int, help="CCEs per occasion, random when not given")
     parser.add_argument("--invalid-rate", type=float, default=0.05, help="share of invalid candidates")
     parser.add_argument("--list", action="store_true", help="decode every occasion in list mode")
+    parser.add_argument("--modes", nargs="+", choices=("flip", "list"),
+                        help="decoding modes of the occasions in turn, in place of --list")
     return parser
 
 

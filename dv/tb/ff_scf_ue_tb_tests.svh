@@ -1786,6 +1786,7 @@ task automatic run_test(input string name);
     "spec_regs", "spec_mode_switch", "spec_list_records": run_spec_test(name);
     "list_codes", "list_stop_range", "list_mode_rob", "list_abort_cut", "list_cores", "list_collide":
     run_stress_test(name, plan);
+    "alt_modes": test_alt_modes();
 `ifdef FF_TB_UE2
     default: run_ue2_test(name);
 `else
@@ -3821,3 +3822,4 @@ endtask
 
 `include "ff_tb_spec_tests.svh"
 `include "ff_tb_list_stress.svh"
+`include "ff_tb_alt_modes.svh"

@@ -1,5 +1,4 @@
-// four occasions of the generator's alternate mode in SC-flip, list, SC-flip and list mode on the same
-// cores and sets, the first two aborted in the middle of an attempt
+// SC-flip and list occasions in turn, with aborts in both modes
 
 localparam int unsigned AltOccasions = 4;
 localparam int unsigned AltAborted = 2;
@@ -45,7 +44,7 @@ endfunction
 function automatic tb_alt_abort_t alt_retry_abort(ff_model_occasion m);
   tb_alt_abort_t best;
   int best_busy;
-  best.ta = -1;
+  best.ta   = -1;
   best_busy = -1;
   foreach (m.hyps[i]) begin
     for (int j = 1; j < m.hyps[i].attempts.size(); j++) begin
@@ -95,7 +94,7 @@ function automatic tb_alt_abort_t alt_select_abort(ff_model_occasion m, bit seco
       if (!at.selects[k].split) continue;
       ta = at.decision_cycle(at.selects[k].step) - (second ? 0 : 1);
       if (alt_kept(m, ta) == 0) continue;
-      score = 4 * ($countones(at.selects[k-1].slot_live) == NumSlots) + alt_busy(m, ta);
+      score  = 4 * ($countones(at.selects[k-1].slot_live) == NumSlots) + alt_busy(m, ta);
       offset = 2 * k > at.selects.size() ? 2 * k - at.selects.size() : at.selects.size() - 2 * k;
       if (score < best_score || score == best_score && offset >= best_offset) continue;
       best_score = score;
@@ -160,8 +159,8 @@ task automatic test_alt_modes();
   if (phase != "first" && phase != "second") $fatal(1, "unknown selection cycle %s", phase);
   second = phase == "second";
 
-  // With at most half the reorder buffer in each occasion, records of the occasion before never
-  // hold back a prep, so each occasion keeps the schedule of a run on its own whatever the sink does.
+  // with at most half the reorder buffer in each occasion, records of the occasion before never
+  // hold back a prep, so each occasion keeps the schedule of a run on its own whatever the sink does
   predicted[0] = predict(plan[0]);
   predicted[1] = predict_list(plan[1]);
   abort_plan[0] = alt_retry_abort(predicted[0]);
@@ -172,8 +171,8 @@ task automatic test_alt_modes();
         "occasion %0d (%s): ta in occasion cycle %0d, in %s %0d of hyp %0d on core %0d set %0d from cycle %0d, %0d cores busy, %0d records kept",
         o, o ? "list" : "SC-flip", abort_plan[o].ta, o ? "selection" : "retry",
         o ? abort_plan[o].select_index : abort_plan[o].retry, abort_plan[o].hyp,
-        abort_plan[o].core, abort_plan[o].set, abort_plan[o].start,
-        alt_busy(predicted[o], abort_plan[o].ta), abort_plan[o].kept);
+        abort_plan[o].core, abort_plan[o].set, abort_plan[o].start, alt_busy(
+        predicted[o], abort_plan[o].ta), abort_plan[o].kept);
   end
 
   index = monitor.starts.size();
@@ -199,16 +198,17 @@ endtask
 function automatic void alt_check(tb_occasion plan[$], int unsigned index,
                                   tb_alt_abort_t abort_plan[AltAborted]);
   if (scoreboard.started.size() != index + AltOccasions) begin
-    fail($sformatf("%0d occasions started, expected %0d", scoreboard.started.size() - index,
-                   AltOccasions));
+    fail($sformatf(
+         "%0d occasions started, expected %0d", scoreboard.started.size() - index, AltOccasions));
     return;
   end
   for (int o = 0; o < int'(AltOccasions); o++) begin
     mode_e want;
     want = o % 2 ? ModeList : ModeFlip;
     if (scoreboard.started[index+o].model.set.mode != want) begin
-      fail($sformatf("occasion %0d took mode %0d", plan[o].number,
-                     scoreboard.started[index+o].model.set.mode));
+      fail($sformatf(
+           "occasion %0d took mode %0d", plan[o].number, scoreboard.started[index+o].model.set.mode
+           ));
     end
     alt_check_aborts(plan[o], index + o, o < int'(AltAborted) ? abort_plan[o].ta : -1);
     alt_check_records(plan[o], index + o, o < int'(AltAborted) ? abort_plan[o].kept : -1);
@@ -226,13 +226,17 @@ function automatic void alt_check_aborts(tb_occasion occ, int unsigned occ_index
     if (monitor.aborts[i].occ_index != occ_index) continue;
     seen++;
     if (monitor.aborts[i].cycle != longint'(ta)) begin
-      fail($sformatf("occasion %0d: ta in occasion cycle %0d, planned %0d", occ.number,
-                     monitor.aborts[i].cycle, ta));
+      fail($sformatf(
+           "occasion %0d: ta in occasion cycle %0d, planned %0d",
+           occ.number,
+           monitor.aborts[i].cycle,
+           ta
+           ));
     end
   end
   if (seen != (ta >= 0 ? 1 : 0)) begin
-    fail($sformatf("occasion %0d: %0d aborts took effect, expected %0d", occ.number, seen,
-                   ta >= 0 ? 1 : 0));
+    fail($sformatf(
+         "occasion %0d: %0d aborts took effect, expected %0d", occ.number, seen, ta >= 0 ? 1 : 0));
   end
 endfunction
 
@@ -264,8 +268,13 @@ function automatic void alt_check_records(tb_occasion occ, int unsigned occ_inde
     if (aborted != 0) fail($sformatf("occasion %0d: ABORTED records without an abort", occ.number));
     if (found == 0) fail($sformatf("occasion %0d: no FOUND record", occ.number));
   end else if (total - aborted != kept || aborted == 0) begin
-    fail($sformatf("occasion %0d: %0d records kept and %0d ABORTED, the schedule gives %0d kept",
-                   occ.number, total - aborted, aborted, kept));
+    fail($sformatf(
+         "occasion %0d: %0d records kept and %0d ABORTED, the schedule gives %0d kept",
+         occ.number,
+         total - aborted,
+         aborted,
+         kept
+         ));
   end
 endfunction
 
@@ -298,7 +307,8 @@ function automatic void alt_check_attempts(tb_occasion occ, int unsigned occ_ind
 endfunction
 
 // the planned attempt ended by the abort in ta, with the selections before ta shown
-function automatic void alt_check_aborted(tb_occasion occ, int unsigned occ_index, tb_alt_abort_t a);
+function automatic void alt_check_aborted(tb_occasion occ, int unsigned occ_index,
+                                          tb_alt_abort_t a);
   int i;
   i = at_seen(occ_index, a.hyp, a.retry);
   if (i < 0) begin
@@ -309,17 +319,32 @@ function automatic void alt_check_aborted(tb_occasion occ, int unsigned occ_inde
       monitor.attempts[i].start != longint'(a.start) || monitor.attempts[i].core != a.core) begin
     fail($sformatf(
          "occasion %0d: hyp %0d attempt %0d on core %0d in cycles %0d to %0d (aborted %0d), planned core %0d from %0d aborted in %0d",
-         occ.number, a.hyp, a.retry, monitor.attempts[i].core, monitor.attempts[i].start,
-         monitor.attempts[i].stop, monitor.attempts[i].aborted, a.core, a.start, a.ta));
+         occ.number,
+         a.hyp,
+         a.retry,
+         monitor.attempts[i].core,
+         monitor.attempts[i].start,
+         monitor.attempts[i].stop,
+         monitor.attempts[i].aborted,
+         a.core,
+         a.start,
+         a.ta
+         ));
   end
   if (a.select_index >= 0 && (monitor.attempts[i].selection.size() != a.select_index ||
       monitor.attempts[i].selection[$].cycle != longint'(a.selected_before))) begin
-    fail($sformatf("occasion %0d: hyp %0d showed %0d selections before ta, expected %0d",
-                   occ.number, a.hyp, monitor.attempts[i].selection.size(), a.select_index));
+    fail($sformatf(
+         "occasion %0d: hyp %0d showed %0d selections before ta, expected %0d",
+         occ.number,
+         a.hyp,
+         monitor.attempts[i].selection.size(),
+         a.select_index
+         ));
   end
   if (alt_first_on(occ_index + 1, a.core, a.set) == null) begin
-    fail($sformatf("occasion %0d: no attempt after the abort on core %0d set %0d", occ.number,
-                   a.core, a.set));
+    fail($sformatf(
+         "occasion %0d: no attempt after the abort on core %0d set %0d", occ.number, a.core, a.set
+         ));
   end
 endfunction
 
@@ -342,12 +367,13 @@ function automatic void alt_check_change(tb_occasion occ, int unsigned occ_index
       if (earlier == null || after == null) continue;
       shared++;
       if (after.attempts[0].aborted) continue;
-      at_expect(occ_index, after, after.attempts[0], 1'b0,
-                $sformatf("first attempt on core %0d set %0d after the mode change", c, s));
+      at_expect(occ_index, after, after.attempts[0], 1'b0, $sformatf(
+                "first attempt on core %0d set %0d after the mode change", c, s));
     end
     if (shared == 0) begin
-      fail($sformatf("occasion %0d: no set of core %0d used on both sides of the mode change",
-                     occ.number, c));
+      fail($sformatf(
+           "occasion %0d: no set of core %0d used on both sides of the mode change", occ.number, c
+           ));
     end
   end
 endfunction

@@ -314,11 +314,27 @@ module ff_tb_cover
     }
   endgroup
 
+  // a mode change on a set whose last attempt an abort ended
+  covergroup cg_mode_abort with function sample (int kind);
+    after_abort: coverpoint kind {
+      bins flip_to_list = {ModeFlipToList}; bins list_to_flip = {ModeListToFlip};
+    }
+  endgroup
+
+  // a mode change on a set that has changed mode before, named by the last three modes
+  covergroup cg_mode_turns with function sample (int kind);
+    turns: coverpoint kind {
+      bins list_flip_list = {ModeFlipToList}; bins flip_list_flip = {ModeListToFlip};
+    }
+  endgroup
+
   cg_list_select list_select_cover;
   cg_list_flag   list_flag_cover;
   cg_list_stop   list_stop_cover;
   cg_list_tie    list_tie_cover;
   cg_mode        mode_cover;
+  cg_mode_abort  mode_abort_cover;
+  cg_mode_turns  mode_turns_cover;
 
   initial begin
     list_select_cover = new();
@@ -326,6 +342,8 @@ module ff_tb_cover
     list_stop_cover   = new();
     list_tie_cover    = new();
     mode_cover        = new();
+    mode_abort_cover  = new();
+    mode_turns_cover  = new();
   end
 
   initial begin
@@ -663,6 +681,15 @@ module ff_tb_cover
     bit last_set;
     int splits;
 
+    // per set: mode of its last attempt, whether an abort ended it, and mode changes since reset
+    bit set_used[NumSets];
+    bit set_list[NumSets];
+    bit set_aborted[NumSets];
+    int set_turns[NumSets];
+    logic attempt_abort;
+
+    assign attempt_abort = ff_scf_ue_tb.observed.core[c].attempt_abort;
+
     // two live candidates of different parents with equal metrics, so that their order came from
     // the metric compare, at the cut (one kept, one dropped) or both kept
     function automatic void sample_commit();
@@ -712,10 +739,27 @@ module ff_tb_cover
         last_list = 1'b0;
         last_set = 1'b0;
         splits = 0;
+        set_used = '{default: 1'b0};
+        set_list = '{default: 1'b0};
+        set_aborted = '{default: 1'b0};
+        set_turns = '{default: 0};
       end else if (reset_seen) begin
         if (commit && split) sample_commit();
         if (select) sample_shown();
+        if (attempt_abort && started) set_aborted[last_set] = 1'b1;
         if (start) begin
+          if (set_used[set] && set_list[set] != start_list) begin
+            if (set_aborted[set]) begin
+              mode_abort_cover.sample(start_list ? ModeFlipToList : ModeListToFlip);
+            end
+            set_turns[set]++;
+            if (set_turns[set] >= 2) begin
+              mode_turns_cover.sample(start_list ? ModeFlipToList : ModeListToFlip);
+            end
+          end
+          set_used[set] = 1'b1;
+          set_list[set] = start_list;
+          set_aborted[set] = 1'b0;
           if (started && last_set == set && last_list != start_list) begin
             mode_cover.sample(start_list ? ModeFlipToList : ModeListToFlip);
           end

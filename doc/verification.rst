@@ -793,6 +793,17 @@ tb_list_from_flip, tb_list_to_flip    an occasion of one mode whose last attempt
                                       whose first attempt takes that core and set
 tb_list_lengths                       clean DCIs at N = 512 for L = 4 and 8 with the same K, whose
                                       start and stop cycles must follow the model at both levels
+tb_alt_modes, tb2_alt_modes           four generator occasions at -2 dB in SC-flip (T = 8), list,
+                                      SC-flip and list mode on the same cores and sets, the first
+                                      aborted in a retry and the second in a selection cycle of a split
+                                      with eight live slots, each after a record of its occasion. Every
+                                      occasion must give one record a hypothesis, the aborted ones
+                                      exactly the records written by ta, the others a FOUND record, and
+                                      the first attempt on each core and set after every mode change
+                                      must follow the model
+tb_alt_modes_stall,                   the same on another seed with ta in the first selection cycle,
+tb2_alt_modes_stall                   stream stalls and a random reader, and in ``ff_scf_ue2`` slow
+                                      AWREADY, WREADY and write responses
 tb_measure_list                       the list figures below
 ====================================  ==================================================================
 
@@ -1160,6 +1171,11 @@ Group                              Sampled from
                                    another parent and the winner's PM
 ``cg_mode``                        every attempt start on a core whose previous start was on the same
                                    set and of the other mode, from SC-flip to list or back
+``cg_mode_abort``                  every attempt start of the other mode on a set whose last attempt
+                                   an abort ended, from SC-flip to list or back
+``cg_mode_turns``                  every attempt start of the other mode on a set that has changed
+                                   mode before since reset, so that its modes went SC-flip, list,
+                                   SC-flip or list, SC-flip, list
 ``c_fifo_full_stopped``            ``ff_scf_ue`` only: a STATUS read at the APB port that shows 32
                                    records after the reader has stopped
 ``c_ring_slverr``,                 ``ff_scf_ue2`` only: SLVERR and DECERR write responses at the AXI4

@@ -807,6 +807,17 @@ tb2_alt_modes_stall                   stream stalls and a random reader, and in 
 tb_measure_list                       the list figures below
 ====================================  ==================================================================
 
+``tb_alt_modes`` and ``tb2_alt_modes`` were each run against two faults in a scratch copy of the
+model, through ``ROOT`` as for the deliberate faults below, and both failed on both. In the first,
+a list attempt decoded after an SC-flip attempt started slot 0 with the PM that the last list
+attempt had left, which the scoreboard caught at the first selection of the first list occasion. In
+the second, the model dispatched the first attempt of the second occasion one cycle late, which the
+scoreboard caught at that attempt's start. ``tb_alt_modes`` was also run with the list abort written
+one cycle late in a scratch copy of the test, which the model and the design agree on, and the test
+failed on its own checks of ta, of the aborted attempt and of the selections shown before it. A
+coverage build of the two tests alone under Verilator passed and hit the four points of
+``cg_mode_abort`` and ``cg_mode_turns`` in each.
+
 The property module of the deadline rule, ``ff_deadline_props``, also holds the late prep of list
 occasions. ``a_list_prep_late`` requires that a list prep goes into a core whose other set is held
 only when that set runs an attempt that started before the prep's first cycle and whose latest last

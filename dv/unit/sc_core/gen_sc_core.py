@@ -175,6 +175,9 @@ def main():
     parser.add_argument("--list", type=int, default=-1,
                         help="list mode: the fixed list cases and this many random ones, "
                         "interleaved with the SC-flip cases")
+    parser.add_argument("--modes", action="store_true",
+                        help="every case with its attempts in both modes, for a test that decodes "
+                        "each input set in SC-flip and in list mode")
     parser.add_argument("--out", default="sc_core_vectors.txt")
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
@@ -194,6 +197,14 @@ def main():
         for i in range(max(len(cases), len(listed))):
             mixed.extend(group[i] for group in (listed, cases) if i < len(group))
         cases = mixed
+    if args.modes:
+        # list offsets of the SC-flip cases from a third stream, so the inputs are those of the same
+        # seed without this option
+        modes_rng = np.random.default_rng([args.seed, 2])
+        cases = [case if case[5] else
+                 (*case[:4], int(modes_rng.choice([decoder.LIST_STOP_RESET, decoder.LIST_STOP_OFF,
+                                                   int(modes_rng.integers(0, 200))])), False)
+                 for case in cases]
     for level, a, kind, esn0, stop_offset, list_mode in cases:
         code = nr_polar.dci_code(a, level)
         rntis = [int(value) for value in rng.integers(0, 1 << 16, NUM_RNTI)]
@@ -217,12 +228,14 @@ def main():
                 rntis = [value if value != rnti else value ^ 1 for value in rntis]
             quantized = channel.quantize(channel.transmit(code.encode(payload, rnti), esn0, rng))
         table = " ".join(f"{int(on)} {value:04x}" for on, value in zip(enabled, rntis))
-        lines.append(f"case {level} {a} {int(list_mode)} {stop_offset} {table}")
+        # mode field: 0 SC-flip, 1 list, 2 both
+        mode_field = 2 if args.modes else int(list_mode)
+        lines.append(f"case {level} {a} {mode_field} {stop_offset} {table}")
         lines.append(" ".join(str(int(v)) for v in quantized))
-        if list_mode:
-            lines.extend(list_lines(code, quantized, rntis, enabled, stop_offset))
-        else:
+        if args.modes or not list_mode:
             lines.extend(attempt_lines(code, quantized, rntis, enabled, args.retries))
+        if args.modes or list_mode:
+            lines.extend(list_lines(code, quantized, rntis, enabled, stop_offset))
     lines.append("end")
     pathlib.Path(args.out).write_text("\n".join(lines) + "\n")
 

@@ -38,10 +38,11 @@ module tb_sc_core;
 
   int cycle;
   int errors;
+  int watchdog_limit;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > int'(WatchdogCycles)) begin
+    if (cycle > watchdog_limit) begin
       $fatal(1, "watchdog: no progress after %0d cycles", cycle);
     end
   end
@@ -69,8 +70,10 @@ module tb_sc_core;
   int py_dec_info[$];
   int py_dec_mag[$];
 
-  // list cases: the generator's one attempt and every selection, slots of selection i at 8 i + r
+  // list cases: the generator's one attempt and every selection, slots of selection i at 8 i + r;
+  // a case of both modes has the attempts of each
   bit case_list[$];
+  bit case_both[$];
   int case_stop_offset[$];
   bit list_pass[$];
   int list_stop[$];
@@ -121,7 +124,8 @@ module tb_sc_core;
         end
         case_level.push_back(level);
         case_a.push_back(a);
-        case_list.push_back(list_mode[0]);
+        case_list.push_back(list_mode == 1);
+        case_both.push_back(list_mode == 2);
         case_stop_offset.push_back(offset);
         list_pass.push_back(1'b0);
         list_stop.push_back(0);
@@ -215,6 +219,44 @@ module tb_sc_core;
     $fclose(fd);
   endtask
 
+  // the model's list attempt of a case of both modes, checked against the generator's
+  task automatic predict_list(input int c, input ff_model_code code, input ff_model_llrs_t y);
+    ff_model_attempt at;
+    at = ff_model_decode_list(code, y, case_rnti[c], pm_t'(case_stop_offset[c]));
+    if (at.pass != list_pass[c] || at.stop_bit != list_stop[c] || at.length != list_length[c] ||
+        code.l_full_list != list_full[c] || at.selects.size() != sel_count[c] ||
+        (at.pass && (at.rnti_idx != list_rnti[c] || at.payload != list_payload[c]))) begin
+      $error(
+          "case %0d: model list pass %0d stop %0d length %0d full %0d, generator %0d %0d %0d %0d",
+          c, at.pass, at.stop_bit, at.length, code.l_full_list, list_pass[c], list_stop[c],
+          list_length[c], list_full[c]);
+      errors++;
+      return;
+    end
+    for (int i = 0; i < sel_count[c]; i++) begin
+      ff_model_select_t m;
+      int e;
+      bit same;
+      m = at.selects[i];
+      e = sel_base[c] + i;
+      same = m.bit_index == BitIdxWidth'(sel_bit[e]) && m.step == sel_offset[e];
+      for (int r = 0; r < NumSlots; r++) begin
+        int k;
+        k = NumSlots * e + r;
+        if (m.slot_live[r] != (r < sel_live[e]) ||
+            m.slot_parent[r] != SlotIdxWidth'(sel_parent[k]) || m.slot_bit[r] != sel_value[k][0] ||
+            m.slot_pm[r] != pm_t'(sel_pm[k]) || m.slot_flag[r] != sel_flag[k][0]) begin
+          same = 1'b0;
+        end
+      end
+      if (!same) begin
+        $error("case %0d: model and generator differ at selection %0d (bit %0d)", c, i, sel_bit[e]);
+        errors++;
+        break;
+      end
+    end
+  endtask
+
   // the model's attempts of one case, checked against the generator's
   task automatic predict(input int c);
     ff_model_code code;
@@ -228,14 +270,18 @@ module tb_sc_core;
     ff_model_rate_recover(code, e_llrs, y);
     case_code.push_back(code);
 
-    // a list case has one attempt, which the generator's list decoder predicts alone
-    if (case_list[c]) begin
-      model_base.push_back(model_att.size());
-      model_count.push_back(1);
+    // a list case has one attempt, which the generator's list decoder predicts
+    if (case_list[c] || case_both[c]) begin
       if (sel_bit.size() < sel_base[c] + sel_count[c] || list_length[c] < 4) begin
         $error("case %0d: list attempt incomplete in the vectors", c);
         errors++;
+      end else if (case_both[c]) begin
+        predict_list(c, code, y);
       end
+    end
+    if (case_list[c]) begin
+      model_base.push_back(model_att.size());
+      model_count.push_back(1);
       return;
     end
 
@@ -361,10 +407,23 @@ module tb_sc_core;
     setup_wr <= '0;
   endtask
 
-  task automatic load_setup(input int c, input bit set);
+  function automatic logic [SetupDataWidth-1:0] param_word(input int c, input bit list);
+    ff_setup_param_t param;
+    ff_model_code code;
+    code = case_code[c];
+    param = '0;
+    param.log_n = LogNWidth'(code.log_n);
+    param.k = AWidth'(code.k);
+    param.a = AWidth'(code.a);
+    param.crc_ones = code.crc_ones;
+    param.l_full = LenWidth'(list ? list_full[c] : code.l_full);
+    param.dec_mode = list ? ModeList : ModeFlip;
+    return SetupDataWidth'(param);
+  endfunction
+
+  task automatic load_setup(input int c, input bit set, input bit list);
     ff_model_code code;
     int pi[$];
-    ff_setup_param_t param;
     code = case_code[c];
     for (int w = 0; w < MaskWords; w++) begin
       setup_write(set, SetupFrozen, w, code.frozen[w*SetupDataWidth+:SetupDataWidth]);
@@ -380,20 +439,13 @@ module tb_sc_core;
       end
       setup_write(set, SetupRole, w, data);
     end
-    param = '0;
-    param.log_n = LogNWidth'(code.log_n);
-    param.k = AWidth'(code.k);
-    param.a = AWidth'(code.a);
-    param.crc_ones = code.crc_ones;
-    param.l_full = LenWidth'(case_list[c] ? list_full[c] : code.l_full);
-    param.dec_mode = case_list[c] ? ModeList : ModeFlip;
-    setup_write(set, SetupParam, 0, SetupDataWidth'(param));
+    setup_write(set, SetupParam, 0, param_word(c, list));
   endtask
 
-  task automatic load_set(input int c, input bit set);
+  task automatic load_set(input int c, input bit set, input int list = -1);
     fork
       load_chan(c, set);
-      load_setup(c, set);
+      load_setup(c, set, list < 0 ? case_list[c] : list[0]);
     join
   endtask
 
@@ -401,8 +453,23 @@ module tb_sc_core;
   int expect_case [$];
   int expect_retry[$];
   int expect_abort[$];
+  bit expect_list [$];
+  int expect_set  [$];
+  int expect_gap  [$];
   int sent;
   int finished;
+
+  // gap: cycles from the last cycle of the attempt before (ta for an aborted one) to the start, 0
+  // when the start cycle is not checked
+  task automatic expect_attempt(input int c, input int retry, input int abort_at, input bit list,
+                                input bit set, input int gap);
+    expect_case.push_back(c);
+    expect_retry.push_back(retry);
+    expect_abort.push_back(abort_at);
+    expect_list.push_back(list);
+    expect_set.push_back(int'(set));
+    expect_gap.push_back(gap);
+  endtask
 
   function automatic int chain_length(input int c);
     return model_count[c];
@@ -413,9 +480,7 @@ module tb_sc_core;
   // returns at the start of the cycle after it
   task automatic run_attempt(input int c, input bit set, input int retry, input int abort_at = -1,
                              input bit chained = 1'b0);
-    expect_case.push_back(c);
-    expect_retry.push_back(retry);
-    expect_abort.push_back(abort_at);
+    expect_attempt(c, retry, abort_at, case_list[c], set, 0);
     if (!chained) @(posedge clk);
     rnti <= case_rnti[c];
     list_stop_offset <= pm_t'(case_stop_offset[c]);
@@ -600,6 +665,169 @@ module tb_sc_core;
     run_attempt(l_case, 1'b0, 0);
   endtask
 
+  // starts at a checked gap in the other mode than the last attempt of the same case on the same
+  // set: right after that attempt (to SC-flip, to list), right after its abort, or right after an
+  // attempt on the other set
+  int same_set_changes[2];
+  int abort_changes[2];
+  int other_set_changes;
+
+  // both modes on one instance, with the parameter word of a set rewritten for the other mode and
+  // every attempt at the earliest cycle: a set is free from the cycle after the last cycle of its
+  // attempt (or ta), and the parameter word may be written in the cycle before the start that reads
+  // it, as the parameter word ends the prep of a set
+  task automatic write_param(input int c, input bit set, input bit list);
+    setup_wr <= '0;
+    setup_wr.valid <= 1'b1;
+    setup_wr.set <= set;
+    setup_wr.field <= SetupParam;
+    setup_wr.index <= '0;
+    setup_wr.data <= param_word(c, list);
+    @(posedge clk);
+    setup_wr <= '0;
+  endtask
+
+  function automatic int predicted_length(input int c, input int retry, input bit list);
+    return list ? list_length[c] : model_att[model_base[c]+retry].length;
+  endfunction
+
+  // an attempt from the current cycle, gap cycles after the end of the attempt before (0 leaves the
+  // start unchecked), aborted at offset abort_at when that is 1 or more; set rewrite_set, when 0 or
+  // 1, gets the parameter word of rewrite_case in mode rewrite_list in the predicted last cycle of
+  // the attempt; returns in the cycle after the last cycle, or after ta
+  task automatic launch(input int c, input bit set, input int retry, input bit list, input int gap,
+                        input int abort_at = -1, input int rewrite_set = -1,
+                        input int rewrite_case = 0, input bit rewrite_list = 1'b0);
+    int length;
+    length = predicted_length(c, retry, list);
+    expect_attempt(c, retry, abort_at, list, set, gap);
+    rnti <= case_rnti[c];
+    list_stop_offset <= pm_t'(case_stop_offset[c]);
+    attempt_req <= '0;
+    attempt_req.valid <= 1'b1;
+    attempt_req.set <= set;
+    attempt_req.seq <= SeqWidth'(c);
+    attempt_req.hyp <= HypWidth'(c);
+    attempt_req.retry <= RetryWidth'(retry);
+    sent++;
+    fork
+      begin
+        @(posedge clk);
+        attempt_req <= '0;
+        if (abort_at > 0) begin
+          repeat (abort_at - 1) @(posedge clk);
+          abort <= 1'b1;
+          @(posedge clk);
+          abort <= 1'b0;
+        end
+        while (finished < sent) @(posedge clk);
+      end
+      if (rewrite_set >= 0) begin
+        repeat (length - 1) @(posedge clk);
+        write_param(rewrite_case, 1'(rewrite_set), rewrite_list);
+      end
+    join
+  endtask
+
+  // every attempt of case c in one mode on one set, back to back, the first one gap cycles after
+  // the attempt before and the rewrite in the last one
+  task automatic visit(input int c, input bit set, input bit list, input int gap,
+                       input int rewrite_set = -1, input int rewrite_case = 0,
+                       input bit rewrite_list = 1'b0);
+    int count;
+    count = list ? 1 : chain_length(c);
+    for (int j = 0; j < count; j++) begin
+      if (j + 1 < count) launch(c, set, j, list, j == 0 ? gap : 1);
+      else launch(c, set, j, list, j == 0 ? gap : 1, -1, rewrite_set, rewrite_case, rewrite_list);
+    end
+  endtask
+
+  // abort offsets: the first step cycle, the cycle that would have been the last, a decision or
+  // second selection cycle, or any other
+  function automatic int abort_offset(input int c, input int retry, input bit list, input int cut);
+    int length;
+    ff_model_attempt at;
+    length = predicted_length(c, retry, list);
+    case (cut)
+      0: return 1;
+      1: return length - 1;
+      2: begin
+        if (list) return sel_offset[sel_base[c]+$urandom_range(0, sel_count[c]-1)];
+        at = model_att[model_base[c]+retry];
+        return ModelSetup - 1 + at.decisions[$urandom_range(0, at.decisions.size()-1)].step;
+      end
+      default: return $urandom_range(2, length - 2);
+    endcase
+  endfunction
+
+  task automatic run_modes(input int num_cases);
+    int budget;
+    budget = 0;
+    for (int c = 0; c < num_cases; c++) begin
+      for (int j = 0; j < chain_length(c); j++) budget += 6 * predicted_length(c, j, 1'b0);
+      budget += 6 * list_full[c] + 2000;
+    end
+    watchdog_limit = cycle + budget;
+
+    // each case on one set in its first mode, then in the other and back, with the parameter word
+    // rewritten in the cycle after each last attempt; the first mode alternates every two cases
+    for (int c = 0; c < num_cases; c++) begin
+      bit set;
+      bit first;
+      set   = 1'(c);
+      first = 1'((c / 2) % 2);
+      load_set(c, set, first);
+      @(posedge clk);
+      visit(c, set, first, 0);
+      write_param(c, set, !first);
+      visit(c, set, !first, 2);
+      write_param(c, set, first);
+      visit(c, set, first, 2);
+    end
+
+    // pairs of cases on the two sets, each attempt in the cycle after the last one on the other
+    // set, which rewrites the idle set for its next mode in its last cycle
+    for (int c = 0; c + 1 < num_cases; c += 2) begin
+      bit first;
+      first = 1'((c / 2) % 2);
+      load_set(c, 1'b0, first);
+      load_set(c + 1, 1'b1, !first);
+      @(posedge clk);
+      visit(c, 1'b0, first, 0);
+      visit(c + 1, 1'b1, !first, 1, 0, c, !first);
+      visit(c, 1'b0, !first, 1, 1, c + 1, first);
+      visit(c + 1, 1'b1, first, 1);
+    end
+
+    // an SC-flip attempt aborted (retry 1 for odd cases that have one), the list attempt on the
+    // same set after it, that attempt aborted, and every SC-flip attempt after that
+    for (int c = 0; c < num_cases; c++) begin
+      bit set;
+      int retry;
+      set   = 1'(c + 1);
+      retry = (c % 2 == 1 && chain_length(c) > 1) ? 1 : 0;
+      load_set(c, set, 1'b0);
+      @(posedge clk);
+      if (retry != 0) launch(c, set, 0, 1'b0, 0);
+      launch(c, set, retry, 1'b0, retry != 0 ? 1 : 0, abort_offset(c, retry, 1'b0, c % 4));
+      write_param(c, set, 1'b1);
+      launch(c, set, 0, 1'b1, 2);
+      launch(c, set, 0, 1'b1, 1, abort_offset(c, 0, 1'b1, (c + 1) % 4));
+      write_param(c, set, 1'b0);
+      visit(c, set, 1'b0, 2);
+    end
+
+    $display(
+        "mode changes on one set: %0d to list and %0d to SC-flip after an attempt, %0d and %0d after an abort, %0d after an attempt on the other set, by cycle %0d",
+        same_set_changes[1], same_set_changes[0], abort_changes[1], abort_changes[0],
+        other_set_changes, cycle);
+    if (same_set_changes[0] == 0 || same_set_changes[1] == 0 || abort_changes[0] == 0 ||
+        abort_changes[1] == 0 || other_set_changes == 0) begin
+      $error("a kind of mode change was not seen at its earliest start");
+      errors++;
+    end
+  endtask
+
   // monitor and scoreboard
   bit active;
   int current_retry;
@@ -629,6 +857,45 @@ module tb_sc_core;
   int checked_selections;
   int list_attempts;
 
+  // mode of the attempt, its set, and the end of the one before with the mode last used on each set
+  bit current_list;
+  int current_set;
+  int last_end;
+  int last_set;
+  bit last_aborted;
+  bit set_used[NumSets];
+  bit set_list[NumSets];
+  int set_case[NumSets];
+
+  function automatic void end_attempt(input bit aborted);
+    active = 1'b0;
+    finished++;
+    last_end = cycle;
+    last_set = current_set;
+    last_aborted = aborted;
+    set_used[current_set] = 1'b1;
+    set_list[current_set] = current_list;
+    set_case[current_set] = current;
+  endfunction
+
+  function automatic void check_start();
+    int gap;
+    current_list = expect_list.pop_front();
+    current_set = expect_set.pop_front();
+    gap = expect_gap.pop_front();
+    if (gap <= 0) return;
+    if (last_end < 0 || cycle - last_end != gap) begin
+      $error("case %0d: %s attempt starts %0d cycles after the last attempt ended, due after %0d",
+             current, current_list ? "list" : "SC-flip", cycle - last_end, gap);
+      errors++;
+    end else if (set_used[current_set] && set_case[current_set] == current &&
+                 set_list[current_set] != current_list) begin
+      if (last_set != current_set) other_set_changes++;
+      else if (last_aborted) abort_changes[current_list]++;
+      else same_set_changes[current_list]++;
+    end
+  endfunction
+
   always @(negedge clk) begin
     if (rst_n) begin
       int offset;
@@ -640,6 +907,7 @@ module tb_sc_core;
         current = expect_case.pop_front();
         current_retry = expect_retry.pop_front();
         current_abort = expect_abort.pop_front();
+        check_start();
         active = 1'b1;
         start_cycle = cycle;
         next_decision = 0;
@@ -650,7 +918,7 @@ module tb_sc_core;
         end
       end
 
-      if (active && case_list[current]) begin
+      if (active && current_list) begin
         int last_offset;
         offset = cycle - start_cycle;
         last_offset = list_length[current] - 1;
@@ -665,8 +933,7 @@ module tb_sc_core;
           $display("case %0d: list attempt aborted at offset %0d of %0d", current, offset,
                    list_length[current]);
           aborts_done++;
-          active = 1'b0;
-          finished++;
+          end_attempt(1'b1);
         end else begin
           if (mon.attempt_abort || mon.decision) begin
             $error("case %0d: list attempt shows abort %0d or decision %0d at offset %0d", current,
@@ -772,13 +1039,11 @@ module tb_sc_core;
             if (list_length[current] < list_full[current]) early_stops++;
             if (!list_pass[current] && bound_stop(current)) bound_stops++;
             list_attempts++;
-            active = 1'b0;
-            finished++;
+            end_attempt(1'b0);
           end else if (offset >= last_offset) begin
             $error("case %0d: no list stop by offset %0d", current, offset);
             errors++;
-            active = 1'b0;
-            finished++;
+            end_attempt(1'b0);
           end
         end
       end else if (active) begin
@@ -805,8 +1070,7 @@ module tb_sc_core;
                    current_retry != 0 ? $sformatf(" retry %0d", current_retry) : "", offset,
                    at.length);
           aborts_done++;
-          active = 1'b0;
-          finished++;
+          end_attempt(1'b1);
         end else begin
           if (mon.attempt_abort) begin
             $error("case %0d: abort shown at offset %0d", current, offset);
@@ -907,13 +1171,11 @@ module tb_sc_core;
             if (at.pass) passes++;
             if (current_retry != 0) retries_done++;
             if (at.length < case_code[current].l_full) early_stops++;
-            active = 1'b0;
-            finished++;
+            end_attempt(1'b0);
           end else if (offset >= last_offset) begin
             $error("case %0d: no stop by offset %0d", current, offset);
             errors++;
-            active = 1'b0;
-            finished++;
+            end_attempt(1'b0);
           end
         end
       end else if (mon.decision || attempt_rsp.valid || mon.attempt_abort || mon.list_select) begin
@@ -923,40 +1185,9 @@ module tb_sc_core;
     end
   end
 
-  initial begin
-    string path;
-    int num_cases;
+  // the single-mode tests: first attempts, chains, aborts and a reset
+  task automatic run_flow(input int num_cases);
     int listed[$];
-    errors = 0;
-    cycle = 0;
-    sent = 0;
-    finished = 0;
-    active = 1'b0;
-    passes = 0;
-    early_stops = 0;
-    bound_stops = 0;
-    checked_decisions = 0;
-    checked_selections = 0;
-    list_attempts = 0;
-    retries_done = 0;
-    aborts_done = 0;
-    rst_n = 1'b0;
-    chan_wr = '0;
-    setup_wr = '0;
-    rnti = '0;
-    list_stop_offset = '0;
-    abort = 1'b0;
-    attempt_req = '0;
-
-    if (!$value$plusargs("vectors=%s", path)) path = "sc_core_vectors.txt";
-    read_cases(path);
-    retries   = RetryWidth'(retries_t);
-    num_cases = case_level.size();
-    for (int c = 0; c < num_cases; c++) predict(c);
-
-    repeat (3) @(posedge clk);
-    rst_n <= 1'b1;
-    repeat (2) @(posedge clk);
 
     // first attempts, each set loaded while the other decodes
     load_set(0, 1'b0);
@@ -1001,9 +1232,7 @@ module tb_sc_core;
 
     // reset in mid-attempt, then the same set again from idle
     load_set(0, 1'b0);
-    expect_case.push_back(0);
-    expect_retry.push_back(0);
-    expect_abort.push_back(-1);
+    expect_attempt(0, 0, -1, case_list[0], 1'b0, 0);
     @(posedge clk);
     rnti <= case_rnti[0];
     list_stop_offset <= pm_t'(case_stop_offset[0]);
@@ -1015,13 +1244,61 @@ module tb_sc_core;
     repeat (20) @(posedge clk);
     rst_n <= 1'b0;
     @(posedge clk);
-    active = 1'b0;
+    active   = 1'b0;
+    last_end = -1;
     expect_case.delete();
     expect_retry.delete();
     expect_abort.delete();
+    expect_list.delete();
+    expect_set.delete();
+    expect_gap.delete();
     rst_n <= 1'b1;
     load_set(0, 1'b0);
     run_attempt(0, 1'b0, 0);
+  endtask
+
+  initial begin
+    string path;
+    int num_cases;
+    errors = 0;
+    watchdog_limit = WatchdogCycles;
+    cycle = 0;
+    sent = 0;
+    finished = 0;
+    active = 1'b0;
+    last_end = -1;
+    set_used = '{default: 1'b0};
+    same_set_changes = '{default: 0};
+    abort_changes = '{default: 0};
+    other_set_changes = 0;
+    passes = 0;
+    early_stops = 0;
+    bound_stops = 0;
+    checked_decisions = 0;
+    checked_selections = 0;
+    list_attempts = 0;
+    retries_done = 0;
+    aborts_done = 0;
+    rst_n = 1'b0;
+    chan_wr = '0;
+    setup_wr = '0;
+    rnti = '0;
+    list_stop_offset = '0;
+    abort = 1'b0;
+    attempt_req = '0;
+
+    if (!$value$plusargs("vectors=%s", path)) path = "sc_core_vectors.txt";
+    read_cases(path);
+    retries   = RetryWidth'(retries_t);
+    num_cases = case_level.size();
+    for (int c = 0; c < num_cases; c++) predict(c);
+
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    if (case_both.sum() with (int'(item)) > 0) run_modes(num_cases);
+    else run_flow(num_cases);
 
     repeat (5) @(posedge clk);
     if (passes == 0 || early_stops == 0 || aborts_done == 0) begin
@@ -1032,7 +1309,7 @@ module tb_sc_core;
     $display(
         "%0d attempts (%0d retries, %0d aborted), %0d decisions checked, %0d passes, %0d early stops",
         finished, retries_done, aborts_done, checked_decisions, passes, early_stops);
-    if (case_list.sum() with (int'(item)) > 0) begin
+    if ((case_list.sum() with (int'(item))) + (case_both.sum() with (int'(item))) > 0) begin
       $display("%0d list attempts, %0d selections checked, %0d ended by the early-stop bound",
                list_attempts, checked_selections, bound_stops);
       if (list_attempts == 0 || checked_selections == 0 || bound_stops == 0) begin

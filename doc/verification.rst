@@ -736,6 +736,23 @@ sc_core_list                          the whole core with list cases of ``gen_sc
                                       step cycle, in its last cycle, in a second selection cycle and in
                                       any other cycle, each followed by an attempt of SC-flip mode on
                                       the other set and the list attempt again in full
+sc_core_fixed_modes,                  the inputs of ``sc_core_fixed``, ``_rand2``, ``_rand3``, ``_t3``
+sc_core_rand2_modes, _rand3_modes,    and ``sc_core_list``, every case decoded in both modes on one core
+sc_core_t3_modes, _list_modes         without a reset, with every decision, selection and verdict
+                                      against the model and the Python decoder of its mode. Each case
+                                      runs on one set in one mode, then in the other and in the first
+                                      again, SC-flip first for half of the cases and list first for the
+                                      others. Only the parameter word is rewritten, in the cycle after
+                                      the last attempt, and the next attempt starts in the cycle after
+                                      that write. Pairs of cases then take turns on the two sets, each
+                                      attempt starting in the cycle after the last one on the other set,
+                                      which rewrote the idle set for its next mode in its own last
+                                      cycle. Last, an SC-flip attempt of each case (retry 1 in the
+                                      odd-numbered cases that have one) is aborted, its list attempt
+                                      follows on the same set in the second cycle after ta, is aborted
+                                      in turn, and every SC-flip attempt follows it in the same way. The
+                                      monitor checks the start cycle of every attempt that directly
+                                      follows another, and each kind of mode change must be seen
 ====================================  ==================================================================
 
 ``make test`` also runs the list checks of ``test_lengths.py``. For every valid code they check that

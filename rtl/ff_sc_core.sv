@@ -197,7 +197,7 @@ module ff_sc_core
   assign next_first = !walk_busy;
 
   // datapath
-  logic [NMax-2:0] beta;
+  logic [NumSlots-1:0][NMax-2:0] beta;
   logic leaf_valid;
   logic [BitIdxWidth-1:0] leaf_index;
   llr_t leaf_llr;
@@ -221,13 +221,13 @@ module ff_sc_core
       .set_i             (set_q),
       .log_n_onehot_i    (log_n_onehot),
       .set_log_n_onehot_i(set_log_n_onehot),
-      .beta_i            (beta),
+      .beta_i            (beta[0]),
       .leaf_valid_o      (leaf_valid),
       .leaf_index_o      (leaf_index),
       .leaf_llr_o        (leaf_llr)
   );
 
-  // decision and partial sums
+  // decision
   logic decide;
   logic leaf_frozen;
   logic leaf_bit;
@@ -236,20 +236,6 @@ module ff_sc_core
 
   assign decide = leaf_valid && (state_q == AttemptRun);
   assign leaf_frozen = frozen[set_q][leaf_index];
-
-  ff_psum u_psum (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .start_i     (start_flip),
-      .decide_i    (decide),
-      .index_i     (leaf_index),
-      .hard_i      (leaf_llr[LlrWidth-1]),
-      .frozen_i    (leaf_frozen),
-      .flip_en_i   (flip_en_q),
-      .flip_index_i(flip_index_q),
-      .bit_o       (leaf_bit),
-      .beta_o      (beta)
-  );
 
   mag_t leaf_magnitude;
 
@@ -372,6 +358,9 @@ module ff_sc_core
   logic [NumSlots-1:0] list_bit;
   logic [NumSlots-1:0] list_flag;
   pm_t [NumSlots-1:0] list_pm;
+  logic list_leaf_valid;
+  logic [BitIdxWidth-1:0] list_leaf_index;
+  logic list_leaf_select;
 
   ff_scl u_scl (
       .clk_i        (clk_i),
@@ -386,6 +375,7 @@ module ff_sc_core
       .param_i      (param),
       .rnti_i       (rnti_i),
       .list_stop_i  (list_stop_i),
+      .beta_i       (beta),
       .stop_o       (list_done),
       .pass_o       (list_pass),
       .stop_bit_o   (list_stop_bit),
@@ -397,7 +387,30 @@ module ff_sc_core
       .slot_parent_o(list_parent),
       .slot_bit_o   (list_bit),
       .slot_flag_o  (list_flag),
-      .slot_pm_o    (list_pm)
+      .slot_pm_o    (list_pm),
+      .leaf_valid_o (list_leaf_valid),
+      .leaf_index_o (list_leaf_index),
+      .leaf_select_o(list_leaf_select)
+  );
+
+  // partial sums of both modes, slot 0 for SC-flip
+  ff_psum u_psum (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (start),
+      .decide_i     (decide),
+      .index_i      (leaf_index),
+      .hard_i       (leaf_llr[LlrWidth-1]),
+      .frozen_i     (leaf_frozen),
+      .flip_en_i    (flip_en_q),
+      .flip_index_i (flip_index_q),
+      .bit_o        (leaf_bit),
+      .leaf_valid_i (list_leaf_valid),
+      .leaf_index_i (list_leaf_index),
+      .select_i     (list_leaf_select),
+      .slot_parent_i(list_parent),
+      .slot_bit_i   (list_bit),
+      .beta_o       (beta)
   );
 
   // response in the attempt's last cycle, where the stop bit is the newest information decision

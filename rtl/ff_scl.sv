@@ -13,6 +13,7 @@ module ff_scl
     input  ff_setup_param_t [     NumSets-1:0]                                  param_i,
     input  ff_rnti_t        [     NumRnti-1:0]                                  rnti_i,
     input  pm_t                                                                 list_stop_i,
+    input  logic            [    NumSlots-1:0][        NMax-2:0]                beta_i,
     output logic                                                                stop_o,
     output logic                                                                pass_o,
     output logic            [ BitIdxWidth-1:0]                                  stop_bit_o,
@@ -24,7 +25,10 @@ module ff_scl
     output logic            [    NumSlots-1:0][SlotIdxWidth-1:0]                slot_parent_o,
     output logic            [    NumSlots-1:0]                                  slot_bit_o,
     output logic            [    NumSlots-1:0]                                  slot_flag_o,
-    output pm_t             [    NumSlots-1:0]                                  slot_pm_o
+    output pm_t             [    NumSlots-1:0]                                  slot_pm_o,
+    output logic                                                                leaf_valid_o,
+    output logic            [ BitIdxWidth-1:0]                                  leaf_index_o,
+    output logic                                                                leaf_select_o
 );
 
   localparam int unsigned ChunkWidth = $clog2(NMax / 2 / SlotPe);
@@ -109,7 +113,6 @@ module ff_scl
   end
 
   // datapath
-  logic [NumSlots-1:0][NMax-2:0] beta;
   logic list_select;
   logic leaf_select;
   logic [NumSlots-1:0][SlotIdxWidth-1:0] list_parent;
@@ -140,7 +143,7 @@ module ff_scl
       .set_i             (set_q),
       .log_n_onehot_i    (log_n_onehot),
       .set_log_n_onehot_i(set_log_n_onehot),
-      .beta_i            (beta),
+      .beta_i            (beta_i),
       .select_i          (leaf_select),
       .slot_parent_i     (list_parent),
       .leaf_valid_o      (leaf_valid),
@@ -230,17 +233,10 @@ module ff_scl
       .payload_o    (payload_o)
   );
 
-  ff_list_sums u_sums (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .start_i      (start_i),
-      .leaf_valid_i (leaf_valid),
-      .leaf_index_i (leaf_index),
-      .select_i     (leaf_select),
-      .slot_parent_i(list_parent),
-      .slot_bit_i   (list_bit),
-      .beta_o       (beta)
-  );
+  // leaf and selection to the partial-sum store of the core
+  assign leaf_valid_o  = leaf_valid;
+  assign leaf_index_o  = leaf_index;
+  assign leaf_select_o = leaf_select;
 
   // verdict at the end of the second selection cycle, shown in the attempt's last cycle
   logic stop_q;

@@ -110,8 +110,6 @@ mutant-proofs:
 	  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_core_pkg.sv rtl/ff_psum.sv rtl/ff_sc_ctrl.sv rtl/ff_crc.sv rtl/ff_flip.sv rtl/ff_sc_core.sv
 	$(MUTANT_PROOF) --from-reset dv/unit/list/list_ctrl_equal.sv m046 ff_list_ctrl \
 	  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_list_ctrl.sv
-	$(MUTANT_PROOF) --from-reset dv/unit/list/list_sums_equal.sv m049 ff_list_sums \
-	  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_core_pkg.sv rtl/ff_list_sums.sv
 	$(MUTANT_PROOF) --from-reset dv/unit/list/list_ctrl_equal.sv m052 ff_list_ctrl \
 	  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_list_ctrl.sv
 	$(MUTANT_PROOF) --from-reset dv/unit/list/list_crc_equal.sv m053 ff_list_crc \

@@ -4,6 +4,6 @@ rtl/ff_core_pkg.sv
 rtl/ff_list.sv
 formal/ff_list_props.sv
 rtl/ff_list_crc.sv
-rtl/ff_list_sums.sv
+rtl/ff_psum.sv
 dv/unit/list/list_ref_pkg.sv
 dv/unit/list/tb_list_chain.sv

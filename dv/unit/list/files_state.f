@@ -2,6 +2,6 @@ rtl/ff_pkg.sv
 rtl/ff_tables_pkg.sv
 rtl/ff_core_pkg.sv
 rtl/ff_list_crc.sv
-rtl/ff_list_sums.sv
+rtl/ff_psum.sv
 dv/unit/list/list_ref_pkg.sv
 dv/unit/list/tb_list_state.sv

@@ -46,6 +46,7 @@ module tb_list_chain;
   logic [RntiIdxWidth-1:0] rnti_idx;
   logic [AMax-1:0] payload;
   logic [NumSlots-1:0][NMax-2:0] beta;
+  logic path_bit;
 
   ff_list u_list (
       .clk_i          (clk),
@@ -123,10 +124,18 @@ module tb_list_chain;
       .payload_o    (payload)
   );
 
-  ff_list_sums u_sums (
+  // the one-path inputs of SC-flip stay idle
+  ff_psum u_sums (
       .clk_i        (clk),
       .rst_ni       (rst_n),
       .start_i      (start),
+      .decide_i     (1'b0),
+      .index_i      ('0),
+      .hard_i       (1'b0),
+      .frozen_i     (1'b0),
+      .flip_en_i    (1'b0),
+      .flip_index_i ('0),
+      .bit_o        (path_bit),
       .leaf_valid_i (leaf_valid),
       .leaf_index_i (leaf_index),
       .select_i     (select),

@@ -386,10 +386,21 @@ inputs. Both results are written to the stage memory, since a later g step out o
 reads its LLRs. ``ff_sc_pe`` forms f by sign compares on the sum and the difference and g as both
 saturated sums with the partial sum selecting last.
 
-``ff_psum`` keeps the left-child partial sums of every stage (511 bits). The decided bit, with the
+``ff_psum`` keeps the left-child partial sums of every stage (511 bits) for each of the eight list
+slots, in one store that both modes use. An SC-flip attempt uses slot 0. Its decided bit, with the
 flip injected when its index equals the selected flip index, waits one cycle in a pending register and
-is folded into the sums on the read side, so the decision's fan-out to every stage stays out of the
-cycle that produced it.
+is folded into slot 0 on the read side, so the decision's fan-out to every stage stays out of the
+cycle that produced it. In list mode every slot takes its parent's sums at a selection, with the
+stages that the leaf opens cleared and the slot's own bit added (see Selection). Both folds use the
+same registers of the newest leaf, its low index bits and the stages it opens. Slots 1 to 7 are held
+during an SC-flip attempt, and a list attempt overwrites slot 0. The first leaf of every attempt opens
+every stage, so from then on the store holds sums of the running attempt only.
+
+In simulation ``ff_psum`` also keeps a freshness bit per entry and slot (``fresh_q``). It describes
+``beta_o`` of the same cycle: every bit is cleared at an attempt start, a decision sets the stages it
+opens in slot 0, and a selection gives every slot its parent's bits with the opened stages set.
+Assertions in the unit check these rules, so a datapath can assert that every partial sum it reads
+was written by the running attempt.
 
 ``ff_crc`` holds the 24-bit syndrome, the RNTI mask, the pass flag and the 140-bit payload. It fetches
 roles two bits ahead and precomputes for the next bit its CRC column (``FF_CRC_COL``), its parity

@@ -114,8 +114,6 @@ mutant-proofs:
 	  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_core_pkg.sv rtl/ff_list_sums.sv
 	$(MUTANT_PROOF) --from-reset dv/unit/list/list_ctrl_equal.sv m052 ff_list_ctrl \
 	  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_list_ctrl.sv
-	$(MUTANT_PROOF) --from-reset dv/unit/list/list_crc_equal.sv m053 ff_list_crc \
-	  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_list_crc.sv
 
 # the full BLER sweep of the measured targets, about ten minutes
 bler: venv

@@ -281,26 +281,42 @@ module ff_sc_core
 
   assign info_magnitude = info_llr_q[LlrWidth-1] ? mag_t'(-info_llr_q) : mag_t'(info_llr_q);
 
-  // distributed crc
+  // distributed crc of both modes
   logic crc_pass;
   logic [RntiIdxWidth-1:0] crc_rnti_idx;
   logic [AMax-1:0] crc_payload;
+  logic list_split;
+  logic [NumSlots-1:0][1:0] list_child_fail;
+  logic list_last;
+  logic list_crc_select;
+  logic [NumSlots-1:0][SlotIdxWidth-1:0] list_parent;
+  logic [NumSlots-1:0] list_bit;
+  logic [SlotIdxWidth-1:0] list_winner;
 
   ff_crc u_crc (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .start_i    (start_flip),
-      .k_i        (KWidth'(param[set_q].k)),
-      .a_i        (param[set_q].a),
-      .crc_ones_i (param[set_q].crc_ones),
-      .roles_i    (roles[set_q]),
-      .rnti_i     (rnti_i),
-      .bit_valid_i(info_decide),
-      .bit_i      (leaf_bit),
-      .stop_o     (crc_stop),
-      .pass_o     (crc_pass),
-      .rnti_idx_o (crc_rnti_idx),
-      .payload_o  (crc_payload)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (start),
+      .list_i       (start_list),
+      .halt_i       (abort_i),
+      .k_i          (KWidth'(param[set_q].k)),
+      .a_i          (param[set_q].a),
+      .crc_ones_i   (param[set_q].crc_ones),
+      .roles_i      (roles[set_q]),
+      .rnti_i       (rnti_i),
+      .bit_valid_i  (info_decide),
+      .bit_i        (leaf_bit),
+      .stop_o       (crc_stop),
+      .pass_o       (crc_pass),
+      .split_i      (list_split),
+      .child_fail_o (list_child_fail),
+      .last_o       (list_last),
+      .select_i     (list_crc_select),
+      .slot_parent_i(list_parent),
+      .slot_bit_i   (list_bit),
+      .winner_i     (list_winner),
+      .rnti_idx_o   (crc_rnti_idx),
+      .payload_o    (crc_payload)
   );
 
   // one flip list per input set, cleared and filled by the first attempt on that set only, so
@@ -363,13 +379,9 @@ module ff_sc_core
   // list engine
   logic list_pass;
   logic [BitIdxWidth-1:0] list_stop_bit;
-  logic [RntiIdxWidth-1:0] list_rnti_idx;
-  logic [AMax-1:0] list_payload;
   logic list_select;
   logic [BitIdxWidth-1:0] list_select_bit;
   logic [NumSlots-1:0] list_live;
-  logic [NumSlots-1:0][SlotIdxWidth-1:0] list_parent;
-  logic [NumSlots-1:0] list_bit;
   logic [NumSlots-1:0] list_flag;
   pm_t [NumSlots-1:0] list_pm;
 
@@ -382,15 +394,16 @@ module ff_sc_core
       .chan_i       (chan),
       .frozen_i     (frozen),
       .sched_i      (sched),
-      .roles_i      (roles),
       .param_i      (param),
-      .rnti_i       (rnti_i),
       .list_stop_i  (list_stop_i),
+      .split_o      (list_split),
+      .child_fail_i (list_child_fail),
+      .leaf_last_i  (list_last),
+      .crc_select_o (list_crc_select),
+      .winner_o     (list_winner),
       .stop_o       (list_done),
       .pass_o       (list_pass),
       .stop_bit_o   (list_stop_bit),
-      .rnti_idx_o   (list_rnti_idx),
-      .payload_o    (list_payload),
       .select_o     (list_select),
       .select_bit_o (list_select_bit),
       .slot_live_o  (list_live),
@@ -407,9 +420,9 @@ module ff_sc_core
     attempt_rsp_o.seq = seq_q;
     if (list_q) begin
       attempt_rsp_o.pass = list_pass;
-      attempt_rsp_o.rnti_idx = list_pass ? list_rnti_idx : '0;
+      attempt_rsp_o.rnti_idx = list_pass ? crc_rnti_idx : '0;
       attempt_rsp_o.stop_bit = list_stop_bit;
-      attempt_rsp_o.payload = list_pass ? list_payload : '0;
+      attempt_rsp_o.payload = list_pass ? crc_payload : '0;
     end else begin
       attempt_rsp_o.pass = crc_pass;
       attempt_rsp_o.rnti_idx = crc_pass ? crc_rnti_idx : '0;

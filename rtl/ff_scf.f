@@ -24,7 +24,6 @@ rtl/ff_sc_pe.sv
 rtl/ff_sc_dp.sv
 rtl/ff_sc_ctrl.sv
 rtl/ff_list.sv
-rtl/ff_list_crc.sv
 rtl/ff_list_sums.sv
 rtl/ff_list_ctrl.sv
 rtl/ff_list_dp.sv

@@ -1,30 +1,31 @@
 module ff_scl
   import ff_pkg::*;
 (
-    input  logic                                                                clk_i,
-    input  logic                                                                rst_ni,
-    input  logic                                                                start_i,
-    input  logic                                                                start_set_i,
-    input  logic                                                                abort_i,
-    input  llr_t            [     NumSets-1:0][        NMax-1:0]                chan_i,
-    input  logic            [     NumSets-1:0][        NMax-1:0]                frozen_i,
-    input  logic            [     NumSets-1:0][        NMax-1:0]                sched_i,
-    input  logic            [     NumSets-1:0][        KMax-1:0][RoleWidth-1:0] roles_i,
-    input  ff_setup_param_t [     NumSets-1:0]                                  param_i,
-    input  ff_rnti_t        [     NumRnti-1:0]                                  rnti_i,
-    input  pm_t                                                                 list_stop_i,
-    output logic                                                                stop_o,
-    output logic                                                                pass_o,
-    output logic            [ BitIdxWidth-1:0]                                  stop_bit_o,
-    output logic            [RntiIdxWidth-1:0]                                  rnti_idx_o,
-    output logic            [        AMax-1:0]                                  payload_o,
-    output logic                                                                select_o,
-    output logic            [ BitIdxWidth-1:0]                                  select_bit_o,
-    output logic            [    NumSlots-1:0]                                  slot_live_o,
-    output logic            [    NumSlots-1:0][SlotIdxWidth-1:0]                slot_parent_o,
-    output logic            [    NumSlots-1:0]                                  slot_bit_o,
-    output logic            [    NumSlots-1:0]                                  slot_flag_o,
-    output pm_t             [    NumSlots-1:0]                                  slot_pm_o
+    input  logic                                                 clk_i,
+    input  logic                                                 rst_ni,
+    input  logic                                                 start_i,
+    input  logic                                                 start_set_i,
+    input  logic                                                 abort_i,
+    input  llr_t            [     NumSets-1:0][        NMax-1:0] chan_i,
+    input  logic            [     NumSets-1:0][        NMax-1:0] frozen_i,
+    input  logic            [     NumSets-1:0][        NMax-1:0] sched_i,
+    input  ff_setup_param_t [     NumSets-1:0]                   param_i,
+    input  pm_t                                                  list_stop_i,
+    output logic                                                 split_o,
+    input  logic            [    NumSlots-1:0][             1:0] child_fail_i,
+    input  logic                                                 leaf_last_i,
+    output logic                                                 crc_select_o,
+    output logic            [SlotIdxWidth-1:0]                   winner_o,
+    output logic                                                 stop_o,
+    output logic                                                 pass_o,
+    output logic            [ BitIdxWidth-1:0]                   stop_bit_o,
+    output logic                                                 select_o,
+    output logic            [ BitIdxWidth-1:0]                   select_bit_o,
+    output logic            [    NumSlots-1:0]                   slot_live_o,
+    output logic            [    NumSlots-1:0][SlotIdxWidth-1:0] slot_parent_o,
+    output logic            [    NumSlots-1:0]                   slot_bit_o,
+    output logic            [    NumSlots-1:0]                   slot_flag_o,
+    output pm_t             [    NumSlots-1:0]                   slot_pm_o
 );
 
   localparam int unsigned ChunkWidth = $clog2(NMax / 2 / SlotPe);
@@ -150,15 +151,12 @@ module ff_scl
       .penalty_o         (penalty)
   );
 
-  // path metrics, selection and the per-slot crc state
-  logic [NumSlots-1:0][1:0] child_fail;
-  logic leaf_last;
+  // path metrics and selection
   logic [NumSlots-1:0] list_live;
   logic [NumSlots-1:0] list_bit;
   logic [NumSlots-1:0] list_flag;
   pm_t [NumSlots-1:0] list_pm;
   logic list_pass;
-  logic [SlotIdxWidth-1:0] list_winner;
   logic split_valid;
 
   assign split_valid = leaf_valid && leaf_split_q;
@@ -172,10 +170,10 @@ module ff_scl
       .penalty_i      (penalty),
       .leaf_valid_i   (leaf_valid),
       .leaf_split_i   (leaf_split_q),
-      .leaf_last_i    (leaf_last),
+      .leaf_last_i    (leaf_last_i),
       .leaf_index_i   (leaf_index),
       .leaf_llr_i     (leaf_llr),
-      .child_fail_i   (child_fail),
+      .child_fail_i   (child_fail_i),
       .list_stop_i    (list_stop_i),
       .select_o       (list_select),
       .slot_live_o    (list_live),
@@ -185,7 +183,7 @@ module ff_scl
       .slot_pm_o      (list_pm),
       .stop_o         (list_done),
       .pass_o         (list_pass),
-      .winner_o       (list_winner)
+      .winner_o       (winner_o)
   );
 
   // leaf, split flag and index of c, held for c + 2
@@ -209,26 +207,9 @@ module ff_scl
 
   assign leaf_select = leaf_pipe_q[1];
 
-  ff_list_crc u_crc (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .start_i      (start_i),
-      .halt_i       (abort_i),
-      .k_i          (KWidth'(param_i[set_q].k)),
-      .a_i          (param_i[set_q].a),
-      .crc_ones_i   (param_i[set_q].crc_ones),
-      .roles_i      (roles_i[set_q]),
-      .rnti_i       (rnti_i),
-      .split_i      (split_valid),
-      .child_fail_o (child_fail),
-      .last_o       (leaf_last),
-      .select_i     (split_pipe_q[1]),
-      .slot_parent_i(list_parent),
-      .slot_bit_i   (list_bit),
-      .winner_i     (list_winner),
-      .rnti_idx_o   (rnti_idx_o),
-      .payload_o    (payload_o)
-  );
+  // a split and its selection, for the per-slot crc state in the core
+  assign split_o = split_valid;
+  assign crc_select_o = split_pipe_q[1];
 
   ff_list_sums u_sums (
       .clk_i        (clk_i),

@@ -31,20 +31,29 @@ module tb_crc_flip;
   logic     [        AMax-1:0]                crc_payload;
 
   ff_crc u_crc (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .start_i    (crc_start),
-      .k_i        (crc_k),
-      .a_i        (crc_a),
-      .crc_ones_i (crc_ones),
-      .roles_i    (crc_roles),
-      .rnti_i     (crc_rnti),
-      .bit_valid_i(crc_bit_valid),
-      .bit_i      (crc_bit),
-      .stop_o     (crc_stop),
-      .pass_o     (crc_pass),
-      .rnti_idx_o (crc_rnti_idx),
-      .payload_o  (crc_payload)
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .start_i      (crc_start),
+      .list_i       (1'b0),
+      .halt_i       (1'b0),
+      .k_i          (crc_k),
+      .a_i          (crc_a),
+      .crc_ones_i   (crc_ones),
+      .roles_i      (crc_roles),
+      .rnti_i       (crc_rnti),
+      .bit_valid_i  (crc_bit_valid),
+      .bit_i        (crc_bit),
+      .stop_o       (crc_stop),
+      .pass_o       (crc_pass),
+      .split_i      (1'b0),
+      .child_fail_o (),
+      .last_o       (),
+      .select_i     (1'b0),
+      .slot_parent_i('0),
+      .slot_bit_i   ('0),
+      .winner_i     ('0),
+      .rnti_idx_o   (crc_rnti_idx),
+      .payload_o    (crc_payload)
   );
 
   // flip list under test

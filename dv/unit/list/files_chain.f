@@ -3,7 +3,7 @@ rtl/ff_tables_pkg.sv
 rtl/ff_core_pkg.sv
 rtl/ff_list.sv
 formal/ff_list_props.sv
-rtl/ff_list_crc.sv
+rtl/ff_crc.sv
 rtl/ff_list_sums.sv
 dv/unit/list/list_ref_pkg.sv
 dv/unit/list/tb_list_chain.sv

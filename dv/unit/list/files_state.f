@@ -1,7 +1,7 @@
 rtl/ff_pkg.sv
 rtl/ff_tables_pkg.sv
 rtl/ff_core_pkg.sv
-rtl/ff_list_crc.sv
+rtl/ff_crc.sv
 rtl/ff_list_sums.sv
 dv/unit/list/list_ref_pkg.sv
 dv/unit/list/tb_list_state.sv

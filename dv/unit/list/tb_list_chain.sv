@@ -102,16 +102,21 @@ module tb_list_chain;
       .leaf_penalty_i (u_list.penalty)
   );
 
-  ff_list_crc u_crc (
+  ff_crc u_crc (
       .clk_i        (clk),
       .rst_ni       (rst_n),
       .start_i      (start),
+      .list_i       (1'b1),
       .halt_i       (1'b0),
       .k_i          (k),
       .a_i          (a),
       .crc_ones_i   (crc_ones),
       .roles_i      (roles),
       .rnti_i       (rnti),
+      .bit_valid_i  (1'b0),
+      .bit_i        (1'b0),
+      .stop_o       (),
+      .pass_o       (),
       .split_i      (leaf_valid && leaf_split),
       .child_fail_o (child_fail),
       .last_o       (last),

@@ -31,16 +31,21 @@ module tb_list_state;
   logic [RntiIdxWidth-1:0] rnti_idx;
   logic [AMax-1:0] payload;
 
-  ff_list_crc u_crc (
+  ff_crc u_crc (
       .clk_i        (clk),
       .rst_ni       (rst_n),
       .start_i      (start),
+      .list_i       (1'b1),
       .halt_i       (halt),
       .k_i          (k),
       .a_i          (a),
       .crc_ones_i   (crc_ones),
       .roles_i      (roles),
       .rnti_i       (rnti),
+      .bit_valid_i  (1'b0),
+      .bit_i        (1'b0),
+      .stop_o       (),
+      .pass_o       (),
       .split_i      (split),
       .child_fail_o (child_fail),
       .last_o       (last),

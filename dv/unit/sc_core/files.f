@@ -9,7 +9,6 @@ rtl/ff_sc_dp.sv
 rtl/ff_crc.sv
 rtl/ff_flip.sv
 rtl/ff_list.sv
-rtl/ff_list_crc.sv
 rtl/ff_list_sums.sv
 rtl/ff_list_ctrl.sv
 rtl/ff_list_dp.sv

@@ -344,8 +344,8 @@ assertion requires that no read of a bank is requested in the cycle of its relea
 ff_sc_core
 ----------
 
-The core owns two input sets (``ff_chan_set``), the step controller, the datapath, the partial sums, the
-distributed CRC and the flip list of SC-flip mode, and the list engine (see List engine). Its attempt
+The core owns two input sets (``ff_chan_set``), the step controller, the datapath, the partial sums,
+the flip list, the distributed CRC of both modes and the list engine (see List engine). Its attempt
 control goes idle, first, run. For an attempt started in cycle t, the first step is chunk 0 of the step
 out of the root, whose controls depend only on N and on whether the root's left child is Rate-0. While
 the walk is idle the controller presents that step for the requested set, and the datapath reads its
@@ -391,15 +391,19 @@ flip injected when its index equals the selected flip index, waits one cycle in 
 is folded into the sums on the read side, so the decision's fan-out to every stage stays out of the
 cycle that produced it.
 
-``ff_crc`` holds the 24-bit syndrome, the RNTI mask, the pass flag and the 140-bit payload. It fetches
-roles two bits ahead and precomputes for the next bit its CRC column (``FF_CRC_COL``), its parity
-select and the RNTI bits. Its decision logic runs from registers only, so both outcomes are ready
-before the bit arrives, and two decisions in consecutive cycles work because each one updates the
-syndrome and the mask at the end of its own cycle. Payload bits are written by role one cycle after
-their decision, which places the payload in order without a deinterleaving pass and keeps the late
-bit off 140 flops. The last information or CRC bit is always a CRC bit (role K - 1), so the payload is
-complete when the verdict is read. ``ff_flip`` is an eight-entry sorted list of (index, magnitude) with one insertion a cycle by
-parallel compares and a shift.
+``ff_crc`` holds eight slots of a 24-bit syndrome, an RNTI mask and a 140-bit payload, and the pass
+flag of SC-flip mode. An SC-flip attempt uses slot 0, and a list attempt every slot (see List engine,
+section Selection). The mode is registered at the start. One role pipeline serves both modes. It
+fetches roles two bits ahead and precomputes for the next bit its CRC column (``FF_CRC_COL``), its
+parity select and the RNTI bits, and it moves on at each SC-flip decision or list selection. The
+SC-flip decision logic runs from registers only, so both outcomes are ready before the bit arrives, and
+two decisions in consecutive cycles work because each one updates the syndrome and the mask of slot 0
+at the end of its own cycle. Payload bits are written by role one cycle after their decision, which
+places the payload in order without a deinterleaving pass and keeps the late bit off 140 flops. The
+last information or CRC bit is always a CRC bit (role K - 1), so the payload is complete when the
+verdict is read. The RNTI index and payload leave the unit from the winner's slot, which is slot 0 in
+SC-flip mode. ``ff_flip`` is an eight-entry sorted list of (index, magnitude) with one insertion a
+cycle by parallel compares and a shift.
 
 Three paths set the core's timing. The step loop runs from the stage memory through the read select,
 one PE (two 9-bit adders, saturation and the late select) and, in a paired cycle, a second PE back to
@@ -524,19 +528,19 @@ List engine
 -----------
 
 List mode is decoded by a second engine in the core, ``ff_scl``. The SC-flip units (``ff_sc_ctrl``,
-``ff_sc_dp``, ``ff_psum``, ``ff_crc`` and ``ff_flip``) keep their code, and the core starts the
-partial sums, the CRC and the flip lists only for sets in SC-flip mode. The SC-flip walk starts with
-every attempt, which keeps the mode decode off the start's fan-out into the walk registers, and a
+``ff_sc_dp``, ``ff_psum`` and ``ff_flip``) keep their code, and the core starts the partial sums and
+the flip lists only for sets in SC-flip mode. ``ff_crc`` serves both engines and starts with every
+attempt, taking the mode of its set. The SC-flip walk starts with every attempt, which keeps the mode decode off the start's fan-out into the walk registers, and a
 list attempt halts it in its first step cycle, before it can reach a leaf. The two engines share the
 core's two input sets, their setup words (frozen mask, schedule mask, roles and parameter word) and
 the attempt control with its start request, abort and response. ``ff_sc_core`` reads the mode of the
 requested set from ``dec_mode`` of its parameter word in the start cycle, gives the start to that
 engine alone and registers the mode, which then selects the engine whose stop ends the attempt and
-whose verdict and monitor fields leave the core. No register of either engine is shared, and
+whose verdict and monitor fields leave the core. Apart from ``ff_crc``, no register is shared, and
 assertions require that the SC-flip walk decides no leaf in a list attempt and is idle after its
 first cycle, and that the list engine shows no selection or stop in an SC-flip attempt.
 
-``ff_scl`` holds five units.
+``ff_scl`` holds four units.
 
 ==================  ============================================================================
 Unit                Content
@@ -548,7 +552,6 @@ Unit                Content
                     eight
 ``ff_list``         path metrics and failed flags, the 16 candidates, the kept eight and their
                     slots, the stop and the winner
-``ff_list_crc``     per slot the syndrome, RNTI mask and payload, and both outcomes of a split
 ``ff_list_sums``    per slot the partial sums, laid out as those of ``ff_psum``
 ==================  ============================================================================
 
@@ -608,7 +611,7 @@ narrow after it, and it chooses both the chunk width (64 or 8) and whether a Rat
 or stepped into. Whether a leaf splits is read from the frozen mask of the running set at the leaf
 pair that holds the walk position. A list leaf raises ``leaf_valid_i`` of ``ff_list`` and
 ``ff_list_sums`` in its step cycle c, with ``leaf_split_i`` when the leaf is outside the frozen set
-of the hypothesis, and a split also raises ``split_i`` of ``ff_list_crc``. The walk halts on the
+of the hypothesis, and a split also raises ``split_i`` of ``ff_crc``. The walk halts on the
 stop from ``ff_list`` and on an abort.
 
 Selection
@@ -620,7 +623,7 @@ A leaf stepped in cycle c is selected in c + 1 and c + 2.
 Cycle  ``ff_list``
 =====  ======================================================================================
 c      registers each slot's leaf LLR, the two failure bits of its children from
-       ``ff_list_crc`` and the 28 differences between the PMs of every pair of slots
+       ``ff_crc`` and the 28 differences between the PMs of every pair of slots
 c + 1  forms the penalties and the 16 candidate metrics and flags, orders every pair of
        candidates, counts each candidate's rank, places the kept eight and registers each
        slot's live bit, parent and bit, with the metric and flag of every candidate and
@@ -644,23 +647,22 @@ assertions keep Rate-0 steps out of the leaf and selection cycles. An abort in c
 new state from being registered, and one in c + 2 gates ``select_o``, so no selection is shown in
 ta.
 
-In c + 2 the engine copies the pointer rows, lets ``ff_list_crc`` and ``ff_list_sums`` take the
+In c + 2 the engine copies the pointer rows, lets ``ff_crc`` and ``ff_list_sums`` take the
 parent state with the new bit, and prepares the step of c + 3, which reads the new partial sums. These
 copies are enabled by the engine's own two-stage leaf pipeline rather than by ``select_o``, which
 keeps the abort input off their enables. A copy in the cycle of an abort is discarded with the
 attempt. A frozen list leaf goes through the same cycles with every slot its own parent and bit 0, so
 the schedule does not depend on whether the leaf splits.
 
-``ff_list_crc`` keeps, per slot, the syndrome, RNTI mask and payload that ``ff_crc`` keeps for one
-attempt. It fetches the role of the next split through a three-stage pipeline that fills in the two
-cycles after the start and moves on at each selection, and it forms both outcomes of that split for
-every slot from registers, so ``child_fail_o`` is ready in c. At the selection each slot takes its
-parent's syndrome, mask and payload with its bit folded in. The RNTI index and payload of the winner
-are valid in the cycle after the stop and go to the core's response, so D = 1 holds as in SC-flip
-mode. ``ff_list_sums`` folds each slot's new bit into its parent's partial sums at the end of c + 2,
-clearing the stages that the leaf opens, so ``beta_o`` is valid from c + 3. The slot copies in both
-units are multiplexers of eight inputs in front of every register, driven by the parent indices from
-the registers of ``ff_list``.
+In list mode ``ff_crc`` fetches the role of the next split through its three-stage pipeline, which
+fills in the two cycles after the start and moves on at each selection, and it forms both outcomes of
+that split for every slot from registers, so ``child_fail_o`` is ready in c. At the selection each slot
+takes its parent's syndrome, mask and payload with its bit folded in. The RNTI index and payload of the
+winner are valid in the cycle after the stop and go to the core's response, so D = 1 holds as in
+SC-flip mode. ``ff_list_sums`` folds each slot's new bit into its parent's partial sums at the end of
+c + 2, clearing the stages that the leaf opens, so ``beta_o`` is valid from c + 3. The slot copies in
+both units are multiplexers of eight inputs in front of every register, driven by the parent indices
+from the registers of ``ff_list``.
 
 List early stop
 ~~~~~~~~~~~~~~~
@@ -782,7 +784,8 @@ effect.
 Storage of the list engine
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The arrays of one list engine come to about 38,400 flops per core, counted from their sizes.
+The arrays that list mode adds come to about 38,300 flops per core, counted from their sizes. The CRC
+state of slot 0 is that of SC-flip mode, which ``ff_crc`` holds beside the other seven slots.
 
 =============================  ==========  ==========================================
 Array                          Flops       Size
@@ -790,13 +793,13 @@ Array                          Flops       Size
 stage slices                   32,640      8 slots x 510 LLRs x 8 bits
 pointer table                  192         8 slots x 8 stages x 3 bits
 partial sums                   4,088       8 slots x 511 bits
-CRC state and payload          1,376       8 slots x (24 + 8 + 140) bits
+CRC state and payload          1,204       7 slots x (24 + 8 + 140) bits
 path metrics, flags, live      144         8 slots x (16 + 1 + 1) bits
 =============================  ==========  ==========================================
 
 Pipeline and control registers come on top of these, and the counts of the built units and their
 timing are measured by ``make synth``. The arrays alone take a core from about 21,100 flops to about
-59,500, and ``ff_scf_ue2`` holds two such cores. Each slice is under the 4,096-bit macro
+59,400, and ``ff_scf_ue2`` holds two such cores. Each slice is under the 4,096-bit macro
 threshold and stays in flops.
 
 ff_dup

@@ -637,7 +637,7 @@ module ff_tb_cover
     assign commit = ff_scf_ue_tb.dut.u_scf.g_core[c].g_on.u_core.u_scl.u_list.commit;
     assign split = ff_scf_ue_tb.dut.u_scf.g_core[c].g_on.u_core.u_scl.u_list.split_q;
     assign last = ff_scf_ue_tb.dut.u_scf.g_core[c].g_on.u_core.u_scl.u_list.last_q;
-    assign plain = ff_scf_ue_tb.dut.u_scf.g_core[c].g_on.u_core.u_scl.u_crc.info_q.plain;
+    assign plain = ff_scf_ue_tb.dut.u_scf.g_core[c].g_on.u_core.u_crc.info_q.plain;
     assign child_live = ff_scf_ue_tb.dut.u_scf.g_core[c].g_on.u_core.u_scl.u_list.child_live;
     assign child_flag = ff_scf_ue_tb.dut.u_scf.g_core[c].g_on.u_core.u_scl.u_list.child_flag;
     assign child_pm = ff_scf_ue_tb.dut.u_scf.g_core[c].g_on.u_core.u_scl.u_list.child_pm;

@@ -264,7 +264,7 @@ MUTANT_ROWS ?=
 mutants: venv
 	TEST_SIM='$(TEST_SIM)' SIM_COMPILE_ONLY='$(call SIM_COMPILE_ONLY,@FILES@,@TOP@)' \
 	  TEST_TIMEOUT=$(TEST_TIMEOUT) PYTHON=$(PYTHON) JOBS=$(JOBS) MUTANT_WORK=$(MUTANT_WORK) \
-	  python3 scripts/mutants.py run --units "$(UNITS)" --ids "$(MUTANT_ROWS)"
+	  TEST_SECONDS=$(abspath $(BUILD))/test python3 scripts/mutants.py run --units "$(UNITS)" --ids "$(MUTANT_ROWS)"
 
 # rows added by one draw, half of them in control logic
 MUTANT_DRAW ?= 10

@@ -11,6 +11,7 @@
   mutants.py list                print the table
 
 MUTANT_WORK names the folder of the copies, runs and draw files (build/mutants by default).
+TEST_SECONDS, if set, names a folder of test runs whose seconds order the baseline runs.
 """
 
 import argparse
@@ -350,13 +351,13 @@ def test_line(name):
 def run_test(root, line, out, simulator, timeout):
     """Run one test line under root; returns (status, reason, seconds)."""
     out.mkdir(parents=True, exist_ok=True)
-    list_path = out / "test.list"
+    name = line.split()[0]
+    list_path = out / f"{name}.list"
     list_path.write_text(line + "\n")
     environment = dict(os.environ, ROOT=str(root), TEST_SIM=simulator, JOBS="1", TEST_TIMEOUT=str(timeout))
     environment.pop("TEST_BUILD", None)
     environment.pop("TEST_FILTER", None)
     subprocess.run([str(RUNNER), str(list_path), str(out)], env=environment, capture_output=True, text=True)
-    name = line.split()[0]
     folder = out / name
 
     def field(file_name, default):
@@ -364,6 +365,19 @@ def run_test(root, line, out, simulator, timeout):
         return path.read_text().strip() if path.exists() else default
 
     return field("status", "fail"), field("reason", "not run"), int(field("seconds", "0"))
+
+
+def last_seconds(name):
+    """Seconds of the test in the last baseline, else in the run of the test list in TEST_SECONDS."""
+    folders = [WORK / "baseline"]
+    if os.environ.get("TEST_SECONDS"):
+        folders.append(Path(os.environ["TEST_SECONDS"]))
+    for folder in folders:
+        try:
+            return int((folder / name / "seconds").read_text())
+        except (OSError, ValueError):
+            continue
+    return 0
 
 
 def mirror(root, row):
@@ -444,19 +458,22 @@ def run(arguments):
     limit = int(os.environ.get("TEST_TIMEOUT", "300"))
     jobs = int(os.environ.get("JOBS", "2"))
 
-    # every catching test must pass on the unchanged design first
+    # every catching test must pass on the unchanged design first, the longest first
+    names = [name for name in sorted({row["test"] for row in rows}) if test_line(name) is not None]
+    names.sort(key=lambda name: -last_seconds(name))
     timeouts, baseline = {}, {}
-    for name in sorted({row["test"] for row in rows}):
-        line = test_line(name)
-        if line is None:
-            continue
-        status, reason, seconds = run_test(REPO, line, WORK / "baseline", simulator, limit)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        futures = {name: pool.submit(run_test, REPO, test_line(name), WORK / "baseline", simulator, limit) for name in names}
+    for name in sorted(names):
+        status, reason, seconds = futures[name].result()
         baseline[name] = (status, reason)
         timeouts[name] = min(limit, max(60, 4 * seconds))
         print(f"baseline {name}: {status} {reason}".rstrip())
 
     results = []
     runnable = [row for row in rows if baseline.get(row["test"], ("pass",))[0] == "pass"]
+    # the rows of the longest tests first, so that no long run starts last
+    runnable.sort(key=lambda row: -timeouts.get(row["test"], 0))
     for row in rows:
         if row not in runnable:
             results.append((row, "no baseline", baseline.get(row["test"], ("", "no test"))[1]))

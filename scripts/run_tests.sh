@@ -5,6 +5,8 @@
 # @PLUSARGS@, @DIR@ and @MODEL@ filled in. TEST_BUILD, if set, runs once for
 # each file list and top before the tests. JOBS, TEST_TIMEOUT, TEST_FILTER,
 # PYTHON (of the pre-commands) and ROOT (the tree the lists name) are optional.
+# The tests start longest first by the seconds of the last run in OUT_DIR, or
+# of the run in TEST_SECONDS.
 # TEST_RANDOM_START holds the options of a run from a random initial state, with
 # @SEED@ and @MODULE@, for a test marked random_start=MODULE.
 set -euo pipefail
@@ -206,7 +208,13 @@ if [[ -n ${TEST_BUILD:-} ]]; then
     xargs -P "$jobs" -L 1 "$self" --build "$out" 2>&1 | sed 's/^/  /' || true
 fi
 
-printf '%s\0' "${lines[@]}" | xargs -0 -P "$jobs" -I{} "$self" --one {} "$out"
+# the longest tests of the last run, or of the run in TEST_SECONDS, go first
+seconds_dir=${TEST_SECONDS:-$out}
+for i in "${!lines[@]}"; do
+  read -r name _ <<<"${lines[$i]}"
+  printf '%s\t%s\t%s\n' "$(cat "$seconds_dir/$name/seconds" 2>/dev/null || echo 0)" "$i" "${lines[$i]}"
+done | sort -t $'\t' -k1,1nr -k2,2n | cut -f 3- | tr '\n' '\0' |
+  xargs -0 -P "$jobs" -I{} "$self" --one {} "$out"
 
 passed=0
 failed=0

@@ -82,13 +82,16 @@ elab:
 	  if grep -E '^(Warning|ERROR)' $(BUILD)/elab/$(b).log; then exit 1; fi;)
 
 # tests
-# the register header check fails the target but does not stop the tests
+# the register header and Python checks run beside the tests and fail the target without stopping them
 test: venv
 	@mkdir -p $(BUILD)/test
-	@header=0; $(MAKE) -s regs-check py-check || header=1; \
+	@$(MAKE) -s regs-check py-check & checks=$$!; \
+	failed=0; \
 	TEST_SIM='$(TEST_SIM)' TEST_RANDOM_START='$(TEST_RANDOM_START)' JOBS=$(JOBS) \
 	  TEST_TIMEOUT=$(TEST_TIMEOUT) PYTHON=$(PYTHON) \
-	  scripts/run_tests.sh $(TEST_LIST) $(BUILD)/test && [[ $$header -eq 0 ]]
+	  scripts/run_tests.sh $(TEST_LIST) $(BUILD)/test || failed=1; \
+	wait $$checks || failed=1; \
+	[[ $$failed -eq 0 ]]
 
 # the vector generator's own checks, the floating-point peer, the attempt lengths and a short BLER run
 py-check: venv

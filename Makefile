@@ -162,13 +162,12 @@ regs-check:
 # coverage: the same testbench under Verilator
 COVERAGE_DIR := $(BUILD)/coverage
 COVERAGE_SOURCES := rtl
-# the code of each cycle is built at -O1 and the rest at -O0: sc_core_list then ran in a third of the
-# time, with the same log and coverage data, for 1.7 times the compile time
+# tests are short, so a build without optimisation saves more time than the runs lose
 # no expression coverage: Verilator 5.052 evaluates its probes after an early return of a
 # function, so a testbench function that returns on an empty queue dereferences a null handle
 VERILATOR_COVERAGE_BUILD := verilator --binary --coverage-line --coverage-toggle --coverage-user \
-  --timing --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -j 4 \
-  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+  --timing --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -j 2 \
+  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
   --top-module @TOP@ -f @FILES@ --Mdir @MODEL@/obj -o sim
 VERILATOR_COVERAGE_RUN := @MODEL@/obj/sim +verilator+rand+reset+2 +verilator+seed+@SEED@ @PLUSARGS@
 

@@ -82,13 +82,16 @@ elab:
 	  if grep -E '^(Warning|ERROR)' $(BUILD)/elab/$(b).log; then exit 1; fi;)
 
 # tests
-# the register header check fails the target but does not stop the tests
+# the register header and Python checks run beside the tests and fail the target without stopping them
 test: venv
 	@mkdir -p $(BUILD)/test
-	@header=0; $(MAKE) -s regs-check py-check || header=1; \
+	@$(MAKE) -s regs-check py-check & checks=$$!; \
+	failed=0; \
 	TEST_SIM='$(TEST_SIM)' TEST_RANDOM_START='$(TEST_RANDOM_START)' JOBS=$(JOBS) \
 	  TEST_TIMEOUT=$(TEST_TIMEOUT) PYTHON=$(PYTHON) \
-	  scripts/run_tests.sh $(TEST_LIST) $(BUILD)/test && [[ $$header -eq 0 ]]
+	  scripts/run_tests.sh $(TEST_LIST) $(BUILD)/test || failed=1; \
+	wait $$checks || failed=1; \
+	[[ $$failed -eq 0 ]]
 
 # the vector generator's own checks, the floating-point peer, the attempt lengths and a short BLER run
 py-check: venv
@@ -173,7 +176,7 @@ coverage: venv
 	@rm -rf $(COVERAGE_DIR) && mkdir -p $(COVERAGE_DIR)
 	@runs=0; \
 	TEST_BUILD='$(VERILATOR_COVERAGE_BUILD)' TEST_SIM='$(VERILATOR_COVERAGE_RUN)' \
-	  JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) PYTHON=$(PYTHON) \
+	  JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) PYTHON=$(PYTHON) TEST_SECONDS=$(abspath $(BUILD))/test \
 	  scripts/run_tests.sh $(TEST_LIST) $(COVERAGE_DIR) || runs=1; \
 	COVERAGE_GATE=$(COVERAGE_GATE) \
 	  scripts/coverage_summary.sh $(COVERAGE_DIR) $(COVERAGE_SOURCES) $(COVERAGE_EXCLUSIONS) $(COVER_POINTS) \
@@ -260,7 +263,7 @@ MUTANT_ROWS ?=
 mutants: venv
 	TEST_SIM='$(TEST_SIM)' SIM_COMPILE_ONLY='$(call SIM_COMPILE_ONLY,@FILES@,@TOP@)' \
 	  TEST_TIMEOUT=$(TEST_TIMEOUT) PYTHON=$(PYTHON) JOBS=$(JOBS) MUTANT_WORK=$(MUTANT_WORK) \
-	  python3 scripts/mutants.py run --units "$(UNITS)" --ids "$(MUTANT_ROWS)"
+	  TEST_SECONDS=$(abspath $(BUILD))/test python3 scripts/mutants.py run --units "$(UNITS)" --ids "$(MUTANT_ROWS)"
 
 # rows added by one draw, half of them in control logic
 MUTANT_DRAW ?= 10

@@ -113,6 +113,8 @@ fi
 # A register without reset would then start at zero only, where the design starts it at any
 # value. Each one is cut into a shared input (its output) and a compared output (its next value),
 # so the proof holds from any start value that both copies share.
+# Every register of both copies is also an output of the miter (gold.NAME and gate.NAME), so that
+# HARNESS can assert the invariants that make its proof inductive.
 bench=$(basename "$harness" .sv)
 cat >"$id.sby" <<CONFIG
 [options]
@@ -136,6 +138,7 @@ design -stash gate
 design -copy-from gold -as gold gold
 design -copy-from gate -as gate gate
 miter -equiv -flatten -make_outputs gold gate miter
+expose -dff miter/w:gold.* miter/w:gate.*
 $read ${packages[*]} $repo/$harness --top $bench
 prep -top $bench
 flatten

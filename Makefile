@@ -105,11 +105,15 @@ MUTANT_PROOF = MUTANT_WORK=$(MUTANT_WORK) scripts/mutant_proof.sh
 
 # surviving mutants proved equal to the design, m025 and m037 only in the states reached from reset
 # under the rules of their users
+# the m025 miter keeps only the core's own logic and cuts every unit below it, so its size does not
+# follow theirs; ff_psum takes the flip and gives its decided bit only in a decision cycle and ff_crc
+# reads that bit only while it is valid, so those ports are compared only then
+MUTANT_CUT_m025 := ff_chan_set,ff_sc_ctrl,ff_sc_dp,ff_psum:decide_i:flip_en_i:flip_index_i:bit_o,ff_crc:bit_valid_i:bit_i,ff_flip,ff_scl
 mutant-proofs:
 	$(MUTANT_PROOF) m029 ff_crc rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_crc.sv
 	$(MUTANT_PROOF) --from-reset dv/unit/frozen/frozen_roles_equal.sv m037 ff_frozen_roles \
 	  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_frozen_roles.sv
-	$(MUTANT_PROOF) --observe dv/unit/sc_core/sc_core_observed.sv ff_sc_dp,ff_chan_set,ff_scl m025 ff_sc_core \
+	$(MUTANT_PROOF) --observe dv/unit/sc_core/sc_core_observed.sv $(MUTANT_CUT_m025) m025 ff_sc_core \
 	  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_core_pkg.sv rtl/ff_psum.sv rtl/ff_sc_ctrl.sv rtl/ff_crc.sv rtl/ff_flip.sv rtl/ff_sc_core.sv
 	$(MUTANT_PROOF) --from-reset dv/unit/list/list_ctrl_equal.sv m046 ff_list_ctrl \
 	  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_list_ctrl.sv

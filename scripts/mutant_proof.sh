@@ -29,6 +29,7 @@ gold=()
 gate=()
 packages=()
 for file in "$@"; do
+  [[ ,${cut:-}, =~ ,$(basename "$file" .sv)[,:] ]] && continue
   gold+=("$repo/$file")
   gate+=("$work/tree/$file")
   [[ $file == *_pkg.sv ]] && packages+=("$repo/$file")
@@ -41,20 +42,61 @@ read="read_slang --unroll-limit=100000"
 
 # A unit too large for a miter as a whole is compared through WRAPPER, which instantiates it and
 # passes on only the output fields that count. The modules of CUT (comma-separated) become empty
-# boxes whose outputs are shared inputs of both copies and whose inputs are compared. Both copies
-# start with every register at zero and a free reset, so every state reached from reset is
-# covered. A register without reset is cut as in the miters below, so that it may start at any
+# boxes whose outputs are shared inputs of both copies and whose inputs are compared, and their files
+# are left out of the list. An entry MODULE:FLAG:PORT:... compares the listed inputs only while the
+# module's input FLAG is high, and shares the listed outputs only while FLAG is high, leaving them
+# free in each copy otherwise. It stands for the rule that the module's state and its other outputs
+# depend on those inputs only in FLAG cycles, and that those outputs count only in FLAG cycles.
+# Both copies start with every register at zero and a free reset, so every state reached from reset
+# is covered. A register without reset is cut as in the miters below, so that it may start at any
 # value that both copies share.
 if [[ -n $wrapper ]]; then
   top=$(basename "$wrapper" .sv)
+  mutated=$(awk -F'\t' -v id="$id" '$1 == id { print $6 }' "$repo/dv/mutants.tsv")
   stubs=()
   boxes=""
-  for module in ${cut//,/ }; do
-    { echo '(* blackbox *)'; sed -n '/^module/,/^);/p' "$repo/rtl/$module.sv"; echo endmodule; } >"$module.stub.sv"
+  qualified=""
+  for entry in ${cut//,/ }; do
+    IFS=: read -r module flag ports <<<"$entry"
+    if [[ $mutated == "rtl/$module.sv" ]]; then
+      echo "$id: the mutated file $mutated is cut" >&2
+      exit 1
+    fi
+    header=$(sed -n '/^module/,/^);/p' "$repo/rtl/$module.sv")
+    if [[ -z $flag ]]; then
+      printf '(* blackbox *)\n%s\nendmodule\n' "$header" >"$module.stub.sv"
+      boxes+=" t:$module"
+    else
+      {
+        echo "$header"
+        links=""
+        for port in ${ports//:/ }; do
+          if grep -Eq "^ *input .*\b$port\b" <<<"$header"; then
+            links+=", .$port($flag ? $port : '0)"
+          else
+            echo "  var type($port) ${port}__box, ${port}__free;"
+            echo "  assign $port = $flag ? ${port}__box : ${port}__free;"
+            links+=", .$port(${port}__box)"
+          fi
+        done
+        echo "  ${module}__box u_box (.*$links);"
+        echo "endmodule"
+        echo "(* blackbox *)"
+        sed "1s/^module $module\b/module ${module}__box/" <<<"$header"
+        echo "endmodule"
+      } >"$module.stub.sv"
+      boxes+=" t:${module}__box"
+      qualified+=" $module"
+      continue
+    fi
     stubs+=("$work/$module.stub.sv")
-    boxes+=" t:$module"
   done
+  # a qualified stub is read on its own first, so that its free values become drivers of each copy
   side() {
+    for module in $qualified; do
+      echo "$read -D SYNTHESIS ${packages[*]} $work/$module.stub.sv --top $module"
+      echo "setundef -undriven -anyseq $module"
+    done
     echo "$read -D SYNTHESIS $* ${stubs[*]} $repo/$wrapper --top $top"
     echo "hierarchy -top $top"
     echo "proc"
@@ -65,7 +107,7 @@ if [[ -n $wrapper ]]; then
   cat >"$id.sby" <<CONFIG
 [options]
 mode prove
-timeout 2400
+timeout 600
 
 [engines]
 abc scorr; pdr
@@ -119,7 +161,7 @@ bench=$(basename "$harness" .sv)
 cat >"$id.sby" <<CONFIG
 [options]
 mode prove
-timeout 900
+timeout 600
 
 [engines]
 abc scorr; pdr

@@ -1322,15 +1322,26 @@ after 89 seconds, within the 164 seconds that ``make mutants`` gives that test. 
 ``make mutant-proofs`` proves ``m029`` equal to the design with eqy. It proves ``m046``, ``m049``,
 ``m052`` and ``m053`` equal from reset for every input sequence with SymbiYosys miters, and it shows
 ``m037`` and ``m025`` equal from reset under the rules of their users. ``m025`` and ``m037`` are the two
-waivers, with their reasons in the table. In the last run every proof passed and the target took 14
-minutes 50 seconds on two cores of a shared machine, 5 minutes 37 seconds of it for ``m037``, 3 minutes
-34 seconds for ``m025``, 1 minute 38 seconds for ``m029`` and 28 to 77 seconds for each list row.
+waivers, with their reasons in the table. Each SymbiYosys proof has a limit of 600 seconds. In three
+runs in a row on a shared machine of eight cores every proof passed, and the target took 3 minutes 38
+seconds to 5 minutes 28 seconds. The load average stood between 23 and 61 during the runs, and the
+third ran beside a second run of the same target. ``m037`` took 10 seconds in each run, ``m025`` 11
+to 16 seconds, ``m029`` 45 to 58 seconds and each list row 26 to 87 seconds. Most of that time goes to
+reading the design and converting it for the engines, which decide every SymbiYosys proof in the
+first frame.
 
 The list rows are proved through harnesses in ``dv/unit/list`` (``list_ctrl_equal``,
 ``list_sums_equal`` and ``list_crc_equal``). Each one instantiates the miter of the unit and its
 mutant, resets both in the first cycle and leaves every input free after it. A later reset would bring
 both copies back to the state of the first, so it is not applied. The miter compares every output bit
 of the two copies from the second cycle on, and ABC's ``scorr`` and ``pdr`` prove it for every depth.
+Every register of both copies is also an output of the miter (``gold.last_q`` and ``gate.last_q``, for
+example), so a harness can assert invariants over the two copies beside the miter's own output. Each
+list harness asserts that every register the mutants leave alone is equal in both copies, and that
+``last_q`` (``list_ctrl_equal``) or ``last_index_q`` (``list_sums_equal``) differs only while it is not
+read. ``list_ctrl_equal`` also asserts that the walk holds at most one stage, and stage 0 only with
+``issued_q`` high. These are inductive, so ``scorr`` settles every assertion before ``pdr`` starts.
+Without them ``pdr`` had to find the invariants itself and spent up to 53 seconds on ``m049``.
 Both copies start with every register at zero. A register without reset would then start at zero
 only, so each such register is cut. Its output becomes an input that both copies share and its next
 value an output that the miter compares, which covers every start value that the two copies share.
@@ -1350,18 +1361,38 @@ Row         Harness                  Miter fails at step
 
 The miter of ``m037`` joins the whole of ``ff_frozen_roles`` and its mutant, which a harness resets in
 the first cycle and drives as ``ff_frozen`` does. Every register of ``ff_frozen_roles`` has a reset.
+``frozen_roles_equal`` asserts that every register other than ``kept_q`` and ``write_q`` is equal in
+both copies, that every free slot of the packing ring holds 0, and that a run with K = KMax keeps all
+eight lanes of every chunk before the last. It also bounds the cycles in which the mutant's extra lane
+and its extra role in the ring may stand. Together these are inductive, so the proof closes in its
+first frame and does not search the depth of a whole run. Without them the same miter was left to
+ABC's ``pdr``, which took 3 minutes 13 seconds in one run and reached the 900-second limit in frame
+38 in another. A copy of the mutant whose filter keeps only entries above the offset fails at step 3,
+and a harness that asserts one role too many in the ring after the extra role fails at step 24.
+
 ``ff_sc_core`` is too large for that, so the miter of ``m025`` compares it through
 ``sc_core_observed`` (``dv/unit/sc_core``), which passes on the response fields only while the
 response is valid and the monitor fields only while their flag is high, and starts an attempt only
-while none runs and never in an abort cycle, as the scheduler does. ``ff_sc_dp``, ``ff_chan_set`` and
-the list engine ``ff_scl`` are cut: they become empty boxes whose outputs are shared inputs of both
-copies and whose inputs are compared in every cycle. Both copies start with every register at zero and
-a free reset. The partial-sum register ``beta_q`` of ``ff_psum`` has no reset, so it is cut as in the
-list miters, and the proof of ``m025`` holds from any start value of ``beta_q`` that the two copies
-share. Without the rule on attempt starts the miter failed, on a second start in the first cycle of an
-attempt, which the scheduler never gives. A copy of the mutant that also sets ``flip_en_q`` in the first
-cycle of every attempt, so that first attempts are flipped, failed the miter in its third step, as it
-should.
+while none runs and never in an abort cycle, as the scheduler does. The miter keeps only the logic of
+``ff_sc_core`` itself. Every unit below it (``ff_chan_set``, ``ff_sc_ctrl``, ``ff_sc_dp``, ``ff_psum``,
+``ff_crc``, ``ff_flip`` and the list engine ``ff_scl``) is cut: it becomes an empty box whose outputs
+are shared inputs of both copies and whose inputs are compared, so the size of the miter does not
+depend on those units. A cut may name ports that count only while one of the unit's inputs is high.
+Such an input is compared only in those cycles, and such an output is shared only in those cycles and
+free in each copy otherwise. ``ff_psum`` takes ``flip_en_i`` and ``flip_index_i`` and gives ``bit_o``
+only in a cycle with ``decide_i`` high, and ``ff_crc`` reads ``bit_i`` only while ``bit_valid_i`` is
+high, so these are the qualified ports, and the cut list is kept in ``MUTANT_CUT_m025`` of the
+Makefile. Both copies start with every register at zero and a free reset. The proof fails as it
+should in each of the cases below, the last of which flips first attempts:
+
+===================================================================  ===================
+Change                                                               Miter fails at step
+===================================================================  ===================
+``ff_psum`` and ``ff_crc`` cut without qualified ports               1
+``ff_crc`` cut without its qualified port                            0
+no rule on attempt starts in ``sc_core_observed``                    2
+mutant copy with ``flip_en_q`` set from ``flip_select_valid`` alone  2
+===================================================================  ===================
 
 Formal proofs
 -------------
@@ -2037,8 +2068,10 @@ Not yet covered
   fails the gate.
 - The gate-level runs use the synthesized netlist, not a routed one, and take no delays from the
   layout. No DRC or LVS check beyond the router's own was run on the layouts.
-- The proof of ``m025`` cuts ``ff_sc_dp``, ``ff_chan_set`` and ``ff_scl``, so it covers any leaf timing,
-  LLRs and list verdicts that they could give, and it shows the mutant equal in the qualified fields only.
+- The proof of ``m025`` cuts every unit below ``ff_sc_core``, so it covers any leaf timing, LLRs,
+  decided bits and verdicts that they could give. It rests on the port rules of ``ff_psum`` and
+  ``ff_crc`` given in the section Mutants, which no proof checks, and it shows the mutant equal in the
+  qualified fields only.
 - The noise-only ratio of ``make noise-stats`` comes from the same Python decoder, tied to the RTL
   the same way. Its uniform integer LLRs follow ``model_stats``, not a channel model.
 - In ``ff_scf_ue2`` the model takes the cycles in which bursts are issued and answered from the ports,

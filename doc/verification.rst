@@ -1319,33 +1319,33 @@ names ``tb_list_flagged_parity``, whose scoreboard ends the run, in place of the
 after 89 seconds, within the 164 seconds that ``make mutants`` gives that test. Of the 32 older rows, 29 are killed, ``m038`` by the directed test
 ``hyp_sched_first_invalid``.
 
-``make mutant-proofs`` proves ``m029`` equal to the design with eqy. It proves ``m046``, ``m049``,
-``m052`` and ``m053`` equal from reset for every input sequence with SymbiYosys miters, and it shows
+``make mutant-proofs`` proves ``m029`` equal to the design with eqy. It proves ``m046``, ``m052``
+and ``m053`` equal from reset for every input sequence with SymbiYosys miters, and it shows
 ``m037`` and ``m025`` equal from reset under the rules of their users. ``m025`` and ``m037`` are the two
 waivers, with their reasons in the table. Each SymbiYosys proof has a limit of 600 seconds. In three
-runs in a row on a shared machine of eight cores every proof passed, and the target took 3 minutes 38
-seconds to 5 minutes 28 seconds. The load average stood between 23 and 61 during the runs, and the
-third ran beside a second run of the same target. ``m037`` took 10 seconds in each run, ``m025`` 11
-to 16 seconds, ``m029`` 45 to 58 seconds and each list row 26 to 87 seconds. Most of that time goes to
+runs in a row on a shared machine of eight cores every proof passed, and the target took 2 minutes 50
+seconds to 3 minutes 39 seconds. The load average stood between 8 and 32 during the runs, and the
+third ran beside three more runs of the same target. ``m037`` took 9 to 12 seconds, ``m025`` 9 to 14
+seconds, ``m029`` 39 to 59 seconds and each list row 21 to 61 seconds. Most of that time goes to
 reading the design and converting it for the engines, which decide every SymbiYosys proof in the
 first frame.
 
-The list rows are proved through harnesses in ``dv/unit/list`` (``list_ctrl_equal``,
-``list_sums_equal`` and ``list_crc_equal``). Each one instantiates the miter of the unit and its
+The list rows are proved through harnesses in ``dv/unit/list`` (``list_ctrl_equal`` and
+``list_crc_equal``). Each one instantiates the miter of the unit and its
 mutant, resets both in the first cycle and leaves every input free after it. A later reset would bring
 both copies back to the state of the first, so it is not applied. The miter compares every output bit
 of the two copies from the second cycle on, and ABC's ``scorr`` and ``pdr`` prove it for every depth.
 Every register of both copies is also an output of the miter (``gold.last_q`` and ``gate.last_q``, for
-example), so a harness can assert invariants over the two copies beside the miter's own output. Each
-list harness asserts that every register the mutants leave alone is equal in both copies, and that
-``last_q`` (``list_ctrl_equal``) or ``last_index_q`` (``list_sums_equal``) differs only while it is not
-read. ``list_ctrl_equal`` also asserts that the walk holds at most one stage, and stage 0 only with
-``issued_q`` high. These are inductive, so ``scorr`` settles every assertion before ``pdr`` starts.
-Without them ``pdr`` had to find the invariants itself and spent up to 53 seconds on ``m049``.
+example), so a harness can assert invariants over the two copies beside the miter's own output.
+``list_ctrl_equal`` asserts that every register the mutants leave alone is equal in both copies, that
+``last_q`` differs only while ``issued_q`` is high and so it is not read, and that the walk holds at
+most one stage, and stage 0 only with ``issued_q`` high. These are inductive, so ``scorr`` settles
+every assertion before ``pdr`` starts, where ``pdr`` had to search for the invariant of ``m052``
+before.
 Both copies start with every register at zero. A register without reset would then start at zero
 only, so each such register is cut. Its output becomes an input that both copies share and its next
 value an output that the miter compares, which covers every start value that the two copies share.
-Of the list units only ``ff_list_sums`` has such a register (``beta_q``). ``m053`` narrows the cast of a
+The list units of these proofs have no such register. ``m053`` narrows the cast of a
 constant that fits either way and is equal from any state, but eqy splits ``ff_list_crc`` into some
 970 partitions, so it is proved through its harness as well. A miter can fail, as copies of killed
 rows show:
@@ -1353,7 +1353,6 @@ rows show:
 ==========  =======================  ===============================
 Row         Harness                  Miter fails at step
 ==========  =======================  ===============================
-``m057``    ``list_sums_equal``      1
 ``m056``    ``list_ctrl_equal``      1
 ``m060``    ``list_ctrl_equal``      2
 ``m043``    ``list_crc_equal``       3

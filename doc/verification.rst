@@ -1319,20 +1319,21 @@ names ``tb_list_flagged_parity``, whose scoreboard ends the run, in place of the
 after 89 seconds, within the 164 seconds that ``make mutants`` gives that test. Of the 32 older rows, 29 are killed, ``m038`` by the directed test
 ``hyp_sched_first_invalid``.
 
-``make mutant-proofs`` proves ``m029`` equal to the design with eqy. It proves ``m046``, ``m052``
-and ``m053`` equal from reset for every input sequence with SymbiYosys miters, and it shows
+``make mutant-proofs`` proves ``m029`` equal to the design with eqy. It proves ``m046`` and ``m052``
+equal from reset for every input sequence with SymbiYosys miters, and it shows
 ``m037`` and ``m025`` equal from reset under the rules of their users. ``m025`` and ``m037`` are the two
 waivers, with their reasons in the table. Each SymbiYosys proof has a limit of 600 seconds. In three
-runs in a row on a shared machine of eight cores every proof passed, and the target took 2 minutes 50
-seconds to 3 minutes 39 seconds. The load average stood between 8 and 32 during the runs, and the
-third ran beside three more runs of the same target. ``m037`` took 9 to 12 seconds, ``m025`` 9 to 14
-seconds, ``m029`` 39 to 59 seconds and each list row 21 to 61 seconds. Most of that time goes to
+runs in a row on a shared machine of eight cores, on the RTL before the CRC unit was shared by both
+modes, every proof passed. The load average stood between 8 and 32 during the runs, and the third ran
+beside three more runs of the same target. ``m037`` took 9 to 12 seconds, ``m025`` 9 to 14 seconds,
+``m029`` 39 to 59 seconds and each list row 21 to 61 seconds. On the RTL with the shared CRC unit one
+run passed in 4 minutes 10 seconds at a load average near 17, with 11 seconds for ``m037`` and for
+``m025``, 105 seconds for ``m029`` and 56 and 59 seconds for the list rows. Most of that time goes to
 reading the design and converting it for the engines, which decide every SymbiYosys proof in the
 first frame.
 
-The list rows are proved through harnesses in ``dv/unit/list`` (``list_ctrl_equal`` and
-``list_crc_equal``). Each one instantiates the miter of the unit and its
-mutant, resets both in the first cycle and leaves every input free after it. A later reset would bring
+The list rows are proved through ``list_ctrl_equal`` (``dv/unit/list``), which instantiates the miter
+of ``ff_list_ctrl`` and its mutant, resets both in the first cycle and leaves every input free after it. A later reset would bring
 both copies back to the state of the first, so it is not applied. The miter compares every output bit
 of the two copies from the second cycle on, and ABC's ``scorr`` and ``pdr`` prove it for every depth.
 Every register of both copies is also an output of the miter (``gold.last_q`` and ``gate.last_q``, for
@@ -1345,17 +1346,13 @@ before.
 Both copies start with every register at zero. A register without reset would then start at zero
 only, so each such register is cut. Its output becomes an input that both copies share and its next
 value an output that the miter compares, which covers every start value that the two copies share.
-The list units of these proofs have no such register. ``m053`` narrows the cast of a
-constant that fits either way and is equal from any state, but eqy splits ``ff_list_crc`` into some
-970 partitions, so it is proved through its harness as well. A miter can fail, as copies of killed
-rows show:
+``ff_list_ctrl`` has no such register. The miter can fail, as copies of killed rows show:
 
 ==========  =======================  ===============================
 Row         Harness                  Miter fails at step
 ==========  =======================  ===============================
 ``m056``    ``list_ctrl_equal``      1
 ``m060``    ``list_ctrl_equal``      2
-``m043``    ``list_crc_equal``       3
 ==========  =======================  ===============================
 
 The miter of ``m037`` joins the whole of ``ff_frozen_roles`` and its mutant, which a harness resets in

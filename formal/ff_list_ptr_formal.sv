@@ -32,11 +32,13 @@ module ff_list_ptr_formal
 );
 
   // the elements are cut, so every llr they produce is free, and the datapath outputs stay open,
-  // so synthesis keeps the step decode, the pointer table and bit 0 of every slice entry
-  ff_list_dp u_dut (
+  // so synthesis keeps the step decode, the pointer table and bit 0 of every slice entry; the
+  // datapath runs list attempts only, which take no pairs
+  ff_sc_dp u_dut (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .start_i           (start_i),
+      .list_i            (1'b1),
       .next_valid_i      (next_valid_i),
       .next_first_i      (next_first_i),
       .next_set_i        (next_set_i),
@@ -47,6 +49,8 @@ module ff_list_ptr_formal
       .next_chunk_i      (next_chunk_i),
       .next_g_i          (next_g_i),
       .next_beta_zero_i  (next_beta_zero_i),
+      .next_merge_i      (1'b0),
+      .next_merge_g_i    (1'b0),
       .next_rate0_i      (next_rate0_i),
       .next_leaf_i       (next_leaf_i),
       .next_leaf_index_i (next_leaf_index_i),
@@ -57,7 +61,8 @@ module ff_list_ptr_formal
       .beta_i            (beta_i),
       .select_i          (select_i),
       .slot_parent_i     (slot_parent_i),
-      .leaf_valid_o      (),
+      .flip_leaf_o       (),
+      .list_leaf_o       (),
       .leaf_index_o      (),
       .leaf_llr_o        (),
       .penalty_valid_o   (),

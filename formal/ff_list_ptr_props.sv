@@ -394,12 +394,13 @@ module ff_list_ptr_props
 endmodule
 
 // the formal top connects this module itself to one slice entry, and a netlist has no datapath
-// to bind to
+// to bind to; the rules hold for list attempts, so the module is held in reset from the first
+// step cycle of an SC-flip attempt to the next start
 `ifndef SYNTHESIS
 `ifndef FF_TB_GATE
-bind ff_list_dp ff_list_ptr_props u_ptr_props (
+bind ff_sc_dp ff_list_ptr_props u_ptr_props (
     .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
+    .rst_ni         (rst_ni && (list_i || start_i)),
     .start_i        (start_i),
     .select_i       (select_i),
     .next_valid_i   (next_valid_i),

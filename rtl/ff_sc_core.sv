@@ -17,6 +17,8 @@ module ff_sc_core
 );
 
   localparam int unsigned ChunkWidth = $clog2(NMax / 2 / NumPe);
+  localparam int unsigned ListChunkWidth = $clog2(NMax / 2 / SlotPe);
+  localparam int unsigned PenaltyWidth = 10;
 
   typedef enum logic [1:0] {
     AttemptIdle,
@@ -159,7 +161,6 @@ module ff_sc_core
   assign walk_halt = halt || list_q;
 
   logic next_valid;
-  logic next_first;
   logic next_root;
   logic [LogNMax:1] next_src;
   logic [ChunkWidth-1:0] next_chunk;
@@ -192,38 +193,84 @@ module ff_sc_core
       .busy_o           (walk_busy)
   );
 
-  assign next_first = !walk_busy;
+  // step of the attempt's controller into the one datapath
+  // both controllers present their first step while idle and only the one of the attempt's mode
+  // starts, so the select is the registered mode, which is stale in the start cycle and right from
+  // the first step cycle on
+  logic list_next_valid;
+  logic list_next_wide;
+  logic list_next_root;
+  logic [LogNMax:1] list_next_src;
+  logic [LogNMax:1] list_next_read_src;
+  logic [ListChunkWidth-1:0] list_next_chunk;
+  logic list_next_g;
+  logic list_next_beta_zero;
+  logic list_next_rate0;
+  logic list_next_leaf;
+  logic [BitIdxWidth-1:0] list_next_leaf_index;
+  logic list_walk_busy;
+
+  logic step_valid;
+  logic step_first;
+  logic step_wide;
+  logic step_root;
+  logic [LogNMax:1] step_src;
+  logic [LogNMax:1] step_read_src;
+  logic [ListChunkWidth-1:0] step_chunk;
+  logic step_g;
+  logic step_beta_zero;
+  logic step_merge;
+  logic step_merge_g;
+  logic step_rate0;
+  logic step_leaf;
+  logic [BitIdxWidth-1:0] step_leaf_index;
+
+  assign step_valid = next_valid || list_next_valid;
+
+  always_comb begin
+    if (list_q) begin
+      step_first = !list_walk_busy;
+      step_wide = list_next_wide;
+      step_root = list_next_root;
+      step_src = list_next_src;
+      step_read_src = list_next_read_src;
+      step_chunk = list_next_chunk;
+      step_g = list_next_g;
+      step_beta_zero = list_next_beta_zero;
+      step_merge = 1'b0;
+      step_merge_g = 1'b0;
+      step_rate0 = list_next_rate0;
+      step_leaf = list_next_leaf;
+      step_leaf_index = list_next_leaf_index;
+    end else begin
+      step_first = !walk_busy;
+      step_wide = 1'b1;
+      step_root = next_root;
+      step_src = next_src;
+      step_read_src = walk_busy ? next_src : '0;
+      step_chunk = ListChunkWidth'(next_chunk);
+      step_g = next_g;
+      step_beta_zero = next_beta_zero;
+      step_merge = next_merge;
+      step_merge_g = next_merge_g;
+      step_rate0 = 1'b0;
+      step_leaf = next_leaf;
+      step_leaf_index = next_leaf_index;
+    end
+  end
 
   // datapath
   logic [NumSlots-1:0][NMax-2:0] beta;
+  logic leaf_select;
   logic leaf_valid;
+  logic list_leaf_valid;
   logic [BitIdxWidth-1:0] leaf_index;
   llr_t leaf_llr;
+  llr_t [NumSlots-1:0] slot_leaf_llr;
+  logic penalty_valid;
+  logic [NumSlots-1:0][PenaltyWidth-1:0] penalty;
 
-  ff_sc_dp u_dp (
-      .rst_ni            (rst_ni),
-      .clk_i             (clk_i),
-      .next_valid_i      (next_valid),
-      .next_first_i      (next_first),
-      .next_set_i        (attempt_req_i.set),
-      .next_root_i       (next_root),
-      .next_src_i        (next_src),
-      .next_chunk_i      (next_chunk),
-      .next_g_i          (next_g),
-      .next_beta_zero_i  (next_beta_zero),
-      .next_merge_i      (next_merge),
-      .next_merge_g_i    (next_merge_g),
-      .next_leaf_i       (next_leaf),
-      .next_leaf_index_i (next_leaf_index),
-      .chan_i            (chan),
-      .set_i             (set_q),
-      .log_n_onehot_i    (log_n_onehot),
-      .set_log_n_onehot_i(set_log_n_onehot),
-      .beta_i            (beta[0]),
-      .leaf_valid_o      (leaf_valid),
-      .leaf_index_o      (leaf_index),
-      .leaf_llr_o        (leaf_llr)
-  );
+  assign leaf_llr = slot_leaf_llr[0];
 
   // decision
   logic decide;
@@ -368,40 +415,50 @@ module ff_sc_core
   logic [NumSlots-1:0] list_live;
   logic [NumSlots-1:0] list_flag;
   pm_t [NumSlots-1:0] list_pm;
-  logic list_leaf_valid;
-  logic [BitIdxWidth-1:0] list_leaf_index;
-  logic list_leaf_select;
 
   ff_scl u_scl (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .start_i      (start_list),
-      .start_set_i  (attempt_req_i.set),
-      .abort_i      (abort_i),
-      .chan_i       (chan),
-      .frozen_i     (frozen),
-      .sched_i      (sched),
-      .param_i      (param),
-      .list_stop_i  (list_stop_i),
-      .beta_i       (beta),
-      .split_o      (list_split),
-      .child_fail_i (list_child_fail),
-      .leaf_last_i  (list_last),
-      .crc_select_o (list_crc_select),
-      .winner_o     (list_winner),
-      .stop_o       (list_done),
-      .pass_o       (list_pass),
-      .stop_bit_o   (list_stop_bit),
-      .select_o     (list_select),
-      .select_bit_o (list_select_bit),
-      .slot_live_o  (list_live),
-      .slot_parent_o(list_parent),
-      .slot_bit_o   (list_bit),
-      .slot_flag_o  (list_flag),
-      .slot_pm_o    (list_pm),
-      .leaf_valid_o (list_leaf_valid),
-      .leaf_index_o (list_leaf_index),
-      .leaf_select_o(list_leaf_select)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .start_i          (start_list),
+      .start_set_i      (attempt_req_i.set),
+      .abort_i          (abort_i),
+      .frozen_i         (frozen),
+      .sched_i          (sched),
+      .param_i          (param),
+      .list_stop_i      (list_stop_i),
+      .split_o          (list_split),
+      .child_fail_i     (list_child_fail),
+      .leaf_last_i      (list_last),
+      .crc_select_o     (list_crc_select),
+      .winner_o         (list_winner),
+      .stop_o           (list_done),
+      .pass_o           (list_pass),
+      .stop_bit_o       (list_stop_bit),
+      .select_o         (list_select),
+      .select_bit_o     (list_select_bit),
+      .slot_live_o      (list_live),
+      .slot_parent_o    (list_parent),
+      .slot_bit_o       (list_bit),
+      .slot_flag_o      (list_flag),
+      .slot_pm_o        (list_pm),
+      .next_valid_o     (list_next_valid),
+      .next_wide_o      (list_next_wide),
+      .next_root_o      (list_next_root),
+      .next_src_o       (list_next_src),
+      .next_read_src_o  (list_next_read_src),
+      .next_chunk_o     (list_next_chunk),
+      .next_g_o         (list_next_g),
+      .next_beta_zero_o (list_next_beta_zero),
+      .next_rate0_o     (list_next_rate0),
+      .next_leaf_o      (list_next_leaf),
+      .next_leaf_index_o(list_next_leaf_index),
+      .busy_o           (list_walk_busy),
+      .leaf_valid_i     (list_leaf_valid),
+      .leaf_index_i     (leaf_index),
+      .leaf_llr_i       (slot_leaf_llr),
+      .penalty_valid_i  (penalty_valid),
+      .penalty_i        (penalty),
+      .leaf_select_o    (leaf_select)
   );
 
   // partial sums of both modes, slot 0 for SC-flip
@@ -417,11 +474,47 @@ module ff_sc_core
       .flip_index_i (flip_index_q),
       .bit_o        (leaf_bit),
       .leaf_valid_i (list_leaf_valid),
-      .leaf_index_i (list_leaf_index),
-      .select_i     (list_leaf_select),
+      .leaf_index_i (leaf_index),
+      .select_i     (leaf_select),
       .slot_parent_i(list_parent),
       .slot_bit_i   (list_bit),
       .beta_o       (beta)
+  );
+
+  // one datapath for both modes, with the list engine's selection driving its pointer table
+  ff_sc_dp u_dp (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .start_i           (start),
+      .list_i            (list_q),
+      .next_valid_i      (step_valid),
+      .next_first_i      (step_first),
+      .next_set_i        (attempt_req_i.set),
+      .next_wide_i       (step_wide),
+      .next_root_i       (step_root),
+      .next_src_i        (step_src),
+      .next_read_src_i   (step_read_src),
+      .next_chunk_i      (step_chunk),
+      .next_g_i          (step_g),
+      .next_beta_zero_i  (step_beta_zero),
+      .next_merge_i      (step_merge),
+      .next_merge_g_i    (step_merge_g),
+      .next_rate0_i      (step_rate0),
+      .next_leaf_i       (step_leaf),
+      .next_leaf_index_i (step_leaf_index),
+      .chan_i            (chan),
+      .set_i             (set_q),
+      .log_n_onehot_i    (log_n_onehot),
+      .set_log_n_onehot_i(set_log_n_onehot),
+      .beta_i            (beta),
+      .select_i          (leaf_select),
+      .slot_parent_i     (list_parent),
+      .flip_leaf_o       (leaf_valid),
+      .list_leaf_o       (list_leaf_valid),
+      .leaf_index_o      (leaf_index),
+      .leaf_llr_o        (slot_leaf_llr),
+      .penalty_valid_o   (penalty_valid),
+      .penalty_o         (penalty)
   );
 
   // response in the attempt's last cycle, where the stop bit is the newest information decision

@@ -1,17 +1,18 @@
 module ff_scl
   import ff_pkg::*;
-(
+#(
+    localparam int unsigned ChunkWidth   = $clog2(NMax / 2 / SlotPe),
+    localparam int unsigned PenaltyWidth = 10
+) (
     input  logic                                                 clk_i,
     input  logic                                                 rst_ni,
     input  logic                                                 start_i,
     input  logic                                                 start_set_i,
     input  logic                                                 abort_i,
-    input  llr_t            [     NumSets-1:0][        NMax-1:0] chan_i,
     input  logic            [     NumSets-1:0][        NMax-1:0] frozen_i,
     input  logic            [     NumSets-1:0][        NMax-1:0] sched_i,
     input  ff_setup_param_t [     NumSets-1:0]                   param_i,
     input  pm_t                                                  list_stop_i,
-    input  logic            [    NumSlots-1:0][        NMax-2:0] beta_i,
     output logic                                                 split_o,
     input  logic            [    NumSlots-1:0][             1:0] child_fail_i,
     input  logic                                                 leaf_last_i,
@@ -27,13 +28,25 @@ module ff_scl
     output logic            [    NumSlots-1:0]                   slot_bit_o,
     output logic            [    NumSlots-1:0]                   slot_flag_o,
     output pm_t             [    NumSlots-1:0]                   slot_pm_o,
-    output logic                                                 leaf_valid_o,
-    output logic            [ BitIdxWidth-1:0]                   leaf_index_o,
+    output logic                                                 next_valid_o,
+    output logic                                                 next_wide_o,
+    output logic                                                 next_root_o,
+    output logic            [       LogNMax:1]                   next_src_o,
+    output logic            [       LogNMax:1]                   next_read_src_o,
+    output logic            [  ChunkWidth-1:0]                   next_chunk_o,
+    output logic                                                 next_g_o,
+    output logic                                                 next_beta_zero_o,
+    output logic                                                 next_rate0_o,
+    output logic                                                 next_leaf_o,
+    output logic            [ BitIdxWidth-1:0]                   next_leaf_index_o,
+    output logic                                                 busy_o,
+    input  logic                                                 leaf_valid_i,
+    input  logic            [ BitIdxWidth-1:0]                   leaf_index_i,
+    input  llr_t            [    NumSlots-1:0]                   leaf_llr_i,
+    input  logic                                                 penalty_valid_i,
+    input  logic            [    NumSlots-1:0][PenaltyWidth-1:0] penalty_i,
     output logic                                                 leaf_select_o
 );
-
-  localparam int unsigned ChunkWidth = $clog2(NMax / 2 / SlotPe);
-  localparam int unsigned PenaltyWidth = 10;
 
   // running set
   logic set_q;
@@ -47,19 +60,12 @@ module ff_scl
   end
 
   logic [NumSets-1:0][LogNWidth-1:0] set_log_n;
-  logic [NumSets-1:0][LogNMax:LogNMin] set_log_n_onehot;
-  logic [LogNMax:LogNMin] log_n_onehot;
 
   always_comb begin
     for (int unsigned k = 0; k < NumSets; k++) begin
       set_log_n[k] = param_i[k].log_n;
-      for (int unsigned n = LogNMin; n <= LogNMax; n++) begin
-        set_log_n_onehot[k][n] = param_i[k].log_n == LogNWidth'(n);
-      end
     end
   end
-
-  assign log_n_onehot = set_log_n_onehot[set_q];
 
   // walk
   logic list_done;
@@ -113,7 +119,7 @@ module ff_scl
     end
   end
 
-  // datapath
+  // datapath, shared with SC-flip in the core
   logic list_select;
   logic leaf_select;
   logic [NumSlots-1:0][SlotIdxWidth-1:0] list_parent;
@@ -123,36 +129,25 @@ module ff_scl
   logic penalty_valid;
   logic [NumSlots-1:0][PenaltyWidth-1:0] penalty;
 
-  ff_list_dp u_dp (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .start_i           (start_i),
-      .next_valid_i      (next_valid),
-      .next_first_i      (!walk_busy),
-      .next_set_i        (start_set_i),
-      .next_wide_i       (next_wide),
-      .next_root_i       (next_root),
-      .next_src_i        (next_src),
-      .next_read_src_i   (next_read_src),
-      .next_chunk_i      (next_chunk),
-      .next_g_i          (next_g),
-      .next_beta_zero_i  (next_beta_zero),
-      .next_rate0_i      (next_rate0),
-      .next_leaf_i       (next_leaf),
-      .next_leaf_index_i (next_leaf_index),
-      .chan_i            (chan_i),
-      .set_i             (set_q),
-      .log_n_onehot_i    (log_n_onehot),
-      .set_log_n_onehot_i(set_log_n_onehot),
-      .beta_i            (beta_i),
-      .select_i          (leaf_select),
-      .slot_parent_i     (list_parent),
-      .leaf_valid_o      (leaf_valid),
-      .leaf_index_o      (leaf_index),
-      .leaf_llr_o        (leaf_llr),
-      .penalty_valid_o   (penalty_valid),
-      .penalty_o         (penalty)
-  );
+  assign next_valid_o = next_valid;
+  assign next_wide_o = next_wide;
+  assign next_root_o = next_root;
+  assign next_src_o = next_src;
+  assign next_read_src_o = next_read_src;
+  assign next_chunk_o = next_chunk;
+  assign next_g_o = next_g;
+  assign next_beta_zero_o = next_beta_zero;
+  assign next_rate0_o = next_rate0;
+  assign next_leaf_o = next_leaf;
+  assign next_leaf_index_o = next_leaf_index;
+  assign busy_o = walk_busy;
+
+  assign leaf_valid = leaf_valid_i;
+  assign leaf_index = leaf_index_i;
+  assign leaf_llr = leaf_llr_i;
+  assign penalty_valid = penalty_valid_i;
+  assign penalty = penalty_i;
+  assign leaf_select_o = leaf_select;
 
   // path metrics and selection
   logic [NumSlots-1:0] list_live;
@@ -213,11 +208,6 @@ module ff_scl
   // a split and its selection, for the per-slot crc state in the core
   assign split_o = split_valid;
   assign crc_select_o = split_pipe_q[1];
-
-  // leaf and selection to the partial-sum store of the core
-  assign leaf_valid_o = leaf_valid;
-  assign leaf_index_o = leaf_index;
-  assign leaf_select_o = leaf_select;
 
   // verdict at the end of the second selection cycle, shown in the attempt's last cycle
   logic stop_q;

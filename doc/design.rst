@@ -344,8 +344,9 @@ assertion requires that no read of a bank is requested in the cycle of its relea
 ff_sc_core
 ----------
 
-The core owns two input sets (``ff_chan_set``), the step controller, the datapath, the partial sums,
-the flip list, the distributed CRC of both modes and the list engine (see List engine). Its attempt
+The core owns two input sets (``ff_chan_set``), the datapath of both modes, the step controller, the
+partial sums, the flip list, the distributed CRC of both modes and the list engine (see List engine).
+Its attempt
 control goes idle, first, run. For an attempt started in cycle t, the first step is chunk 0 of the step
 out of the root, whose controls depend only on N and on whether the root's left child is Rate-0. While
 the walk is idle the controller presents that step for the requested set, and the datapath reads its
@@ -377,14 +378,10 @@ node it lands in is at stage 5 or below and not Rate-1, and the pair then lands 
 live child. The result is
 registered by the datapath, so the controller's lookahead never sits in the step loop.
 
-``ff_sc_dp`` holds the stage memory ``alpha`` for stages 1 to 8 (510 LLRs, 4,080 flops) and the root
-operands, which are read from the channel set a cycle ahead into two 64-LLR registers. Its step
-controls (one-hot stage and chunk selects for reads and writes) are decoded a cycle ahead. In a step
-cycle the 64 ``ff_sc_pe`` elements compute f or g on up to 64 pairs. In a paired cycle elements 0 to 31
-take the first operation and elements 32 to 47 a second one on their outputs, selected at their
-inputs. Both results are written to the stage memory, since a later g step out of the middle node
-reads its LLRs. ``ff_sc_pe`` forms f by sign compares on the sum and the difference and g as both
-saturated sums with the partial sum selecting last.
+``ff_sc_dp`` is the one datapath of the core, which both modes use (see Datapath below). It holds
+eight stage slices, the pointer table of list mode, two 64-LLR operand registers and the 64
+``ff_sc_pe`` elements. ``ff_sc_pe`` forms f by sign compares on the sum and the difference and g as
+both saturated sums with the partial sum selecting last.
 
 ``ff_psum`` keeps the left-child partial sums of every stage (511 bits) for each of the eight list
 slots, in one store that both modes use. An SC-flip attempt uses slot 0. Its decided bit, with the
@@ -416,15 +413,80 @@ verdict is read. The RNTI index and payload leave the unit from the winner's slo
 SC-flip mode. ``ff_flip`` is an eight-entry sorted list of (index, magnitude) with one insertion a
 cycle by parallel compares and a shift.
 
-Three paths set the core's timing. The step loop runs from the stage memory through the read select,
-one PE (two 9-bit adders, saturation and the late select) and, in a paired cycle, a second PE back to
-the stage memory, with the partial sum arriving through the read-side fold. The decided bit of a leaf
+Three paths set the core's timing. The step loop runs from the operand registers through one PE (two
+9-bit adders, saturation and the late select) and, in a paired cycle, a second PE, into the forwarding
+select of the operand registers and into slice 0, with the partial sum arriving through the read-side
+fold. The decided bit of a leaf
 leaves the same loop as the select between the two precomputed outcomes of ``ff_crc``. The decision
 enable runs from the registered set through the frozen bit of the leaf into ``ff_crc``'s role
 pipeline. The channel write runs from the one-hot quad selects through a 128-way read and a saturating
 add into the set's flops. With paired cycles on elements 0 to 47, ``make synth`` gave the core of
 release 1.0 alone a worst slack of 90.5 ps at 2,083 ps, on the decision enable, with its observation
-port still timed.
+port still timed. In release 1.0 the step loop ran from the stage memory through the read select,
+which the shared datapath moves into the cycle before the step.
+
+Datapath
+~~~~~~~~
+
+``ff_sc_dp`` holds eight slices, one per list slot, each with the LLRs of stages 1 to 8 of one node
+per stage (``NMax - 2`` = 510 LLRs of 8 bits, 4,080 flops), and the pointer table, with one row per
+slot and one 3-bit entry per stage. SC-flip mode uses slice 0 alone and leaves the pointer table
+unused. The core passes on the step of the controller of the running attempt, selected by the mode
+registered at the start.
+
+===========================  ====================================  ====================================
+Part                         SC-flip mode                          List mode
+===========================  ====================================  ====================================
+step controller              ``ff_sc_ctrl``                        ``ff_list_ctrl``
+stage slices                 slice 0                               slices 0 to 7 through the pointers
+elements                     64 on one path, pairs on 0 to 47      64 on slot 0 up to and including
+                                                                   the step into b0, then eight a slot
+reads and writes             wide (64 LLRs a cycle)                wide up to b0, then narrow
+partial sums read            slot 0 on 64 lanes                    every slot on its eight lanes
+leaf output                  ``flip_leaf_o``, slot 0               ``list_leaf_o``, every slot
+Rate-0 penalties             not used                              ``penalty_o``, eight a slot
+===========================  ====================================  ====================================
+
+Both controllers present the first step of the requested set while they are idle, and they agree on
+every field that the first step uses. The select may therefore be stale in the start cycle, which
+keeps the mode decode off the start's fan-out into the datapath. The step's valid bit is the OR of the
+two controllers' valid bits, because only the controller of the attempt's mode issues a step after the
+start cycle. The SC-flip walk still starts with every attempt and is halted in the first step cycle of
+a list attempt.
+
+The operands of every step are fetched into the operand registers in the cycle before it, so the
+elements start from flops. The first step takes chunk 0 of the root operands of both sets and picks
+one with the set of the start request at the registers. Later root chunks come from the channel set of
+the attempt, on 64 lanes or on eight lanes that every slot shares. ``ff_sc_root`` is the channel wiring
+of these reads through the inverse sub-block interleaver, instantiated for each set's first step and
+for each width. A wide step reads slice 0 on 64 lanes. A narrow step reads in two levels: each slice
+picks the stage and chunk, and each slot then picks a slice by the pointer entry that the step will
+find, after the row copy or the stage write of the current cycle.
+
+When the next step reads LLRs that the current step writes, the operand is taken from the element
+outputs instead of the slices. This happens for the first chunk of a step out of the node just
+stepped into. In SC-flip mode it also happens for a step out of the node that a pair lands in, whose
+LLRs leave elements 32 to 47, and for the g step out of the middle node of a pair that landed in a
+leaf.
+
+In a paired cycle elements 0 to 31 take the first operation and elements 32 to 47 a second one on
+their outputs, selected at their inputs, with zero partial sums for the second one. Both results are
+written to slice 0, since a later g step out of the middle node reads its LLRs. A narrow step writes
+the same stage and chunk of every slice, each slice from its own group of eight elements, and a wide
+step writes slice 0 alone. Partial sums are read in the step cycle.
+
+A leaf step gives each slot its leaf LLR from element 0 of its group, and gives slot 0 the LLR of
+element 32 in a paired cycle. The leaf valid bit is registered once for each mode from the registered
+mode, so the SC-flip partial sums, CRC and flip lists never see a list leaf and ``ff_list`` never sees
+an SC-flip leaf, with no gate added to the decision path.
+
+Simulation-only assertions at the end of ``ff_sc_dp`` keep one bit per slice entry, cleared at every
+attempt start and set by every write of the entry. Every entry that a wide or a narrow read takes
+must have its bit set, so no LLR of an earlier attempt or of the other mode is ever read. Further
+assertions compare the registered operands with a plain read of the slices in the step cycle, which
+checks the forwarding, and check the row copies of the pointer table. The stage-pointer properties
+(Flatfish-SCF verification, section Formal proofs) are bound to ``ff_sc_dp`` and held in reset from
+the first step cycle of an SC-flip attempt to the next start, since they describe list attempts.
 
 Step schedule
 ~~~~~~~~~~~~~
@@ -538,16 +600,18 @@ dropped prep is read. An assertion requires that no channel or setup write arriv
 List engine
 -----------
 
-List mode is decoded by a second engine in the core, ``ff_scl``. The SC-flip units (``ff_sc_ctrl``,
-``ff_sc_dp``, ``ff_psum`` and ``ff_flip``) keep their code, and the core starts the partial sums and
-the flip lists only for sets in SC-flip mode. ``ff_crc`` serves both engines and starts with every
-attempt, taking the mode of its set. The SC-flip walk starts with every attempt, which keeps the mode decode off the start's fan-out into the walk registers, and a
+List mode is decoded by a second engine in the core, ``ff_scl``, on the core's one datapath
+``ff_sc_dp``. The SC-flip units (``ff_sc_ctrl``, ``ff_psum`` and ``ff_flip``) keep their code, and
+the core starts the partial sums and the flip lists only for sets in SC-flip mode. ``ff_crc`` serves
+both engines and starts with every attempt, taking the mode of its set. The SC-flip walk starts with
+every attempt, which keeps the mode decode off the start's fan-out into the walk registers, and a
 list attempt halts it in its first step cycle, before it can reach a leaf. The two engines share the
 core's two input sets, their setup words (frozen mask, schedule mask, roles and parameter word) and
 the attempt control with its start request, abort and response. ``ff_sc_core`` reads the mode of the
 requested set from ``dec_mode`` of its parameter word in the start cycle, gives the start to that
 engine alone and registers the mode, which then selects the engine whose stop ends the attempt and
-whose verdict and monitor fields leave the core. Apart from ``ff_crc``, no register is shared, and
+whose verdict and monitor fields leave the core. Apart from ``ff_crc`` and the datapath, no register
+is shared, and
 assertions require that the SC-flip walk decides no leaf in a list attempt and is idle after its
 first cycle, and that the list engine shows no selection or stop in an SC-flip attempt.
 
@@ -559,27 +623,20 @@ Unit                Content
 ``ff_list_ctrl``    the walk of the interface specification, section List attempt timing, with
                     the Rate-0 flags of the schedule mask, the walk mode, chunk counts and the
                     wait for selection
-``ff_list_dp``      eight stage slices, the pointer table and 64 f/g elements as eight groups of
-                    eight
 ``ff_list``         path metrics and failed flags, the 16 candidates, the kept eight and their
                     slots, the stop and the winner
 ``ff_list_sums``    per slot the partial sums, laid out as those of ``ff_psum``
 ==================  ============================================================================
 
-The stage memory and the 64 elements of ``ff_sc_dp`` are not shared with the list engine, which has
-its own eight slices and its own elements. This costs the area of a second datapath in every core.
-It is done so that SC-flip mode stays exact by construction: no multiplexer enters the SC-flip step
-loop, which sets the core's timing, and no SC-flip register, step or cycle depends on logic that
-list mode added. Sharing would put the slot select and the pointer read in front of every SC-flip
-operand and leave the exactness of SC-flip to be shown again by test.
+The list engine has no datapath of its own. ``ff_scl`` passes the steps of ``ff_list_ctrl`` to
+``ff_sc_dp`` in the core and takes back the leaf LLRs and Rate-0 penalties of every slot, and its
+selection drives the row copies of the pointer table.
 
 Stage slices and pointers
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``ff_list_dp`` holds eight slices, one per slot, each with the LLRs of stages 1 to 8 of one node per
-stage (``NMax - 2`` = 510 LLRs of 8 bits, 4,080 flops). The pointer table has one row per slot and
-one 3-bit entry per stage, naming the slice from which that slot reads the stage. The root operands
-come from the channel set of the attempt, as in ``ff_sc_dp``, and are the same for every slot.
+The entry of a slot for a stage in the pointer table of ``ff_sc_dp`` names the slice from which that
+slot reads the stage.
 
 Slot q writes a stage only into its own slice q and sets its entry for that stage to q. It reads a
 stage from the slice that its entry names. At a selection, slot r takes the whole pointer row of its
@@ -601,15 +658,6 @@ fan-out into the slices, and each group sums its eight into ``penalty_i`` of ``f
 slot). An assertion compares every such penalty with the element's output. A stage-0 step gives each
 slot one leaf LLR, from element 0 of its group, which goes to ``ff_list`` as ``leaf_llr_i`` without
 being stored. Wide steps read and write slice 0 alone.
-
-The operands of every step are fetched in the cycle before it into operand registers, so the
-elements start from flops. A read goes in two levels: each slice picks the stage and chunk, and each
-slot then picks one of the eight slices by the pointer entry that the next step will find, after the
-row copy or the stage write of the current cycle. When the next step reads LLRs that the current step
-writes, which happens only for the first chunk of a step out of the node just stepped into, the
-operand is taken from the element outputs instead. The root operands come from the channel set of the
-attempt, and those of the first step from both sets in every cycle in which the walk is idle, so the
-set chosen late in the start cycle only drives the select at the operand registers.
 
 Walk
 ~~~~

@@ -539,39 +539,32 @@ module ff_sc_dp
   logic [NumSlots-1:0][AlphaEntries-1:0] slice_write;
   llr_t [NumSlots-1:0][AlphaEntries-1:0] slice_data;
 
-  always_comb begin
-    slice_write = '0;
-    for (int unsigned k = 0; k < NumSlots; k++) begin
-      for (int unsigned j = 0; j < AlphaEntries; j++) begin
-        slice_data[k][j] = '0;
-      end
-    end
-    for (int unsigned x = 1; x <= StoredStages; x++) begin
-      for (int unsigned c = 0; c < narrow_chunks(x + 1); c++) begin
-        for (int unsigned q = 0; q < NumSlots; q++) begin
-          for (int unsigned e = 0; e < narrow_lanes(x + 1); e++) begin
-            if (write_narrow_q[x][c]) begin
-              slice_write[q][alpha_offset(x)+c*SlotPe+e] = 1'b1;
-              slice_data[q][alpha_offset(x)+c*SlotPe+e]  = pe_out[q*SlotPe+e];
-            end
-          end
+  // entry o of stage x takes lane o of its chunk; the enables are one-hot, so the data is an
+  // and-or of the element outputs
+  for (genvar k = 0; k < NumSlots; k++) begin : g_slice
+    for (genvar x = 1; x <= StoredStages; x++) begin : g_stage
+      for (genvar o = 0; o < (1 << x); o++) begin : g_entry
+        localparam int unsigned Entry = alpha_offset(x) + o;
+
+        logic narrow;
+        logic wide;
+        logic second;
+
+        assign narrow = write_narrow_q[x][o/SlotPe];
+        if (k == 0) begin : g_lone
+          assign wide = write_wide_q[x][o/NumPe];
+        end else begin : g_shared
+          assign wide = 1'b0;
         end
-      end
-      for (int unsigned c = 0; c < wide_chunks(x + 1); c++) begin
-        for (int unsigned i = 0; i < wide_lanes(x + 1); i++) begin
-          if (write_wide_q[x][c]) begin
-            slice_write[0][alpha_offset(x)+c*NumPe+i] = 1'b1;
-            slice_data[0][alpha_offset(x)+c*NumPe+i]  = pe_out[i];
-          end
+        if (k == 0 && x < MergeTop) begin : g_pair
+          assign second = write_second_q[x];
+        end else begin : g_single
+          assign second = 1'b0;
         end
-      end
-    end
-    for (int unsigned x = 1; x < MergeTop; x++) begin
-      for (int unsigned i = 0; i < (1 << x); i++) begin
-        if (write_second_q[x]) begin
-          slice_write[0][alpha_offset(x)+i] = 1'b1;
-          slice_data[0][alpha_offset(x)+i]  = pe_out[MergeFirst+i];
-        end
+
+        assign slice_write[k][Entry] = narrow || wide || second;
+        assign slice_data[k][Entry] = {LlrWidth{narrow}} & pe_out[k*SlotPe+o%SlotPe] |
+            {LlrWidth{wide}} & pe_out[o%NumPe] | {LlrWidth{second}} & pe_out[MergeFirst+o%MergeWidth];
       end
     end
   end

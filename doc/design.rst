@@ -482,7 +482,9 @@ an SC-flip leaf, with no gate added to the decision path.
 
 Simulation-only assertions at the end of ``ff_sc_dp`` keep one bit per slice entry, cleared at every
 attempt start and set by every write of the entry. Every entry that a wide or a narrow read takes
-must have its bit set, so no LLR of an earlier attempt or of the other mode is ever read. Further
+must have its bit set, so no LLR of an earlier attempt or of the other mode is ever read. In the same
+way ``ff_sc_dp`` marks, per slot, the partial sums that a g step takes, and an assertion of
+``ff_sc_core`` requires each of them to be fresh in ``ff_psum``. Further
 assertions compare the registered operands with a plain read of the slices in the step cycle, which
 checks the forwarding, and check the row copies of the pointer table. The stage-pointer properties
 (Flatfish-SCF verification, section Formal proofs) are bound to ``ff_sc_dp`` and held in reset from
@@ -615,7 +617,7 @@ is shared, and
 assertions require that the SC-flip walk decides no leaf in a list attempt and is idle after its
 first cycle, and that the list engine shows no selection or stop in an SC-flip attempt.
 
-``ff_scl`` holds four units.
+``ff_scl`` holds two units.
 
 ==================  ============================================================================
 Unit                Content
@@ -625,7 +627,6 @@ Unit                Content
                     wait for selection
 ``ff_list``         path metrics and failed flags, the 16 candidates, the kept eight and their
                     slots, the stop and the winner
-``ff_list_sums``    per slot the partial sums, laid out as those of ``ff_psum``
 ==================  ============================================================================
 
 The list engine has no datapath of its own. ``ff_scl`` passes the steps of ``ff_list_ctrl`` to

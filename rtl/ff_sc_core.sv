@@ -574,6 +574,9 @@ module ff_sc_core
   end
 
 `ifndef SYNTHESIS
+  // every partial sum that a step of the datapath takes belongs to the running attempt
+  a_beta_fresh :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (u_dp.beta_read & ~u_psum.fresh_q) == '0);
   a_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> state_q == AttemptIdle);
   a_no_step_idle :

@@ -761,6 +761,32 @@ module ff_sc_dp
         select_i && !start_i |=> pointer_q[r] == parent_row_q);
   end
 
+  // partial sums that a g step takes in this cycle, per slot, which the core checks against the
+  // freshness of the partial-sum store
+  logic [NumSlots-1:0][NMax-2:0] beta_read;
+
+  always_comb begin
+    beta_read = '0;
+    for (int unsigned s = 1; s <= LogNMax; s++) begin
+      for (int unsigned i = 0; i < wide_lanes(s); i++) begin
+        for (int unsigned c = 0; c < wide_chunks(s); c++) begin
+          if (step_valid_q && step_g_q && read_beta_wide_q[s][c]) begin
+            beta_read[0][beta_offset(s)+c*NumPe+i] = 1'b1;
+          end
+        end
+      end
+      for (int unsigned p = 0; p < NumSlots; p++) begin
+        for (int unsigned e = 0; e < narrow_lanes(s); e++) begin
+          for (int unsigned c = 0; c < narrow_chunks(s); c++) begin
+            if (step_valid_q && step_g_q && read_beta_q[s][c]) begin
+              beta_read[p][beta_offset(s)+c*SlotPe+e] = 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
   for (genvar i = 0; i < NumPe; i++) begin : g_check_pe
     a_penalty_of_output :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -490,6 +490,28 @@ checks the forwarding, and check the row copies of the pointer table. The stage-
 (Flatfish-SCF verification, section Formal proofs) are bound to ``ff_sc_dp`` and held in reset from
 the first step cycle of an SC-flip attempt to the next start, since they describe list attempts.
 
+Synthesis of the core alone (``make build/synth/ff_sc_core/report.txt``) gave the figures below at
+the slow corner and 2,083 ps, before and after the two datapaths of the core were made one, both with
+the shared partial-sum store and the shared CRC.
+
+=========================================================  ==============  ==============
+Figure                                                     Two datapaths   One datapath
+=========================================================  ==============  ==============
+cells                                                      362,949         322,871
+registers                                                  62,476          57,341
+area (um^2)                                                51,289.3        46,866.1
+worst slack                                                480.6 ps        425.9 ps
+=========================================================  ==============  ==============
+
+With one datapath the worst path runs from the set of the start request into the path metrics of
+``ff_list``, and the next from the same set through the select of the first step's root operands
+into the operand registers (429.3 ps). The step loop from the operand registers through the elements
+back to them has 496.3 ps of slack, into slice 0 522.6 ps, into ``ff_crc`` 734.2 ps and into the
+penalty registers of ``ff_list`` 607.1 ps. The read select of the next step has 515.0 ps when driven
+from the walk state of ``ff_sc_ctrl`` and 629.5 ps from that of ``ff_list_ctrl``. These slacks of
+path groups come from timing reports of the same netlist limited to each group's start and end
+registers, which no make target produces.
+
 Step schedule
 ~~~~~~~~~~~~~
 

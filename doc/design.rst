@@ -454,6 +454,14 @@ two controllers' valid bits, because only the controller of the attempt's mode i
 start cycle. The SC-flip walk still starts with every attempt and is halted in the first step cycle of
 a list attempt.
 
+The pointer-table write of an attempt's first step must not depend on the mode of the attempt before
+it. The write stage is registered in the start cycle from the step that the select passes on, which
+may be the other controller's, so this holds only because both first steps are the same: a wide step
+out of the root of the requested set (N is at least 128, so it never pairs and is never Rate-0). The
+start also resets every pointer row to its own slot in that cycle, so the write sets entries that
+already name their own slice. From the first step cycle on, the select is the registered mode of the
+attempt.
+
 The operands of every step are fetched into the operand registers in the cycle before it, so the
 elements start from flops. The first step takes chunk 0 of the root operands of both sets and picks
 one with the set of the start request at the registers. Later root chunks come from the channel set of
@@ -491,17 +499,18 @@ checks the forwarding, and check the row copies of the pointer table. The stage-
 the first step cycle of an SC-flip attempt to the next start, since they describe list attempts.
 
 Synthesis of the core alone (``make build/synth/ff_sc_core/report.txt``) gave the figures below at
-the slow corner and 2,083 ps, before and after the two datapaths of the core were made one, both with
-the shared partial-sum store and the shared CRC.
+the slow corner and 2,083 ps. The release 1.1 core had a datapath, partial sums and CRC of its own
+for each mode.
 
 =========================================================  ==============  ==============
-Figure                                                     Two datapaths   One datapath
+Figure                                                     Release 1.1     Shared units
 =========================================================  ==============  ==============
-cells                                                      362,949         322,871
-registers                                                  62,476          57,341
-area (um^2)                                                51,289.3        46,866.1
-worst slack                                                480.6 ps        425.9 ps
+cells                                                      364,240         322,871
+registers                                                  63,339          57,341
+worst slack                                                +494.3 ps       +425.9 ps
 =========================================================  ==============  ==============
+
+The cells of the core with shared units take 46,866.1 um^2.
 
 With one datapath the worst path runs from the set of the start request into the path metrics of
 ``ff_list``, and the next from the same set through the select of the first step's root operands
@@ -598,8 +607,8 @@ in its cycle. The list clears therefore use the registered set and retry of cycl
 loads its syndrome, RNTI mask and payload in t + 1 only, so the start request clears nothing but the
 pass flag there. The first decision reaches ``ff_crc`` in t + 4 at the earliest, after its role
 pipeline has filled in t + 2, so both moves are free. The start request itself reaches the datapath
-only as the step's valid bit, because the controller presents the first step whenever its walk is
-idle.
+only as the step's valid bit and the reset of the pointer rows, because the controller presents the
+first step whenever its walk is idle.
 
 Abort
 ~~~~~
@@ -624,36 +633,41 @@ dropped prep is read. An assertion requires that no channel or setup write arriv
 List engine
 -----------
 
-List mode is decoded by a second engine in the core, ``ff_scl``, on the core's one datapath
-``ff_sc_dp``. The SC-flip units (``ff_sc_ctrl``, ``ff_psum`` and ``ff_flip``) keep their code, and
-the core starts the partial sums and the flip lists only for sets in SC-flip mode. ``ff_crc`` serves
-both engines and starts with every attempt, taking the mode of its set. The SC-flip walk starts with
-every attempt, which keeps the mode decode off the start's fan-out into the walk registers, and a
-list attempt halts it in its first step cycle, before it can reach a leaf. The two engines share the
-core's two input sets, their setup words (frozen mask, schedule mask, roles and parameter word) and
-the attempt control with its start request, abort and response. ``ff_sc_core`` reads the mode of the
-requested set from ``dec_mode`` of its parameter word in the start cycle, gives the start to that
-engine alone and registers the mode, which then selects the engine whose stop ends the attempt and
-whose verdict and monitor fields leave the core. Apart from ``ff_crc`` and the datapath, no register
-is shared, and
-assertions require that the SC-flip walk decides no leaf in a list attempt and is idle after its
+List mode is decoded by ``ff_scl`` in the core, which holds the list walk and the selection and
+shares the datapath, the partial sums and the CRC with SC-flip mode. The shared units are
+``ff_sc_dp``, ``ff_psum`` and ``ff_crc``. Each starts with every attempt and works in the mode
+registered at the start, with SC-flip mode on slot 0. The step controllers, the flip lists and the
+selection are separate, as the table shows. Both modes also use the core's two input sets, their
+setup words (frozen mask, schedule mask, roles and parameter word) and the attempt control with its
+start request, abort and response.
+
+==================  ===========  ===================================================================
+Unit                Mode         Content
+==================  ===========  ===================================================================
+``ff_sc_dp``        both         eight stage slices, the pointer table, the 64 elements and the
+                                 root operands (``ff_sc_root``), see Datapath
+``ff_psum``         both         partial sums of eight slots, SC-flip mode on slot 0
+``ff_crc``          both         syndrome, RNTI mask and payload of eight slots, the two-outcome
+                                 verdict of SC-flip mode on slot 0
+``ff_sc_ctrl``      SC-flip      the walk with its pair rule and the Rate-0 and Rate-1 flags
+``ff_flip``         SC-flip      one flip list for each input set
+``ff_list_ctrl``    list         the walk of the interface specification, section List attempt
+                                 timing, with the Rate-0 flags of the schedule mask, the walk mode,
+                                 chunk counts and the wait for selection
+``ff_list``         list         path metrics and failed flags, the 16 candidates, the kept eight
+                                 and their slots, the stop and the winner
+==================  ===========  ===================================================================
+
+``ff_sc_core`` reads the mode of the requested set from ``dec_mode`` of its parameter word in the
+start cycle, starts ``ff_list_ctrl`` and ``ff_list`` only for a list set, and registers the mode,
+which then selects the step passed to the datapath, the stop that ends the attempt, and the verdict
+and monitor fields that leave the core. The SC-flip walk starts with every attempt, which keeps the
+mode decode off the start's fan-out into the walk registers, and a list attempt halts it in its first
+step cycle, before it can reach a leaf. ``ff_scl`` passes the steps of ``ff_list_ctrl`` to
+``ff_sc_dp`` and takes back the leaf LLRs and Rate-0 penalties of every slot, and its selection
+drives the row copies of the pointer table and the slot copies of ``ff_psum`` and ``ff_crc``.
+Assertions require that the SC-flip walk decides no leaf in a list attempt and is idle after its
 first cycle, and that the list engine shows no selection or stop in an SC-flip attempt.
-
-``ff_scl`` holds two units.
-
-==================  ============================================================================
-Unit                Content
-==================  ============================================================================
-``ff_list_ctrl``    the walk of the interface specification, section List attempt timing, with
-                    the Rate-0 flags of the schedule mask, the walk mode, chunk counts and the
-                    wait for selection
-``ff_list``         path metrics and failed flags, the 16 candidates, the kept eight and their
-                    slots, the stop and the winner
-==================  ============================================================================
-
-The list engine has no datapath of its own. ``ff_scl`` passes the steps of ``ff_list_ctrl`` to
-``ff_sc_dp`` in the core and takes back the leaf LLRs and Rate-0 penalties of every slot, and its
-selection drives the row copies of the pointer table.
 
 Stage slices and pointers
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -692,7 +706,7 @@ two-cycle gap after every list leaf. The walk mode is wide up to and including t
 narrow after it, and it chooses both the chunk width (64 or 8) and whether a Rate-0 child is skipped
 or stepped into. Whether a leaf splits is read from the frozen mask of the running set at the leaf
 pair that holds the walk position. A list leaf raises ``leaf_valid_i`` of ``ff_list`` and
-``ff_list_sums`` in its step cycle c, with ``leaf_split_i`` when the leaf is outside the frozen set
+``ff_psum`` in its step cycle c, with ``leaf_split_i`` when the leaf is outside the frozen set
 of the hypothesis, and a split also raises ``split_i`` of ``ff_crc``. The walk halts on the
 stop from ``ff_list`` and on an abort.
 
@@ -729,7 +743,7 @@ assertions keep Rate-0 steps out of the leaf and selection cycles. An abort in c
 new state from being registered, and one in c + 2 gates ``select_o``, so no selection is shown in
 ta.
 
-In c + 2 the engine copies the pointer rows, lets ``ff_crc`` and ``ff_list_sums`` take the
+In c + 2 the engine copies the pointer rows, lets ``ff_crc`` and ``ff_psum`` take the
 parent state with the new bit, and prepares the step of c + 3, which reads the new partial sums. These
 copies are enabled by the engine's own two-stage leaf pipeline rather than by ``select_o``, which
 keeps the abort input off their enables. A copy in the cycle of an abort is discarded with the
@@ -741,7 +755,7 @@ fills in the two cycles after the start and moves on at each selection, and it f
 that split for every slot from registers, so ``child_fail_o`` is ready in c. At the selection each slot
 takes its parent's syndrome, mask and payload with its bit folded in. The RNTI index and payload of the
 winner are valid in the cycle after the stop and go to the core's response, so D = 1 holds as in
-SC-flip mode. ``ff_list_sums`` folds each slot's new bit into its parent's partial sums at the end of
+SC-flip mode. ``ff_psum`` folds each slot's new bit into its parent's partial sums at the end of
 c + 2, clearing the stages that the leaf opens, so ``beta_o`` is valid from c + 3. The slot copies in
 both units are multiplexers of eight inputs in front of every register, driven by the parent indices
 from the registers of ``ff_list``.
@@ -866,23 +880,27 @@ effect.
 Storage of the list engine
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The arrays that list mode adds come to about 38,300 flops per core, counted from their sizes. The CRC
-state of slot 0 is that of SC-flip mode, which ``ff_crc`` holds beside the other seven slots.
+Slot 0 of the stage slices, the partial sums and the CRC state is the storage of SC-flip mode, so
+list mode adds slots 1 to 7 of each, the pointer table and the slot state of ``ff_list``. Counted from
+the declarations of ``ff_sc_dp`` (``slice_q``, ``pointer_q``), ``ff_psum`` (``beta_q``), ``ff_crc``
+(``syndrome_q``, ``mask_q``, ``payload_q``) and ``ff_list`` (``pm_q``, ``flag_q``, ``live_q``), these
+arrays come to 33,677 flops per core.
 
 =============================  ==========  ==========================================
 Array                          Flops       Size
 =============================  ==========  ==========================================
-stage slices                   32,640      8 slots x 510 LLRs x 8 bits
+stage slices 1 to 7            28,560      7 slots x 510 LLRs x 8 bits
 pointer table                  192         8 slots x 8 stages x 3 bits
-partial sums                   4,088       8 slots x 511 bits
+partial sums of slots 1 to 7   3,577       7 slots x 511 bits
 CRC state and payload          1,204       7 slots x (24 + 8 + 140) bits
 path metrics, flags, live      144         8 slots x (16 + 1 + 1) bits
 =============================  ==========  ==========================================
 
-Pipeline and control registers come on top of these, and the counts of the built units and their
-timing are measured by ``make synth``. The arrays alone take a core from about 21,100 flops to about
-59,400, and ``ff_scf_ue2`` holds two such cores. Each slice is under the 4,096-bit macro
-threshold and stays in flops.
+Pipeline and control registers come on top of these, among them the per-slot parity bits and winner
+of ``ff_crc`` and the candidate registers of ``ff_list``. The list mode has no operand registers of
+its own, since both modes use those of ``ff_sc_dp``. The arrays take a core from about 21,100 flops
+to about 54,800, and ``ff_scf_ue2`` holds two such cores. Synthesis of the core alone counts 57,341
+registers (see Datapath). Each slice is under the 4,096-bit macro threshold and stays in flops.
 
 ff_dup
 ------
@@ -1036,8 +1054,10 @@ Setting                                   Value                                 
 ========================================  =========================================  ======================================
 
 Setup and hold are repaired before detailed routing, on estimated wires, and the routed wires move the
-slacks. The registers of the list slices and of the SC-flip stage memory are loaded straight from the
+slacks. The registers of the eight stage slices of ``ff_sc_dp`` are loaded straight from the
 elements, so each of them needs a hold buffer at the fast corner, more than the stock repair inserts.
+In the release 1.1 layouts below these were the list slices and a separate SC-flip stage memory. The
+layout has not been rerun on the RTL with one datapath.
 ``syn/pnr_hold.tcl`` therefore repairs hold again after the clock tree, with buffers allowed up to half
 the instance count, and legalizes the placement. Layouts of ``ff_scf_ue`` with hold margins of 0 and 10
 ps and no setup margin missed hold at the fast corner by 0.5 and 5.6 ps, at the write data pins of an
@@ -1072,7 +1092,8 @@ router DRC violations                 0                        0
 
 Hold repair inserted about 168,000 buffers in ``ff_scf_ue`` and 303,000 in ``ff_scf_ue2``, summed over
 the repair steps of the flow's logs, against 270,390 and 453,709 cells in all for the two layouts of
-release 1.0, which had neither the list engine nor the hook.
+release 1.0, which had neither the list engine nor the hook. The figures of this section come from
+the RTL of release 1.1, in which each mode had a datapath of its own.
 
 The latest path of each top starts at an APB input and ends in ``ff_csr``, at the read data register
 in ``ff_scf_ue`` and at a working register in ``ff_scf_ue2``. The inputs' minimum delay of 20 ps is
@@ -1124,8 +1145,8 @@ ff_ring_wr (ue2)                       593
 =====================================  ===========  ===========================================
 
 The core figures are per core, and ``ff_scf_ue2`` holds two. Without the list engine a core holds
-about 21,100 flops. Its largest arrays are one set's channel LLRs (4,096 bits), the stage memory and
-each list slice (4,080 bits each), all at or under the macro threshold.
+about 21,100 flops. Its largest arrays are one set's channel LLRs (4,096 bits) and each of the eight
+stage slices (4,080 bits), all at or under the macro threshold.
 
 The table was counted while release 1.0 was designed, and ``ff_chan_set``, ``ff_crc``, ``ff_csr``,
 ``ff_dup``, ``ff_hyp_sched``, ``ff_ring_wr``, ``ff_sc_core``, ``ff_sc_ctrl`` and ``ff_sc_dp`` changed
@@ -1134,3 +1155,7 @@ engine adds to every core are given in List engine, section Storage of the list 
 engine, a count of the elaborated RTL of both releases finds 334 more flops in ``ff_scf_ue``, of which
 287 are in ``ff_frozen_len`` for the list length and 34 in ``ff_csr`` for MODE, and the rest in
 ``ff_dispatch``, ``ff_frozen`` and the core control.
+
+The rows of ``ff_sc_dp``, ``ff_psum`` and ``ff_crc`` are those of SC-flip mode alone. These units now
+also hold slots 1 to 7 of list mode, and synthesis of the core alone counts 57,341 registers, against
+63,339 in release 1.1 (see Datapath).

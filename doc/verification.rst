@@ -472,6 +472,9 @@ tb_abort_after_reset                  ABORT with its setup phase in the last res
                                       state, and ABORT with its setup phase in the first cycle after
                                       reset none, PREADY high in the second cycle after reset in both,
                                       and both are ignored. ID read with its setup phase in reset
+tb_alt_modes, tb2_alt_modes,          ta in a retry of an SC-flip occasion and in a selection cycle of
+tb_alt_modes_stall,                   a list occasion, each followed by an occasion of the other mode
+tb2_alt_modes_stall                   on the same cores and sets (see List mode)
 tb_quiesce_abort                      ABORT during a retry, with QUIESCE written in the cycle the abort
                                       takes effect. IDLE must not rise before the aborted occasion has
                                       finished and its records have left the reorder buffer, and the next
@@ -711,13 +714,15 @@ list_s1, _s2, _s3                     ``ff_list`` against the testbench's own re
                                       flagged parents and failing children, frozen leaves, Rate-0
                                       penalties between leaves, the all-flagged stop and the last bit
 list_random_start                     the same from a random initial state of ``ff_list``
-list_state_s1, _s2                    ``ff_list_crc`` and ``ff_list_sums`` against a reference that
-                                      recomputes every path from its decided bits: the failure bits of
-                                      every split, the partial sums after every selection, and the RNTI
-                                      index and payload of the winner
-list_state_random_start,              the same from a random initial state of ``ff_list_sums`` and of
-list_state_random_start_crc           ``ff_list_crc``
-list_chain_s1, _s2                    the three units chained as the engine connects them, on payloads
+list_state_s1, _s2                    the list side of ``ff_crc`` and ``ff_psum`` against a reference
+                                      that recomputes every path from its decided bits: the failure
+                                      bits of every split, the partial sums after every selection, and
+                                      the RNTI index and payload of the winner, with the SC-flip inputs
+                                      of ``ff_psum`` idle
+list_state_random_start,              the same from a random initial state of ``ff_psum`` and of
+list_state_random_start_crc           ``ff_crc``
+list_chain_s1, _s2                    ``ff_list``, ``ff_crc`` and ``ff_psum`` chained as the core
+                                      connects them, on payloads
                                       with their CRC sent through noise, leaf by leaf against the
                                       reference: every selection, the state of every path, passes,
                                       stops with every path flagged and failures at the last bit
@@ -1039,7 +1044,8 @@ Target                      What it does
                             the ASAP7 slow corner and 480 MHz
 ``make gls``                the tests of ``dv/tb/tests_gate.list`` on the netlists of ``make synth``
                             (see Gate-level runs)
-``make formal``             the SymbiYosys proofs (see Formal proofs)
+``make formal``             the SymbiYosys proofs, longest first in ``FORMAL_LANES`` lanes (two by
+                            default), each on jobs of its own (see Formal proofs)
 ``make coverage``           the same tests under Verilator, then the line and branch coverage gate
                             (see Coverage)
 ``make mutants``            the mutants of ``UNITS`` from ``dv/mutants.tsv`` against their catching tests
@@ -1058,13 +1064,25 @@ passes when the simulator exits with 0 and prints ``TEST PASSED``, and a time-ou
 marked ``xfail`` is reported as an expected failure. Test folders are under ``build/test``. The first
 ``make test`` builds ``build/venv`` with py3gpp and NumPy for the generators.
 
-``.ci/run`` installs the packages that the flow needs, checks that the open tools are present, and
-runs ``make lint test elab`` with ``-k`` into ``build/ci.log``. It then runs ``make formal``,
-``make coverage`` with ``TEST_TIMEOUT=1500``, so each test may run for 1,500 seconds under Verilator
-against the 900 seconds of the default, then ``make noise-stats``, ``make noise-stats-list``,
-``make mutants`` for every unit of ``MUTANT_UNITS`` and ``make mutant-proofs``. It fails when any of
-them fails or when the log holds no test summary line. ``make synth``, ``make gls``, ``make bler`` and
+``.ci/run`` installs the packages that the flow needs and checks that the open tools are present.
+It runs ``make lint``, ``make test`` and ``make elab`` side by side (``-k -j 3``) into
+``build/ci.log``, then ``make coverage`` with ``TEST_TIMEOUT=1500``, so each test may run for 1,500
+seconds under Verilator against the 900 seconds of the default, then ``make noise-stats``,
+``make noise-stats-list`` and ``make mutants`` for every unit of ``MUTANT_UNITS``. The proofs
+(``make formal`` one proof at a time, with up to four jobs for the list selection, then
+``make mutant-proofs``) run in the background from the start on a machine of more than four cores,
+and coverage then runs on two jobs fewer than the cores. On four cores or fewer the proofs run in the
+foreground after the tests. Their log is printed at the end, and the run fails when any target
+fails or when the log holds no test summary line. ``make synth``, ``make gls``, ``make bler`` and
 ``make format-check`` are not run in CI.
+
+``make test`` runs the register header and Python checks beside the tests, which start longest first
+by the seconds of the last run in the test folder, and ``make coverage`` takes the same order from
+that run. The simulator ends a run at its tenth error, so
+that a hung attempt whose assertions fire in every cycle fails in seconds. ``make mutants`` runs the
+baselines of the catching tests side by side, longest first, and gives each mutant run four times
+the seconds of its baseline, at least 180 seconds and at most ``TEST_TIMEOUT``. The mutants of the
+longest tests start first.
 
 Coverage
 --------
@@ -1111,11 +1129,13 @@ File                   Lines         Reason
 =====================  ============  =========================================================
 
 Verilator 5.052 never counts the taken branch of an ``if`` whose body returns from a function, so
-such branches read as missed although the tests take them. They are kept in the figures. In the list
-engine these are four branches of ``ff_list_dp.sv`` and two of ``ff_list_ctrl.sv``.
+such branches read as missed although the tests take them. They are kept in the figures. In the run
+below these were four branches of the Rate-0 penalty function, then in the list datapath and now in
+``ff_sc_dp.sv``, and two of ``ff_list_ctrl.sv``.
 
 The figures below come from ``make coverage JOBS=2 TEST_TIMEOUT=1500`` on the release 1.1 RTL, with
-the list mode included, run on two cores. It took 2 hours 4 minutes, 25 of them in the Verilator
+the list mode included, run on two cores. That RTL had a datapath, partial sums and CRC of its own
+for each mode, and the run has not been repeated since they were shared. It took 2 hours 4 minutes, 25 of them in the Verilator
 builds. The lowest files are ``ff_frozen_pkg.sv`` (70.0% of line points) and ``ff_hyp_sched.sv``
 (73.7% of line points, 96.6% of branch points).
 
@@ -1409,7 +1429,7 @@ implications that the formal front end does not take.
 Every property is a concurrent assertion of one expression, so the simulator runs the same modules. The
 unit file lists of ``llr_buf``, ``ring_wr``, ``dci_out`` (ring sink), ``hyp_sched`` (scheduler, iterator,
 dispatch, reorder buffer and the deadline rule), ``crc_flip``, ``sc_core``, ``dup`` and ``list``
-(``ff_list`` alone and the chain of the three list units) read them, and there the constraints on the
+(``ff_list`` alone and its chain with ``ff_crc`` and ``ff_psum``) read them, and there the constraints on the
 inputs (names starting with ``m_``) are checked as assertions too. The top-level file list
 ``dv/tb/ff_tb.f`` reads ``ff_deadline_props``, ``ff_list_props`` and their bind file, so every RTL test
 of both builds checks the deadline rule, the list selection and their constraints. The binds are left
@@ -1440,10 +1460,10 @@ Unit              Size                                                  Proof   
 ``ff_flip``       8 entries, every T from 0 to 8                        depth 4, Yices         16 steps
 ``ff_dup``        16 entries, and 2 entries                             depth 4, Bitwuzla,     16 steps,
                                                                         for each size          2 entries
-``ff_list_dp``    as built, elements cut with free outputs, bit 0 of    depth 4, Bitwuzla      12 steps
-                  one slice entry chosen freely and watched in all
-                  eight slices, step order free within the walk
-                  rules, controller not read
+``ff_sc_dp``      as built in list mode, elements cut with free         depth 4, Bitwuzla      12 steps
+                  outputs, bit 0 of one slice entry chosen freely
+                  and watched in all eight slices, step order free
+                  within the walk rules, controller not read
 ``ff_list``       8 slots, 5-bit path metrics and bit index, 3-bit      depth 1 to 4 by step,  16 steps
                   leaf LLRs, 5-bit Rate-0 penalties, no path metric     Bitwuzla
                   above 31
@@ -1508,10 +1528,10 @@ issued exactly once and in hypothesis order, and ANY_VALID matches the set. The 
 the iterator and relies on ``m_iter_rules`` of ``ff_hyp_sched_props``, which this proof does not
 derive. Those rules stay checked against the real iterator in every ``hyp_sched`` unit test.
 
-``ff_list_dp`` is proved for the rule of Stage slices and pointers in the design description: a slice
+``ff_sc_dp`` is proved for the rule of Stage slices and pointers in the design description: a slice
 area that a slot's pointer entry names is not written while that slot can still read it. The formal
-top ``ff_list_ptr_formal`` holds the datapath as built with the step inputs, selections and parents
-free. The 64 elements are read as an empty blackbox and cut, so every LLR written into a slice is a
+top ``ff_list_ptr_formal`` holds the datapath as built, in list mode and without pairs, with the step
+inputs, selections and parents free. The 64 elements are read as an empty blackbox and cut, so every LLR written into a slice is a
 value of the solver's choosing, and the datapath outputs stay open. What is left is the step decode,
 the pointer table and bit 0 of every slice entry, which suffices because no enable or pointer depends
 on the data. One of the 510 entries is chosen in the first cycle and watched in all eight slices.
@@ -1519,9 +1539,11 @@ on the data. One of the 510 entries is chosen in the first cycle and watched in 
 written with what its own group of elements produces and copied from its parent at every selection,
 as a datapath that copies LLRs would do. The slots checked are those descended from slot 0 since the
 start, because only they can be live. The controller is not read, and the step order is free within
-the walk rules that the pointer table relies on. The same module is bound into every ``ff_list_dp``
+the walk rules that the pointer table relies on. The same module is bound into every ``ff_sc_dp``
 of the ``sc_core`` unit tests and of the RTL top-level tests of both builds, where it watches all 510
-entries at full width and checks the walk rules against ``ff_list_ctrl``. The operand select from the
+entries at full width and checks the walk rules against ``ff_list_ctrl``. The properties describe
+list attempts, so the bound module is held in reset from the first step cycle of an SC-flip attempt
+to the next start. The operand select from the
 slices to the element inputs is cut with the elements, and the design's own ``a_narrow_operands`` and
 ``a_wide_operands`` check it against a plain read through the pointer table in simulation. The cover
 points are a read through another slot's slice, a write to an entry that another slot names, a read
@@ -1695,12 +1717,12 @@ Unit              Property                    Statement
                                               entry
 ``ff_dup``        ``a_table_bound``           the table holds at most 16 entries (2 in the small
                                               proof)
-``ff_list_dp``    ``a_read_own_path``         every read of a slot through its pointer entry returns
+``ff_sc_dp``      ``a_read_own_path``         every read of a slot through its pointer entry returns
                                               the value of the slot's private copy, which is the last
                                               value that its own path wrote
-``ff_list_dp``    ``a_named_not_written``     an entry that a slot's pointer names is written only in
+``ff_sc_dp``      ``a_named_not_written``     an entry that a slot's pointer names is written only in
                                               a step that writes the slot's own slice too
-``ff_list_dp``    ``a_written_owner_only``    after a write of a slice entry, no other slot names that
+``ff_sc_dp``      ``a_written_owner_only``    after a write of a slice entry, no other slot names that
                                               slice for the entry's stage
 ``ff_list``       ``a_select_timing``         a leaf taken in c is shown in c + 2 unless a start or
                                               halt comes in c + 1 or a halt in c + 2, and no selection
@@ -1758,7 +1780,7 @@ The inputs are constrained as follows, and ``ff_dup`` has no constraint:
   are allocated and have not ended, each at most once in a cycle, and a result never comes in the
   cycle after its allocation.
 - ``ff_flip``: T is at most 8, and no insert comes in a clear cycle.
-- ``ff_list_dp``: no step lands in a start or selection cycle, and no start comes with a selection.
+- ``ff_sc_dp``: no step lands in a start or selection cycle, and no start comes with a selection.
   No step is wide after the first selection. A step has one source stage and a chunk below the chunk
   count of that stage. After a start or a selection a stage is written from its first chunk upwards,
   and an entry is not read while a step that writes its stage has written a lower chunk but not yet
@@ -1796,15 +1818,18 @@ inherited and a flag raised at a split, slot 0 taking the child of another slot,
 eight live slots.
 
 A task that ends in FAIL, UNKNOWN, TIMEOUT or ERROR fails the target, and each task stops after 150
-seconds (300 for ``ff_hyp_iter``, 600 for ``ff_hyp_sched`` and ``ff_list_dp``). The limit counts from the
+seconds (300 for ``ff_hyp_iter``, 600 for ``ff_hyp_sched`` and ``ff_sc_dp``). The limit counts from the
 start of a proof's run, so the 18 tasks of ``ff_list`` share one limit of 1,500 seconds. The logs are in
 ``build/formal``, with any counterexample under ``build/formal/UNIT_TASK/engine_0``. In the last run,
 on two jobs of a shared machine with a load average near 15, the whole target took 5 minutes 49
 seconds, of which the three tasks of ``ff_hyp_sched`` took 3 minutes 41 seconds together and the two of
-``ff_hyp_iter`` 35 seconds. Run as a pair without the cover task, at a load average near 60, the
+``ff_hyp_iter`` 35 seconds. These runs were made on the RTL before the datapath was shared, when the
+stage-pointer proof read the list datapath. Run as a pair without the cover task, at a load average near 60, the
 two-core proof of ``ff_hyp_sched`` took 4 minutes 22 seconds and the one-core proof 2 minutes 31
-seconds. The proof of ``ff_list_dp`` alone (``FORMAL_PROOFS=list_ptr``) took 1 minute on two jobs at a
-load average near 14, 60 seconds for the prove task and 35 for the cover task. The proof of ``ff_list``
+seconds. The proof of the list datapath alone (``FORMAL_PROOFS=list_ptr``) took 1 minute on two jobs at
+a load average near 14, 60 seconds for the prove task and 35 for the cover task.
+On ``ff_sc_dp`` the same proof passed in 1 minute 18 seconds on two jobs at a load average near 31,
+77 seconds for the prove task and 72 for the cover task, which ran side by side. The proof of ``ff_list``
 alone (``FORMAL_PROOFS=list``) took 15 minutes 5 seconds on two jobs at a load average near 10. Run one
 or two at a time at load averages between 4 and 35, ``prove_step`` took 4 minutes 1 second,
 ``prove_rise`` 3 minutes 16 seconds, ``prove`` 1 minute 51 seconds and the cover task 5 minutes 17
@@ -1819,8 +1844,8 @@ the other way round: a copy of ``ff_deadline_props`` with the rule one cycle str
 ``hyp_sched_deadline``, ``tb_deadline``, ``tb_dr_deadline_cut``, ``tb_flip_crc_cut`` and ``tb2_deadline``, and a
 copy of ``ff_hyp_iter_props`` that expected the next size index failed the iterator proof.
 
-Three one-line faults in copies of ``ff_list_dp`` were each found by a bounded run of 12 steps from
-reset, with a counterexample at step 5: a narrow write into the slice of the paired slot (q xor 1)
+Three one-line faults in copies of the list datapath were each found by a bounded run of 12 steps
+from reset, on the RTL before the datapath was shared, with a counterexample at step 5: a narrow write into the slice of the paired slot (q xor 1)
 (``a_read_own_path``), a stage write that leaves the pointer entries as they were
 (``a_written_owner_only`` and ``a_own_after_write``) and a selection in which every slot keeps its own
 row (``a_reference``, an invariant kept for the induction). With every other assertion removed, the
@@ -1961,9 +1986,10 @@ wires move the slacks from their estimates.
 
 After the clock tree, the hook ``syn/pnr_hold.tcl`` repairs hold again when the worst hold slack is
 negative, with buffers allowed up to 50% of the instance count, and then legalizes the placement. The
-stock repair stops short of that, because the registers of the list slices and of the SC-flip stage
-memory are loaded straight from the processing elements, so each of them needs a hold buffer at the
-fast corner. ``syn/pnr_figures.tcl`` writes the figures of each corner, the routed nets and the clock
+stock repair stops short of that, because the registers of the eight stage slices of ``ff_sc_dp`` are
+loaded straight from the processing elements, so each of them needs a hold buffer at the fast corner.
+The layouts of release 1.1 were made on the RTL with a separate list datapath, and the layout has not
+been rerun on the RTL with one datapath. ``syn/pnr_figures.tcl`` writes the figures of each corner, the routed nets and the clock
 after the final report, and ``scripts/pnr_report.py`` fails the layout unless every net is routed,
 the router reports no DRC violation and neither corner has negative setup or hold slack.
 
@@ -2109,7 +2135,10 @@ fault, and were run against that fault alone on a later RTL that had the early s
 pass without a fault. Neither run was repeated on the release RTL. It differs from the first in the
 early stop and from both in the second selection cycle of ``ff_list``, which now picks slot metrics
 and flags from registered candidates, so the line of the winner fault (``winner_d``) no longer exists.
-The table records what the tests caught on those earlier RTLs.
+All of these RTLs had a datapath, partial sums and CRC of their own for each mode. The logic of the
+faults in the list CRC and list sums now stands in ``ff_crc`` and ``ff_psum``, and the assertion
+``a_split_in_run`` in ``ff_crc``. The table records what the tests caught on those earlier RTLs and
+names the files as they were then.
 
 .. list-table::
    :header-rows: 1
@@ -2136,11 +2165,11 @@ The table records what the tests caught on those earlier RTLs.
      - All 41
      - tie_end killed in both builds by ``a_winner_open`` and the scoreboard's record check, the other
        39 survived
-   * - ``ff_list_crc.sv``
+   * - ``ff_list_crc.sv`` (now ``ff_crc.sv``)
      - A parity fail is ignored (``child_fail_o`` held low on plain CRC bits)
      - flagged_parity, noise
      - All 4 killed by the scoreboard, on a selection
-   * - ``ff_list_crc.sv``
+   * - ``ff_list_crc.sv`` (now ``ff_crc.sv``)
      - An empty RNTI mask is ignored (``child_fail_o`` held low on RNTI bits)
      - flagged_mask, two_rnti
      - All 4 killed by the scoreboard, on a selection
@@ -2151,8 +2180,8 @@ The table records what the tests caught on those earlier RTLs.
    * - ``ff_list_ctrl.sv``
      - The walk runs on through a halt (``halt_i`` dropped from its stop condition)
      - abort
-     - Both killed by ``a_split_in_run`` of ``ff_list_crc``
-   * - ``ff_list_sums.sv``
+     - Both killed by ``a_split_in_run`` of ``ff_list_crc`` (now of ``ff_crc``)
+   * - ``ff_list_sums.sv`` (now ``ff_psum.sv``)
      - The parent's row is not copied (``beta_q[r]`` read in place of the parent's row)
      - dup_levels, rescue, tb2_list_out_of_order
      - All 5 killed by the scoreboard, on a selection

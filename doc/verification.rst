@@ -1824,8 +1824,8 @@ start of a proof's run, so the 18 tasks of ``ff_list`` share one limit of 1,500 
 on two jobs of a shared machine with a load average near 15, the whole target took 5 minutes 49
 seconds, of which the three tasks of ``ff_hyp_sched`` took 3 minutes 41 seconds together and the two of
 ``ff_hyp_iter`` 35 seconds. These runs were made on the RTL before the datapath was shared, when the
-stage-pointer proof read the list datapath. Run as a pair without the cover task, at a load average near 60, the
-two-core proof of ``ff_hyp_sched`` took 4 minutes 22 seconds and the one-core proof 2 minutes 31
+stage-pointer proof read the list datapath. Run as a pair without the cover task, at a load average
+near 60, the two-core proof of ``ff_hyp_sched`` took 4 minutes 22 seconds and the one-core proof 2 minutes 31
 seconds. The proof of the list datapath alone (``FORMAL_PROOFS=list_ptr``) took 1 minute on two jobs at
 a load average near 14, 60 seconds for the prove task and 35 for the cover task.
 On ``ff_sc_dp`` the same proof passed in 1 minute 18 seconds on two jobs at a load average near 31,
@@ -2032,7 +2032,7 @@ Release 1.1
 -----------
 
 The release RTL is that of the commit that the README calls release 1.1, the same for both builds.
-These runs were made on it.
+These runs were made on it, before the datapath, partial sums and CRC of the two modes were shared.
 
 ===========================  ==============================================================================
 Run                          Result

@@ -635,8 +635,8 @@ List engine
 
 List mode is decoded by ``ff_scl`` in the core, which holds the list walk and the selection and
 shares the datapath, the partial sums and the CRC with SC-flip mode. The shared units are
-``ff_sc_dp``, ``ff_psum`` and ``ff_crc``. Each starts with every attempt and works in the mode
-registered at the start, with SC-flip mode on slot 0. The step controllers, the flip lists and the
+``ff_sc_dp``, ``ff_psum`` and ``ff_crc``. Each starts with every attempt, and SC-flip mode uses
+slot 0 of each. The step controllers, the flip lists and the
 selection are separate, as the table shows. Both modes also use the core's two input sets, their
 setup words (frozen mask, schedule mask, roles and parameter word) and the attempt control with its
 start request, abort and response.

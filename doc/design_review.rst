@@ -432,7 +432,10 @@ finding before the specification's List mode and List attempt timing sections we
      - ``tb_list_from_flip``, ``tb_list_to_flip``, ``tb2_list_from_flip``, ``tb2_list_to_flip``,
        ``tb_list_abort``, ``tb2_list_abort``, ``tb_list_abort_select``, ``tb2_list_abort_select``,
        ``tb_hunt_mode_rob``, ``tb2_hunt_mode_rob`` (mode changes with the reorder buffer full),
-       ``tb_hunt_abort_cut``, ``tb2_hunt_abort_cut`` (aborted list occasions before SC-flip ones)
+       ``tb_hunt_abort_cut``, ``tb2_hunt_abort_cut`` (aborted list occasions before SC-flip ones),
+       ``tb_alt_modes``, ``tb2_alt_modes`` and their ``_stall`` variants (four occasions of
+       alternating mode on the same cores, aborted in both modes), the ``sc_core_*_modes`` core unit
+       tests (every case in both modes on one instance)
 
 Review of the list early stop
 -----------------------------
@@ -492,3 +495,56 @@ mode, List attempt timing). The reviewer worked cases through the text by hand.
      - low
      - List attempt timing now says "up to and including".
      - ``tb_list_lengths``, ``tb2_list_lengths``, ``py_model_trace_list_s1``
+
+Review of the shared datapath
+-----------------------------
+
+When the list mode was moved onto the SC-flip datapath, so that each core holds one stage memory, one
+element array, one partial-sum store and one CRC store for both modes, the design description was
+reviewed again by a reviewer who took no part in the change and read no RTL. The reviewer worked
+mode changes, aborts, resets, forwarding and selection cases through the text and found no
+functional fault. The rows below are what was found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SD-1
+     - Operands are now fetched in the cycle before their step, and the core selects the step of the
+       running mode's controller. The path from the SC-flip walk state through the step decode, the
+       mode select and the slice-0 read select into the operand registers was estimated at one or two
+       cell levels more than the list path that had +92.6 ps after layout.
+     - high
+     - None needed at synthesis. The core alone closes with +425.9 ps worst slack over every path,
+       and the design description gives the slack of the read select from each controller. The
+       layout has not been rerun on this RTL.
+     - ``make synth`` (``ff_sc_core``, ``ff_scf_ue``, ``ff_scf_ue2``)
+   * - SD-2
+     - The CRC's role pipeline now moves on at an SC-flip decision or a list selection, which puts a
+       gate on the late decision enable, the worst path of the release 1.0 core.
+     - medium
+     - None needed at synthesis. The list advance and copy sit in the early branch of each register.
+     - ``make synth``
+   * - SD-3
+     - The storage table of the list mode counted eight slices and eight partial-sum slots on top of
+       the SC-flip arrays, about 4,600 bits too many once slice 0 and slot 0 are shared.
+     - low
+     - The table was recounted from the shared units.
+     - ``make synth`` (register count of ``ff_sc_core``)
+   * - SD-4
+     - The design description still said that the SC-flip units keep their code, that the partial
+       sums and the CRC start only in SC-flip mode, and listed the removed list units.
+     - low
+     - One unit table and one statement of what is shared. The description also states why the
+       first step's pointer-table write is right although the step select still follows the previous
+       attempt's mode in the start cycle: both controllers present the same first step, a wide step
+       out of the root, and the start resets every pointer row to its own slice.
+     - ``tb_list_from_flip``, ``tb2_list_from_flip`` and the ``sc_core_*_modes`` tests (list
+       attempts right after SC-flip ones on the same set), under the datapath's assertions that
+       every stage entry and partial sum a step reads was written in its own attempt
+

@@ -117,6 +117,8 @@ mutant-proofs:
 	  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_core_pkg.sv rtl/ff_psum.sv rtl/ff_sc_ctrl.sv rtl/ff_crc.sv rtl/ff_flip.sv rtl/ff_sc_core.sv
 	$(MUTANT_PROOF) --from-reset dv/unit/list/list_ctrl_equal.sv m046 ff_list_ctrl \
 	  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_list_ctrl.sv
+	$(MUTANT_PROOF) --from-reset dv/unit/sc_core/psum_equal.sv m049 ff_psum \
+	  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_core_pkg.sv rtl/ff_psum.sv
 	$(MUTANT_PROOF) --from-reset dv/unit/list/list_ctrl_equal.sv m052 ff_list_ctrl \
 	  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_list_ctrl.sv
 

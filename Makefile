@@ -121,6 +121,8 @@ mutant-proofs:
 	  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_core_pkg.sv rtl/ff_psum.sv
 	$(MUTANT_PROOF) --from-reset dv/unit/list/list_ctrl_equal.sv m052 ff_list_ctrl \
 	  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_list_ctrl.sv
+	$(MUTANT_PROOF) --from-reset dv/unit/sc_core/crc_equal.sv m053 ff_crc \
+	  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_crc.sv
 
 # the full BLER sweep of the measured targets, about ten minutes
 bler: venv

@@ -1264,13 +1264,20 @@ that list mode added or changed in ``ff_sc_core``, ``ff_csr``, ``ff_hyp_sched``,
 
 ``m042`` left the table when ``list_stop`` of ``ff_scl`` was renamed ``list_done``, which changed its
 line. A fourth draw over the same files with ``--count 2`` added ``m059`` in control logic and ``m060``
-in the datapath, so list mode has 19 rows, nine of them in control logic. The script sorts a line by
-the words it holds, so the two payload lines of ``m043`` and ``m048`` count as control. With ``--prefer list`` the
+in the datapath, so list mode had 19 rows, nine of them in control logic. The script sorts a line by
+the words it holds, so the two payload lines of ``m043`` and ``m048`` counted as control. With ``--prefer list`` the
 catching test is one with ``list`` in its name wherever such a test compiles the file. The rows of the
-list engine belong to the unit ``ff_scl`` and the others to ``ff_sc_core`` and ``ff_hyp_sched``. All
-three units are in ``MUTANT_UNITS``, so CI runs their rows.
+list engine were drawn in the unit ``ff_scl`` and the others in ``ff_sc_core`` and ``ff_hyp_sched``.
 
-``dv/mutants.tsv`` holds 51 rows, each with the test that must catch it. ``make mutants`` applies each
+The merge of the two decoders of the core into one datapath (``ff_sc_dp``), one partial-sum store
+(``ff_psum``) and one CRC store (``ff_crc``) moved the lines of ``ff_list_dp``, ``ff_list_sums`` and
+``ff_list_crc`` into those files and shifted lines in ``ff_sc_dp``, ``ff_psum`` and ``ff_sc_core``. Each
+row whose line moved names the file and unit that now hold it. ``m048`` and ``m058`` left the table,
+because the merge removed their lines from ``ff_sc_core`` and ``ff_scl``. List mode now has 17 rows,
+eight of them in control logic, in the units ``ff_scl``, ``ff_sc_core``, ``ff_psum``, ``ff_crc`` and
+``ff_hyp_sched``. Every one of these units is in ``MUTANT_UNITS``, so CI runs their rows.
+
+``dv/mutants.tsv`` holds 49 rows, each with the test that must catch it. ``make mutants`` applies each
 row to a copy of the RTL, compiles the copy alone and then runs the catching test on it. Each catching
 test must first pass on the unchanged design. A copy that does not compile, a wall-clock time-out and a
 catching test that fails on the design all fail the run and never count as kills. A test that stops on
@@ -1285,28 +1292,38 @@ shared machine at a load average near 28. ``m060`` ran out of its wall time ther
 and was killed when its row was run again alone with ``TEST_TIMEOUT=1500``. Of the 51 rows, 44 are
 killed, five are proved equal and two are waived.
 
+On the RTL with the merged datapath, the 13 rows whose lines moved (``m007``, ``m017``, ``m025``,
+``m029``, ``m041``, ``m043``, ``m045``, ``m049``, ``m050``, ``m051``, ``m053``, ``m054`` and ``m057``)
+were run again with ``make mutants JOBS=4`` and those rows in ``MUTANT_ROWS``. The run took 58 seconds
+at a load average near 24. The four catching tests passed on the design first. Nine rows were killed,
+each with exit code 1, and ``m025``, ``m029``, ``m049`` and ``m053`` survived as they did before the
+merge, so no catching test changed. The other 36 rows were not run again on that RTL.
+
 =========  ================  ============================  ==========================  ============
 Row        Unit and kind     Line                          Catching test               Outcome
 =========  ================  ============================  ==========================  ============
-``m041``   ff_scl, control   ``ff_list_dp.sv`` 195         ``sc_core_list``            killed
-``m043``   ff_scl, control   ``ff_list_crc.sv`` 251        ``list_state_s1``           killed
+``m041``   ff_sc_core,       ``ff_sc_dp.sv`` 191           ``sc_core_list``            killed
+           control
+``m043``   ff_crc, control   ``ff_crc.sv`` 348             ``list_state_s1``           killed
 ``m044``   ff_hyp_sched,     ``ff_hyp_sched.sv`` 252       ``hyp_sched_list_late``     killed
            control
-``m045``   ff_scl, control   ``ff_list_dp.sv`` 511         ``sc_core_list``            killed
+``m045``   ff_sc_core,       ``ff_sc_dp.sv`` 585           ``sc_core_list``            killed
+           control
 ``m046``   ff_scl, control   ``ff_list_ctrl.sv`` 252       ``sc_core_list``            proved equal
 ``m047``   ff_scl, control   ``ff_list.sv`` 176            ``list_s1``                 killed
-``m048``   ff_sc_core,       ``ff_sc_core.sv`` 412         ``sc_core_list``            killed
-           control
-``m049``   ff_scl, control   ``ff_list_sums.sv`` 45        ``list_state_s1``           proved equal
-``m050``   ff_scl, datapath  ``ff_list_dp.sv`` 163         ``sc_core_list``            killed
-``m051``   ff_scl, datapath  ``ff_list_dp.sv`` 94          ``sc_core_list``            killed
+``m049``   ff_psum, control  ``ff_psum.sv`` 54             ``list_state_s1``           proved equal
+``m050``   ff_sc_core,       ``ff_sc_dp.sv`` 150           ``sc_core_list``            killed
+           datapath
+``m051``   ff_sc_core,       ``ff_sc_dp.sv`` 91            ``sc_core_list``            killed
+           datapath
 ``m052``   ff_scl, datapath  ``ff_list_ctrl.sv`` 328       ``sc_core_list``            proved equal
-``m053``   ff_scl, datapath  ``ff_list_crc.sv`` 168        ``list_state_s1``           proved equal
-``m054``   ff_scl, datapath  ``ff_list_dp.sv`` 108         ``sc_core_list``            killed
+``m053``   ff_crc, datapath  ``ff_crc.sv`` 250             ``list_state_s1``           proved equal
+``m054``   ff_sc_core,       ``ff_sc_dp.sv`` 105           ``sc_core_list``            killed
+           datapath
 ``m055``   ff_scl, datapath  ``ff_list_ctrl.sv`` 65        ``tb_list_flagged_parity``  killed
 ``m056``   ff_scl, datapath  ``ff_list_ctrl.sv`` 308       ``sc_core_list``            killed
-``m057``   ff_scl, datapath  ``ff_list_sums.sv`` 76        ``list_state_s1``           killed
-``m058``   ff_scl, datapath  ``ff_scl.sv`` 52              ``sc_core_list``            killed
+``m057``   ff_psum,          ``ff_psum.sv`` 122            ``list_state_s1``           killed
+           datapath
 ``m059``   ff_sc_core,       ``ff_sc_core.sv`` 101         ``sc_core_list``            killed
            control
 ``m060``   ff_scl, datapath  ``ff_list_ctrl.sv`` 199       ``sc_core_list``            killed
@@ -1319,8 +1336,8 @@ names ``tb_list_flagged_parity``, whose scoreboard ends the run, in place of the
 after 89 seconds, within the 164 seconds that ``make mutants`` gives that test. Of the 32 older rows, 29 are killed, ``m038`` by the directed test
 ``hyp_sched_first_invalid``.
 
-``make mutant-proofs`` proves ``m029`` equal to the design with eqy. It proves ``m046`` and ``m052``
-equal from reset for every input sequence with SymbiYosys miters, and it shows
+``make mutant-proofs`` proves ``m029`` equal to the design with eqy. It proves ``m046``, ``m049``,
+``m052`` and ``m053`` equal from reset for every input sequence with SymbiYosys miters, and it shows
 ``m037`` and ``m025`` equal from reset under the rules of their users. ``m025`` and ``m037`` are the two
 waivers, with their reasons in the table. Each SymbiYosys proof has a limit of 600 seconds. In three
 runs in a row on a shared machine of eight cores, on the RTL before the CRC unit was shared by both
@@ -1328,9 +1345,11 @@ modes, every proof passed. The load average stood between 8 and 32 during the ru
 beside three more runs of the same target. ``m037`` took 9 to 12 seconds, ``m025`` 9 to 14 seconds,
 ``m029`` 39 to 59 seconds and each list row 21 to 61 seconds. On the RTL with the shared CRC unit one
 run passed in 4 minutes 10 seconds at a load average near 17, with 11 seconds for ``m037`` and for
-``m025``, 105 seconds for ``m029`` and 56 and 59 seconds for the list rows. Most of that time goes to
-reading the design and converting it for the engines, which decide every SymbiYosys proof in the
-first frame.
+``m025``, 105 seconds for ``m029`` and 56 and 59 seconds for the list rows. On the RTL with the merged
+datapath, with ``m049`` and ``m053`` back in the target, one run of all seven proofs passed in 5 minutes
+34 seconds at a load average between 39 and 44. ``m029`` took 100 seconds, ``m037`` 12, ``m025`` 7,
+``m046`` 55, ``m049`` 42, ``m052`` 56 and ``m053`` 49. Most of that time goes to reading the design and
+converting it for the engines, which decide every SymbiYosys proof in the first frame.
 
 The list rows are proved through ``list_ctrl_equal`` (``dv/unit/list``), which instantiates the miter
 of ``ff_list_ctrl`` and its mutant, resets both in the first cycle and leaves every input free after it. A later reset would bring
@@ -1346,14 +1365,36 @@ before.
 Both copies start with every register at zero. A register without reset would then start at zero
 only, so each such register is cut. Its output becomes an input that both copies share and its next
 value an output that the miter compares, which covers every start value that the two copies share.
-``ff_list_ctrl`` has no such register. The miter can fail, as copies of killed rows show:
+``ff_list_ctrl`` has no such register.
+
+``m049`` and ``m053`` are proved the same way through ``psum_equal`` and ``crc_equal``
+(``dv/unit/sc_core``), which instantiate the miters of ``ff_psum`` and ``ff_crc`` and their mutants,
+reset both in the first cycle and leave every input of both modes free after it. ``m049`` sets
+``last_index_q`` to all ones at a start. That register is read only while ``first_q`` is low. A start
+sets ``first_q``, and only a leaf of either mode (``decide_i`` or ``leaf_valid_i``) clears it, in the
+same cycle in which it writes ``last_index_q``. ``psum_equal`` asserts that ``first_q`` is equal in both
+copies and that ``last_index_q`` is equal while ``first_q`` is low. These are inductive, so the proof
+closes in its first frame. Without them ``pdr`` found the invariant itself in frame 3, and the run took
+74 seconds where it took 32 with them. The sums store of ``ff_psum`` has no reset, so it is cut as
+described above. ``m053`` casts the start value 2 of the fetch index to KWidth - 1 bits in place of
+KWidth + 1 bits. The constant fits in either, so both copies load the same value and ``crc_equal``
+needs no invariant. The plain eqy mode also proved ``m053`` equal, in 1 minute 46 seconds where the
+harness took 52 seconds, both at load averages between 24 and 40, so the target uses the harness.
+
+The miters can fail, as copies of killed rows show:
 
 ==========  =======================  ===============================
 Row         Harness                  Miter fails at step
 ==========  =======================  ===============================
 ``m056``    ``list_ctrl_equal``      1
 ``m060``    ``list_ctrl_equal``      2
+``m057``    ``psum_equal``           1
+``m043``    ``crc_equal``            3
 ==========  =======================  ===============================
+
+A copy of ``ff_psum`` whose leaf writes all ones to ``last_index_q`` fails the invariant of
+``psum_equal`` at step 2, and a copy of ``ff_crc`` whose fetch index starts at 3 fails ``crc_equal`` at
+step 7.
 
 The miter of ``m037`` joins the whole of ``ff_frozen_roles`` and its mutant, which a harness resets in
 the first cycle and drives as ``ff_frozen`` does. Every register of ``ff_frozen_roles`` has a reset.

@@ -110,7 +110,8 @@ MUTANT_PROOF = MUTANT_WORK=$(MUTANT_WORK) scripts/mutant_proof.sh
 # reads that bit only while it is valid, so those ports are compared only then
 MUTANT_CUT_m025 := ff_chan_set,ff_sc_ctrl,ff_sc_dp,ff_psum:decide_i:flip_en_i:flip_index_i:bit_o,ff_crc:bit_valid_i:bit_i,ff_flip,ff_scl
 mutant-proofs:
-	$(MUTANT_PROOF) m029 ff_crc rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_crc.sv
+	$(MUTANT_PROOF) --from-reset dv/unit/sc_core/crc_equal.sv m029 ff_crc \
+	  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_crc.sv
 	$(MUTANT_PROOF) --from-reset dv/unit/frozen/frozen_roles_equal.sv m037 ff_frozen_roles \
 	  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_frozen_roles.sv
 	$(MUTANT_PROOF) --observe dv/unit/sc_core/sc_core_observed.sv $(MUTANT_CUT_m025) m025 ff_sc_core \

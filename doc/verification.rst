@@ -1356,8 +1356,8 @@ names ``tb_list_flagged_parity``, whose scoreboard ends the run, in place of the
 after 89 seconds, within the 164 seconds that ``make mutants`` gives that test. Of the 32 older rows, 29 are killed, ``m038`` by the directed test
 ``hyp_sched_first_invalid``.
 
-``make mutant-proofs`` proves ``m029`` equal to the design with eqy. It proves ``m046``, ``m049``,
-``m052`` and ``m053`` equal from reset for every input sequence with SymbiYosys miters, and it shows
+``make mutant-proofs`` proves ``m029``, ``m046``, ``m049``, ``m052`` and ``m053`` equal from reset for
+every input sequence with SymbiYosys miters, and it shows
 ``m037`` and ``m025`` equal from reset under the rules of their users. ``m025`` and ``m037`` are the two
 waivers, with their reasons in the table. Each SymbiYosys proof has a limit of 600 seconds. In three
 runs in a row on a shared machine of eight cores, on the RTL before the CRC unit was shared by both
@@ -1369,7 +1369,11 @@ run passed in 4 minutes 10 seconds at a load average near 17, with 11 seconds fo
 datapath, with ``m049`` and ``m053`` back in the target, one run of all seven proofs passed in 5 minutes
 34 seconds at a load average between 39 and 44. ``m029`` took 100 seconds, ``m037`` 12, ``m025`` 7,
 ``m046`` 55, ``m049`` 42, ``m052`` 56 and ``m053`` 49. Most of that time goes to reading the design and
-converting it for the engines, which decide every SymbiYosys proof in the first frame.
+converting it for the engines, which decide every SymbiYosys proof in the first frame. ``m029`` was then
+moved from eqy, which took 11 minutes of wall time (130 seconds of CPU time) on the eight-slot
+``ff_crc`` at a load average near 45, to the from-reset harness ``crc_equal`` of ``m053``, where it
+passed in 81 seconds (44 seconds of CPU time) at a load average between 20 and 36. The constant fits
+in either width, so the mutant is equal from any state, and from reset in particular.
 
 The list rows are proved through ``list_ctrl_equal`` (``dv/unit/list``), which instantiates the miter
 of ``ff_list_ctrl`` and its mutant, resets both in the first cycle and leaves every input free after it. A later reset would bring

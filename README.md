@@ -8,18 +8,20 @@ when it fits before a programmed deadline.
 
 ```
  AXI4-Stream ──> ff_llr_buf ──> ff_rate_rec ──┬──> ff_sc_core x1 (ue) or x2 (ue2) ──> ff_hyp_sched ──> ff_dci_out
- 8 x 6-bit LLRs   2 banks       ff_frozen ────┘    SC-flip: ff_psum, ff_crc, ff_flip   reorder buffer   duplicate check
-                                                   list: ff_scl (ff_list, 8 slots)
+ 8 x 6-bit LLRs   2 banks       ff_frozen ────┘    shared: ff_sc_dp, ff_psum, ff_crc   reorder buffer   duplicate check
+                                                   SC-flip: ff_flip; list: ff_scl, ff_list
                      │                ^                                                   ^                │
  APB4 ──> ff_csr ────┴── shadow set ──┴── occasion start, prep, dispatch, retries, abort ─┘                ├─> 32-record FIFO on APB (ue)
  frame timer ──> stamp                                                                     irq            └─> AXI4 ring writer (ue2)
 ```
 
-Release 1.1 of both builds, `ff_scf_ue` and `ff_scf_ue2`, which the ID register reports as
-0x4646_0101, adds the list mode of eight paths with its early stop to release 1.0. It was synthesized,
-laid out whole at 480 MHz on ASAP7, proved equal to its RTL and run at gate level, with the outcomes
-given under Measured results and Known issues. The SC-flip mode decides, records and times every
-attempt exactly as in release 1.0.
+Both builds, `ff_scf_ue` and `ff_scf_ue2`, add the list mode of eight paths with its early stop to
+release 1.0, and the ID register reports 0x4646_0101. Each core holds one datapath for both modes:
+one stage memory of eight slices, one array of 64 elements, one partial-sum store and one CRC store,
+with SC-flip on slot 0. The SC-flip mode decides, records and times every attempt exactly as in
+release 1.0. This RTL has been synthesized and tested. The layout, equivalence and gate-level runs of
+release 1.1 were made on the earlier RTL, in which the list mode had a datapath of its own, and have
+not been repeated, so release 1.1 is not yet closed (see Known issues).
 
 The specification is [doc/interface.rst](doc/interface.rst) and the design is described in
 [doc/design.rst](doc/design.rst). The review findings and the tests covering them are in
@@ -47,8 +49,8 @@ cores fed by one prep stage, an AXI4 manager writing 32-byte records to a ring i
 - order-1 flip retries, up to T = 8, from a flip list kept per input set, with each core alternating
   between its two input sets so that a retrying hypothesis never holds up the next one for more than
   one attempt;
-- a list mode, chosen per occasion by the MODE register: CRC-aided list decoding of eight paths in a
-  second engine of each core (`ff_scl`), with path metrics, failed paths flagged and kept, selection of
+- a list mode, chosen per occasion by the MODE register: CRC-aided list decoding of eight paths on
+  the core's one datapath, with its own step controller (`ff_scl`), path metrics, failed paths flagged and kept, selection of
   the eight smallest metrics in two cycles, eight stage slices addressed through a pointer table so
   that no LLR is copied, an early stop when no unflagged path stays within the bit index plus
   LIST_STOP, an attempt length that depends on N, K and the stop bit only, and a prep into a busy
@@ -63,7 +65,9 @@ cores fed by one prep stage, an AXI4 manager writing 32-byte records to a ring i
 
 ## Measured results
 
-Every figure except those of `make bler`, which come from the Python decoders, was measured on the release RTL.
+Every figure except those of `make bler`, which come from the Python decoders, was measured on this RTL,
+except the rows marked "earlier RTL", which were measured on the release 1.1 RTL before the datapath
+was shared and have not been repeated.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -77,19 +81,20 @@ Every figure except those of `make bler`, which come from the Python decoders, w
 | fixed-point against double-precision decoder at 1% BLER, T = 0 | within 0.2 dB | -0.01 to +0.01 dB for A = 40, 64 at L = 2, 8 | `make bler` |
 | fixed-point against double-precision decoder at 1% BLER, T = 8 | within 0.2 dB | -0.02 to +0.02 dB, same cases | `make bler` |
 | gain of T = 8 over T = 0, fixed point | at least 0.2 dB | 0.70 to 0.90 dB, same cases | `make bler` |
-| `ff_scf_ue` at the ASAP7 slow corner, 480 MHz, before layout | no negative slack | +355.8 ps worst slack, 73,286 flops, 421,010 cells (release 1.0: +163.8 ps, 31,013 flops, 182,782 cells) | `make synth` |
-| `ff_scf_ue2`, same corner and clock, before layout | no negative slack | +290.4 ps worst slack, 136,550 flops, 784,970 cells (release 1.0: +232.3 ps, 52,311 flops, 312,649 cells) | `make synth` |
-| `ff_sc_core` alone, same corner and clock, before layout | no negative slack | +494.3 ps worst slack, 63,339 flops, 364,240 cells (release 1.0: +90.5 ps with its observation port timed, 21,350 flops, 122,217 cells) | `make synth` |
-| `ff_scf_ue` laid out whole, 2,083 ps: setup worst slack and TNS at the slow corner (WC), hold at WC and at the fast corner (BC) | no negative slack | setup +6.0 ps (WC), +458.2 ps (BC), TNS 0; hold +82.5 ps (WC), +3.2 ps (BC), TNS 0 | `make pnr` |
-| `ff_scf_ue2`, same | no negative slack | setup +19.1 ps (WC), +443.5 ps (BC), TNS 0; hold +91.1 ps (WC), +21.1 ps (BC), TNS 0 | `make pnr` |
-| cells without fill, area with macros, utilization | none set | ue: 644,199 cells, 91,496 um², 55.8%; ue2: 1,177,858 cells, 155,891 um², 56.1% | `make pnr` |
-| routed nets and router DRC violations | every net routed, no violation | ue: 631,273 of 631,273, 0; ue2: 1,158,277 of 1,158,277, 0 | `make pnr` |
-| routed netlist against RTL | proved equal | both builds proved equal, macros compared at their pins | `make pnr` (`make lec`) |
-| synthesized netlists in top-level tests, started from X | pass, control outputs known after reset | 9 tests of each build pass, one of them in each build a list occasion and two with the reorder buffer full; TREADY, PREADY, PSLVERR, the interrupt, AWVALID, WVALID and BREADY known from the first edge | `make gls` |
+| `ff_scf_ue` at the ASAP7 slow corner, 480 MHz, before layout | no negative slack | +295.4 ps worst slack, 67,287 flops, 375,700 cells (with a datapath per mode: +355.8 ps, 73,286 flops, 421,010 cells; release 1.0: +163.8 ps, 31,013 flops, 182,782 cells) | `make synth` |
+| `ff_scf_ue2`, same corner and clock, before layout | no negative slack | +214.9 ps worst slack, 124,553 flops, 698,973 cells (with a datapath per mode: +290.4 ps, 136,550 flops, 784,970 cells; release 1.0: +232.3 ps, 52,311 flops, 312,649 cells) | `make synth` |
+| `ff_sc_core` alone, same corner and clock, before layout | no negative slack | +425.9 ps worst slack, 57,341 flops, 322,871 cells (with a datapath per mode: +494.3 ps, 63,339 flops, 364,240 cells; release 1.0: +90.5 ps with its observation port timed, 21,350 flops, 122,217 cells) | `make synth` |
+| `ff_scf_ue` laid out whole, 2,083 ps: setup worst slack and TNS at the slow corner (WC), hold at WC and at the fast corner (BC), earlier RTL | no negative slack | setup +6.0 ps (WC), +458.2 ps (BC), TNS 0; hold +82.5 ps (WC), +3.2 ps (BC), TNS 0 | `make pnr` |
+| `ff_scf_ue2`, same, earlier RTL | no negative slack | setup +19.1 ps (WC), +443.5 ps (BC), TNS 0; hold +91.1 ps (WC), +21.1 ps (BC), TNS 0 | `make pnr` |
+| cells without fill, area with macros, utilization, earlier RTL | none set | ue: 644,199 cells, 91,496 um², 55.8%; ue2: 1,177,858 cells, 155,891 um², 56.1% | `make pnr` |
+| routed nets and router DRC violations, earlier RTL | every net routed, no violation | ue: 631,273 of 631,273, 0; ue2: 1,158,277 of 1,158,277, 0 | `make pnr` |
+| routed netlist against RTL, earlier RTL | proved equal | both builds proved equal, macros compared at their pins | `make pnr` (`make lec`) |
+| synthesized netlists in top-level tests, started from X, earlier RTL | pass, control outputs known after reset | 9 tests of each build pass, one of them in each build a list occasion and two with the reorder buffer full; TREADY, PREADY, PSLVERR, the interrupt, AWVALID, WVALID and BREADY known from the first edge | `make gls` |
 | line and branch coverage of `rtl/` over every test under Verilator | at least 90% each | 97.6% of line points (820 of 840), 98.1% of branch points (893 of 910), the list units included | `make coverage` |
 | cover points of the test plan over every test under Verilator | every point hit that is not excluded | 122 of 122 hit, 7 excluded: three rate-matching cases that the code parameters never produce, and live counts 3, 5, 6 and 7, which a list that doubles at each split up to eight never holds | `make coverage` |
 
-The release 1.0 figures in parentheses are given for comparison. The core synthesized alone no longer
+The figures in parentheses, from the RTL with a datapath per mode and from release 1.0, are given
+for comparison. The core synthesized alone no longer
 times its observation port, which exists only in that run and is removed in both tops. The three
 `make bler` rows of SC-flip were measured for release 1.0 and not run again. The Python decoder they
 come from is checked bit for bit against the reference model by every `make test`
@@ -128,7 +133,9 @@ extraction.
 
 | Issue | Reason |
 |---|---|
-| The list engine does not share the stage memory and the 64 elements of the SC-flip datapath. Each core holds eight list slices besides the SC-flip stage memory, about 4,100 flops and 64 elements more than a shared slice 0 would need. | Keeping the SC-flip units untouched keeps that mode exact by construction. Sharing slice 0 and the elements means muxing the SC-flip datapath's reads and writes. |
+| Release 1.1 is not closed on this RTL. `make pnr`, `make lec` and `make gls` were run on the RTL before the datapath was shared and not since, and no mutant rows have been drawn over the shared units. | The shared datapath landed after those runs. The release runs follow on this RTL. |
+| The proof of the stage-pointer rule (`make formal`, `list_ptr`) holds the shared datapath in list mode with no paired steps, so SC-flip's paired steps are checked only by the simulation assertions of the datapath. | The proof's properties describe list attempts. |
+| The proof of `m025` cuts `ff_psum` and `ff_crc` under two port rules that no proof checks: `ff_psum` uses its flip inputs and decided bit only with `decide_i`, and `ff_crc` reads its bit only with `bit_valid_i`. | Both hold in the RTL by reading. Without the cut the miter grows with the eight-slot stores. |
 | py3gpp 0.6.0's `nrPolarDecode` takes a list length but decodes by plain SC, so its "list of eight" figures in `make bler` are an SC curve, close to the double-precision SC-flip model with T = 0, and no floating-point list peer from outside the project is run. Those figures come from a run before the early stop was added, which does not affect them. | No package served here has a list decoder for NR polar codes. The project's own double-precision list model is the peer of the fixed-point list mode. |
 | The early stop is tuned for input LLRs that use the 6-bit range, as in the noise-only measure. Noise-only input at the LLR scale of a real receiver near the 1% point has small metrics, which the rule does not stop, and there the mean list attempt stays at 0.72 to 0.83 of L_full(list) (Python decoder, 2,000 draws a point, not a make target). | The bound grows by one LLR unit a bit whatever the input scale. LIST_STOP can be set for another demapper scale. |
 | A deliberate fault that lets an abort in a selection cycle complete its slot-row copies is caught only by the engine's assertion `a_select_follows_leaf` (`tb_list_abort_select`, `tb2_list_abort_select`). | The next attempt sets every slot up again, so the copies have no effect that the ports or the model can see. |
@@ -142,23 +149,23 @@ extraction.
 | The check of STATUS in the first cycle after reset in the top-level `reset` scenario probably starts its transfer one cycle late. | It follows the order in which the testbench releases the reset. The `reset_access` checks of `regs_reset_s1`, `tb_abort_after_reset` and `tb2_reset_bursts` time that cycle exactly. |
 | The scheduler proofs assume the cores' verdict rule and read the hypothesis iterator through an abstraction whose rules the iterator proof does not derive. | Those rules are checked against the real iterator by the scheduler's unit tests. |
 | The first step of an attempt is a g step when the left child of the root is Rate-0. The core handles that case, but no code of the specification produces it, so no test runs it. | Every K from 36 to 164 leaves a live leaf in the left half of the tree. |
-| Two mutants are waived, `m025` and `m037` (see `dv/mutants.tsv`). | Both are equal to the design only in states reached from reset, which eqy cannot show. `make mutant-proofs` shows both equal from reset with SymbiYosys miters; the miter of `m025` compares the response and monitor fields while they are qualified, with the SC-flip datapath, the channel sets and the list engine cut. |
+| Two mutants are waived, `m025` and `m037` (see `dv/mutants.tsv`). | Both are equal to the design only in states reached from reset, which eqy cannot show. `make mutant-proofs` shows both equal from reset with SymbiYosys miters; the miter of `m025` keeps only the core's own logic, with every unit below it cut, and compares the response and monitor fields while they are qualified. |
 | The design-review rows on the step-loop timing and the flop budget (DR-10, DR-12, R2-2) are covered by `make synth`, which is a release run, not a test of `make test`, `make formal` or `make gls`. | Timing and size are measured by synthesis and layout. |
-| The list units repeat some logic of the SC-flip units instead of sharing it: the role decode of the distributed CRC (`ff_crc`, `ff_list_crc`), the length adders of the frozen-set walk (`ff_frozen_len`), and the stage offsets and operand reads of the two datapaths (`ff_sc_dp`, `ff_list_dp`). | Sharing them changes the netlists of the SC-flip units, which release 1.1 keeps as in release 1.0. |
+| The list length of `ff_frozen_len` repeats the shape of its SC-flip length stages instead of sharing a stage function. | Not yet tried. The CRC role decode, the stage offsets, the rate-matching index and the root operands each exist once in the shared units. |
 | The proof of `ff_list` in `make formal` runs at 5-bit path metrics, bit index and LIST_STOP, 3-bit leaf LLRs and 5-bit penalties, and covers only attempts in which no path metric passes 31. It is split into 18 tasks, each assuming claims that another task proves. | A solver does not find the rank argument over 16 candidates in one run. At full width the metric bound is checked only by the assertions of the unit and top-level tests, which drive metrics up to 60,100. |
 | The stage-pointer proof of `make formal` assumes the order in which the list controller walks the stages and hands out slices. | Those rules are checked against the real controller only by the assertions of the unit and top-level tests. |
 | The gate-level list runs are one N = 512 list occasion in each build. Ties, the all-flagged stop, the early stop on noise and the mode changes run at RTL only. | A gate-level test of the list mode takes minutes on the dual-core netlist, and the netlist is proved equal to the RTL. |
 | A record does not say which mode decoded it. A list record shows one attempt and no flipped bit, as does an SC-flip record that passed at its first attempt. | The record layout is that of release 1.0. Software knows the mode of each occasion from the MODE value it wrote before arming. |
 | The testbench's timed register write accepts a write that lands one cycle after the cycle asked for without an error of its own. A timed ABORT still reports it, and the list-mode stress tests leave 12 cycles of margin. No test resets the block during a list attempt. | Found after the tests were written. The reset tests run SC-flip occasions only. |
 | A coverage exclusion drops every point on its line. The two lines excluded as the first step into the root's right child (`ff_sc_ctrl.sv`, `ff_list_ctrl.sv`) thereby also drop the other side of each select, which the tests hit; without them the branch figure would be 97.9% (895 of 914). | The coverage tool excludes by line. |
-| Every simulation warns once per core, at time zero, that the unique case on the state of `ff_list_crc` matches no item. | The state register is unknown until the first reset edge. The warning was not silenced because the RTL is frozen for the release. |
 | py3gpp's decoder serves as the floating-point peer only for L = 8 and 16. | py3gpp 0.6.0 has no pre-frozen bits, so its encoder and decoder do not follow TS 38.212 for puncturing and shortening. The generator builds those cases itself. |
 
 ## Build and test
 
 The test command is `make lint test elab`. `.ci/run` installs what the flow needs, runs that command,
-then `make formal`, `make coverage`, `make noise-stats`, `make noise-stats-list`, every mutant and
-the mutant proofs.
+then `make coverage`, `make noise-stats`, `make noise-stats-list` and every mutant. On more than four
+cores `make formal` and the mutant proofs run beside those stages, and their output is printed at the
+end; on four cores or fewer they run after the test command.
 
 | Target | What it does |
 |---|---|

@@ -14,3 +14,4 @@ formal/ff_deadline_props.sv
 formal/ff_list_props.sv
 dv/tb/ff_tb_full_check.sv
 dv/tb/ff_tb_bind.sv
+dv/tb/ff_tb_bind_list.sv

@@ -1465,8 +1465,9 @@ Formal proofs
 that keeps a history of the unit's ports by the rules of the interface specification and checks the
 ports and the unit's registers against it. A ``bind`` statement in the same file places the module in
 every instance of the unit. The deadline rule has a property module of its own, ``ff_deadline_props``,
-which ``dv/tb/ff_tb_bind.sv`` binds into every ``ff_hyp_sched``. The same file binds ``ff_list_props``
-into every ``ff_list``. A formal top per unit
+which ``dv/tb/ff_tb_bind.sv`` binds into every ``ff_hyp_sched``, and ``dv/tb/ff_tb_bind_list.sv``
+binds ``ff_list_props`` into every ``ff_list``. The two are kept apart because the scheduler proof
+reads the first without the list unit. A formal top per unit
 (``ff_llr_buf_formal`` and so on) leaves every input free, starts in reset and lets reset be asserted
 again in any later cycle. The design is read with ``SYNTHESIS`` defined, because its own assertions use
 implications that the formal front end does not take.

@@ -167,12 +167,15 @@ regs-check:
 # coverage: the same testbench under Verilator
 COVERAGE_DIR := $(BUILD)/coverage
 COVERAGE_SOURCES := rtl
-# tests are short, so a build without optimisation saves more time than the runs lose
+# most tests are short, so a build without optimisation saves more time than the runs lose; the core
+# unit tests run for minutes, and their model's per-cycle code at -O1 runs three times as fast with the
+# same coverage data (sc_core_list), so that list alone is built so
+VERILATOR_COVERAGE_OPT := $$(case @MODEL@ in */dv_unit_sc_core_files-*) echo -O1 ;; *) echo -O0 ;; esac)
 # no expression coverage: Verilator 5.052 evaluates its probes after an early return of a
 # function, so a testbench function that returns on an empty queue dereferences a null handle
 VERILATOR_COVERAGE_BUILD := verilator --binary --coverage-line --coverage-toggle --coverage-user \
   --timing --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -j 2 \
-  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+  -MAKEFLAGS "OPT_FAST=$(VERILATOR_COVERAGE_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(VERILATOR_COVERAGE_OPT)" \
   --top-module @TOP@ -f @FILES@ --Mdir @MODEL@/obj -o sim
 VERILATOR_COVERAGE_RUN := @MODEL@/obj/sim +verilator+rand+reset+2 +verilator+seed+@SEED@ @PLUSARGS@
 

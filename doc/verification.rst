@@ -1066,19 +1066,22 @@ marked ``xfail`` is reported as an expected failure. Test folders are under ``bu
 
 ``.ci/run`` installs the packages that the flow needs and checks that the open tools are present.
 It runs ``make lint``, ``make test`` and ``make elab`` side by side (``-k -j 3``) into
-``build/ci.log``, then ``make coverage`` with ``TEST_TIMEOUT=1500``, so each test may run for 1,500
-seconds under Verilator against the 900 seconds of the default, then ``make noise-stats``,
+``build/ci.log``, then ``make coverage`` on every core with ``TEST_TIMEOUT=3000``, so each test may run
+for 3,000 seconds under Verilator against the 900 seconds of the default, then ``make noise-stats``,
 ``make noise-stats-list`` and ``make mutants`` for every unit of ``MUTANT_UNITS``. The proofs
 (``make formal`` one proof at a time, with up to four jobs for the list selection, then
 ``make mutant-proofs``) run in the background from the start on a machine of more than four cores,
-and coverage then runs on two jobs fewer than the cores. On four cores or fewer the proofs run in the
+where they end about when the tests do. On four cores or fewer the proofs run in the
 foreground after the tests. Their log is printed at the end, and the run fails when any target
 fails or when the log holds no test summary line. ``make synth``, ``make gls``, ``make bler`` and
 ``make format-check`` are not run in CI.
 
 ``make test`` runs the register header and Python checks beside the tests, which start longest first
 by the seconds of the last run in the test folder, and ``make coverage`` takes the same order from
-that run. The simulator ends a run at its tenth error, so
+that run. The coverage models are built without optimisation, since most tests are short, except
+that of the core unit testbench, whose per-cycle code is built at ``-O1``: its tests of both modes
+ran for up to 1,461 seconds unoptimised on a loaded machine, and at ``-O1`` ``sc_core_fixed_modes``
+and ``sc_core_t3_modes`` ran three times as fast with the same coverage data. The simulator ends a run at its tenth error, so
 that a hung attempt whose assertions fire in every cycle fails in seconds. ``make mutants`` runs the
 baselines of the catching tests side by side, longest first, and gives each mutant run four times
 the seconds of its baseline, at least 180 seconds and at most ``TEST_TIMEOUT``. The mutants of the

@@ -90,8 +90,8 @@ was shared and have not been repeated.
 | routed nets and router DRC violations, earlier RTL | every net routed, no violation | ue: 631,273 of 631,273, 0; ue2: 1,158,277 of 1,158,277, 0 | `make pnr` |
 | routed netlist against RTL, earlier RTL | proved equal | both builds proved equal, macros compared at their pins | `make pnr` (`make lec`) |
 | synthesized netlists in top-level tests, started from X, earlier RTL | pass, control outputs known after reset | 9 tests of each build pass, one of them in each build a list occasion and two with the reorder buffer full; TREADY, PREADY, PSLVERR, the interrupt, AWVALID, WVALID and BREADY known from the first edge | `make gls` |
-| line and branch coverage of `rtl/` over every test under Verilator | at least 90% each | 97.6% of line points (820 of 840), 98.1% of branch points (893 of 910), the list units included | `make coverage` |
-| cover points of the test plan over every test under Verilator | every point hit that is not excluded | 122 of 122 hit, 7 excluded: three rate-matching cases that the code parameters never produce, and live counts 3, 5, 6 and 7, which a list that doubles at each split up to eight never holds | `make coverage` |
+| line and branch coverage of `rtl/` over every test under Verilator | at least 90% each | 97.5% of line points (775 of 795), 98.1% of branch points (877 of 894) | `make coverage` |
+| cover points of the test plan over every test under Verilator | every point hit that is not excluded | 126 of 126 hit, 7 excluded: three rate-matching cases that the code parameters never produce, and live counts 3, 5, 6 and 7, which a list that doubles at each split up to eight never holds | `make coverage` |
 
 The figures in parentheses, from the RTL with a datapath per mode and from release 1.0, are given
 for comparison. The core synthesized alone no longer

@@ -1065,14 +1065,16 @@ marked ``xfail`` is reported as an expected failure. Test folders are under ``bu
 ``make test`` builds ``build/venv`` with py3gpp and NumPy for the generators.
 
 ``.ci/run`` installs the packages that the flow needs and checks that the open tools are present.
-It runs ``make lint``, ``make test`` and ``make elab`` side by side (``-k -j 3``) into
-``build/ci.log``, then ``make coverage`` on every core with ``TEST_TIMEOUT=3000``, so each test may run
-for 3,000 seconds under Verilator against the 900 seconds of the default, then ``make noise-stats``,
-``make noise-stats-list`` and ``make mutants`` for every unit of ``MUTANT_UNITS``. The proofs
-(``make formal`` one proof at a time, with up to four jobs for the list selection, then
-``make mutant-proofs``) run in the background from the start on a machine of more than four cores,
-where they end about when the tests do. On four cores or fewer the proofs run in the
-foreground after the tests. Their log is printed at the end, and the run fails when any target
+It first runs ``make formal`` alone, one proof at a time with every core for the tasks of the list
+selection, because a proof's limit counts from its start for every task and those 18 tasks took 24
+minutes 55 seconds of their 25 when they ran beside the tests, against 5 minutes 33 seconds alone on
+eight cores (``make formal FORMAL_LANES=1 FORMAL_JOBS_list=8 FORMAL_PROOFS=list``). It then runs ``make lint``,
+``make test`` and ``make elab`` side by side (``-k -j 3``) into ``build/ci.log``, then
+``make coverage`` on every core with ``TEST_TIMEOUT=3000``, so each test may run for 3,000 seconds
+under Verilator against the 900 seconds of the default, then ``make noise-stats``,
+``make noise-stats-list`` and ``make mutants`` for every unit of ``MUTANT_UNITS``. On a machine of
+more than four cores ``make mutant-proofs`` runs in the background beside those stages, and on four
+cores or fewer after the tests. Its log is printed at the end, and the run fails when any target
 fails or when the log holds no test summary line. ``make synth``, ``make gls``, ``make bler`` and
 ``make format-check`` are not run in CI.
 

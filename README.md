@@ -134,6 +134,7 @@ extraction.
 | Issue | Reason |
 |---|---|
 | Release 1.1 is not closed on this RTL. `make pnr`, `make lec` and `make gls` were run on the RTL before the datapath was shared and not since, and no mutant rows have been drawn over the shared units. | The shared datapath landed after those runs. The release runs follow on this RTL. |
+| `.ci/run` takes well over the half hour the requirements aim at: the last run on this RTL took 87 minutes on eight cores with other work beside it, most of it in `make test` and `make coverage`, each of which runs every test once. | Every test runs on the simulator and again under Verilator for coverage, and the tests that decode every core unit case in both modes are the longest. Stages now share the cores where their limits allow. |
 | The proof of the stage-pointer rule (`make formal`, `list_ptr`) holds the shared datapath in list mode with no paired steps, so SC-flip's paired steps are checked only by the simulation assertions of the datapath. | The proof's properties describe list attempts. |
 | The proof of `m025` cuts `ff_psum` and `ff_crc` under two port rules that no proof checks: `ff_psum` uses its flip inputs and decided bit only with `decide_i`, and `ff_crc` reads its bit only with `bit_valid_i`. | Both hold in the RTL by reading. Without the cut the miter grows with the eight-slot stores. |
 | py3gpp 0.6.0's `nrPolarDecode` takes a list length but decodes by plain SC, so its "list of eight" figures in `make bler` are an SC curve, close to the double-precision SC-flip model with T = 0, and no floating-point list peer from outside the project is run. Those figures come from a run before the early stop was added, which does not affect them. | No package served here has a list decoder for NR polar codes. The project's own double-precision list model is the peer of the fixed-point list mode. |
@@ -162,10 +163,10 @@ extraction.
 
 ## Build and test
 
-The test command is `make lint test elab`. `.ci/run` installs what the flow needs, runs that command,
-then `make coverage`, `make noise-stats`, `make noise-stats-list` and every mutant. On more than four
-cores `make formal` and the mutant proofs run beside those stages, and their output is printed at the
-end; on four cores or fewer they run after the test command.
+The test command is `make lint test elab`. `.ci/run` installs what the flow needs, runs `make formal`
+alone, then that command, `make coverage`, `make noise-stats`, `make noise-stats-list` and every
+mutant. On more than four cores the mutant proofs run beside those stages and their output is printed
+at the end; on four cores or fewer they run after the test command.
 
 | Target | What it does |
 |---|---|

@@ -426,10 +426,12 @@ module ff_sc_dp
         end
       end
     end
+    for (int unsigned i = 0; i < (1 << (MergeTop - 2)); i++) begin
+      second_a[i] = pe_out[MergeFirst+i];
+    end
     for (int unsigned x = 1; x < MergeTop; x++) begin
       for (int unsigned i = 0; i < (1 << (x - 1)); i++) begin
         forward_second[i] |= write_second_q[x] && read_wide[x][0];
-        second_a[i] = pe_out[MergeFirst+i];
         second_b[i] |= {LlrWidth{write_second_q[x] && read_wide[x][0]}} &
             pe_out[MergeFirst+(1<<(x-1))+i];
       end

@@ -467,8 +467,8 @@ def run(arguments):
     for name in sorted(names):
         status, reason, seconds = futures[name].result()
         baseline[name] = (status, reason)
-        # A mutant that fails an assertion in every cycle writes a log of a gigabyte or more before
-        # the watchdog ends it, which runs far slower under load, so no limit is under three minutes.
+        # a short test can take minutes on a machine shared with other runs, so no limit is under
+        # three minutes
         timeouts[name] = min(limit, max(180, 4 * seconds))
         print(f"baseline {name}: {status} {reason}".rstrip())
 

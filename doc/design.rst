@@ -499,27 +499,20 @@ checks the forwarding, and check the row copies of the pointer table. The stage-
 the first step cycle of an SC-flip attempt to the next start, since they describe list attempts.
 
 Synthesis of the core alone (``make build/synth/ff_sc_core/report.txt``) gave the figures below at
-the slow corner and 2,083 ps. The release 1.1 core had a datapath, partial sums and CRC of its own
-for each mode.
+the slow corner and 2,083 ps, beside those of the earlier core, which had a datapath, partial sums and
+CRC of its own for each mode.
 
-=========================================================  ==============  ==============
-Figure                                                     Release 1.1     Shared units
-=========================================================  ==============  ==============
-cells                                                      364,240         322,871
-registers                                                  63,339          57,341
-worst slack                                                +494.3 ps       +425.9 ps
-=========================================================  ==============  ==============
+=========================================================  ==================  ==============
+Figure                                                     Datapath per mode   Shared units
+=========================================================  ==================  ==============
+cells                                                      364,240             322,871
+registers                                                  63,339              57,341
+worst slack                                                +494.3 ps           +425.9 ps
+=========================================================  ==================  ==============
 
-The cells of the core with shared units take 46,866.1 um^2.
-
-With one datapath the worst path runs from the set of the start request into the path metrics of
-``ff_list``, and the next from the same set through the select of the first step's root operands
-into the operand registers (429.3 ps). The step loop from the operand registers through the elements
-back to them has 496.3 ps of slack, into slice 0 522.6 ps, into ``ff_crc`` 734.2 ps and into the
-penalty registers of ``ff_list`` 607.1 ps. The read select of the next step has 515.0 ps when driven
-from the walk state of ``ff_sc_ctrl`` and 629.5 ps from that of ``ff_list_ctrl``. These slacks of
-path groups come from timing reports of the same netlist limited to each group's start and end
-registers, which no make target produces.
+The cells of the core with shared units take 46,866.1 um^2. With one datapath the worst path of the
+report runs from the set of the start request into the path metrics of ``ff_list``. The step loop
+from the operand registers through the elements back to them is not the worst path of the core.
 
 Step schedule
 ~~~~~~~~~~~~~
@@ -1158,4 +1151,4 @@ engine, a count of the elaborated RTL of both releases finds 334 more flops in `
 
 The rows of ``ff_sc_dp``, ``ff_psum`` and ``ff_crc`` are those of SC-flip mode alone. These units now
 also hold slots 1 to 7 of list mode, and synthesis of the core alone counts 57,341 registers, against
-63,339 in release 1.1 (see Datapath).
+63,339 with a datapath per mode (see Datapath).

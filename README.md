@@ -175,7 +175,7 @@ at the end; on four cores or fewer they run after the test command.
 | `make elab` | synthesis front end on both builds: no latch, loop, undriven or multiply driven net |
 | `make synth` | synthesis and timing at the ASAP7 slow corner, 480 MHz, of both tops and one core |
 | `make coverage` | line and branch coverage with the same testbenches under Verilator, with a 90% gate, and the test plan's cover points |
-| `make formal` | SymbiYosys proofs of the LLR banks, hypothesis iterator, scheduler in both configurations with the deadline rule, dispatch, ring writer, reorder buffer, flip list, duplicate check, list selection (`ff_list`) and the stage-pointer rule of the list datapath |
+| `make formal` | SymbiYosys proofs of the LLR banks, hypothesis iterator, scheduler in both configurations with the deadline rule, dispatch, ring writer, reorder buffer, flip list, duplicate check, list selection (`ff_list`) and the stage-pointer rule of the shared datapath (`ff_sc_dp`) |
 | `make gls` | top-level tests of both builds on the netlists of `make synth`, started from X |
 | `make pnr` | synthesis, layout of both tops whole at both corners, the check of the layout reports, then `make lec` |
 | `make lec` | equivalence of each routed netlist against its RTL |

@@ -377,14 +377,29 @@ module ff_scf_ue_tb;
     start = monitor.starts[index].cycle;
   endtask
 
-  // the block's reset, aligned to the clock; unless asked otherwise no APB transfer starts from
-  // the cycle before it, so none is in its access phase when it ends
-  task automatic reset_block(input int unsigned cycles = 5, input bit in_flight = 1'b0);
+  // returns at the falling edge in cycle at - lead
+  localparam int unsigned HoldLead = 8;
+
+  task automatic wait_lead(input longint unsigned at, input int unsigned lead);
+    @(negedge clk);
+    if (cycle + lead > at) begin
+      fail($sformatf("reset asked for cycle %0d, %0d cycles ahead, in cycle %0d", at, lead, cycle));
+    end
+    while (cycle + lead < at) @(negedge clk);
+  endtask
+
+  // the block's reset, aligned to the clock, and low from cycle at when it is given; unless asked
+  // otherwise no APB transfer starts from the cycle before it, so none is in its access phase when
+  // it ends
+  task automatic reset_block(input int unsigned cycles = 5, input bit in_flight = 1'b0,
+                             input longint unsigned at = 0);
+    if (at != 0) wait_lead(at, in_flight ? 1 : HoldLead);
     if (!in_flight) begin
       apb.hold = 1'b1;
-      @(posedge clk);
+      if (at != 0) wait_lead(at, 1);
       if (cycles < 2) cycles = 2;
     end
+    if (at != 0 || !in_flight) @(posedge clk);
     reset_epoch++;
     rst_n <= 1'b0;
     repeat (cycles) @(posedge clk);
@@ -401,16 +416,19 @@ module ff_scf_ue_tb;
 `endif
   endtask
 
-  // a reset of three cycles with one transfer whose setup phase is either the last cycle of the
-  // reset or the first cycle after it; PREADY is high in the second cycle after reset in both
+  // a reset of three cycles, low from cycle at when it is given, with one transfer whose setup
+  // phase is either the last cycle of the reset or the first cycle after it; PREADY is high in the
+  // second cycle after reset in both
   task automatic reset_access(input bit setup_in_reset, input bit write, input logic [11:0] addr,
                               input logic [31:0] wdata, output logic [31:0] rdata,
-                              output logic error);
+                              output logic error, input longint unsigned at = 0);
     int unsigned waits;
     longint unsigned rise;
+    if (at != 0) wait_lead(at, HoldLead);
     while (reg_busy) @(posedge clk);
     reg_busy = 1'b1;
     apb.hold = 1'b1;
+    if (at != 0) wait_lead(at, 1);
     @(posedge clk);
     reset_epoch++;
     rst_n <= 1'b0;
@@ -467,8 +485,10 @@ module ff_scf_ue_tb;
   int unsigned     max_read_gap;
   bit              stopped;
 
-  // every record read, for the scenario checks at the end
+  // every record read, for the scenario checks at the end, and the reset epoch it was read in,
+  // since occasion numbers start again from zero after a reset
   ff_record_t      records_seen [$];
+  int unsigned     records_epoch[$];
 
   // one record from the sink in the build's own way, checked in read order
   task automatic read_record(output bit done);
@@ -481,6 +501,7 @@ module ff_scf_ue_tb;
     if (!done) return;
     scoreboard.check_record(bits);
     records_seen.push_back(ff_record_t'(bits));
+    records_epoch.push_back(reset_epoch);
   endtask
 
   function automatic int unsigned count_status(status_e status);
@@ -526,6 +547,7 @@ module ff_scf_ue_tb;
     int unsigned       occ_index;
     int unsigned       core;
     int unsigned       hyp;
+    int unsigned       epoch;
     longint unsigned   start;
     longint unsigned   stop;
     bit                closed;
@@ -997,6 +1019,7 @@ module ff_scf_ue_tb;
       a.occ_index = scoreboard.started.size() - 1;
       a.core = c;
       a.hyp = core.hyp;
+      a.epoch = reset_epoch;
       a.start = monitor.occ_cycle();
       a.closed = 1'b0;
       a.aborted = 1'b0;
@@ -1295,7 +1318,7 @@ module ff_scf_ue_tb;
       foreach (records_seen[k]) begin
         ff_record_t r;
         r = records_seen[k];
-        if (r.occasion != 8'(number) || r.hyp != HypWidth'(a.hyp) ||
+        if (records_epoch[k] != a.epoch || r.occasion != 8'(number) || r.hyp != HypWidth'(a.hyp) ||
             !(r.status inside {StatusFound, StatusDuplicate}))
           continue;
         seen = 1'b1;

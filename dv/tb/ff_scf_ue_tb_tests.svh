@@ -527,6 +527,10 @@ task automatic test_reset();
   int unsigned records;
   bit done;
   if (!$value$plusargs("PHASE=%s", phase)) phase = "attempt";
+  if (phase == "list_attempt" || phase == "list_select") begin
+    test_reset_list(phase);
+    return;
+  end
   source.stall_percent = 20;
   read_mode = phase == "fifo" ? ReadRandom : ReadFast;
   max_read_gap = 8;
@@ -3700,6 +3704,161 @@ endtask
 task automatic test_list_abort_select();
   list_abort_select(1'b0);
   list_abort_select(1'b1);
+endtask
+
+// the first split from the middle of the walk on, other than the last selection, else -1
+function automatic int middle_split(ff_model_attempt at);
+  for (int k = at.selects.size() / 2; k + 1 < at.selects.size(); k++) begin
+    if (at.selects[k].split && $countones(at.selects[k-1].slot_live) == NumSlots) return k;
+  end
+  return -1;
+endfunction
+
+// the block's reset in a list attempt on core 0 and set 0, after splits have filled several slots:
+// in a step cycle before a split, or in its first or second selection cycle (select and second),
+// then a list occasion and an SC-flip occasion whose first attempts take the same core and set
+task automatic reset_list(input bit select, input bit second);
+  string where;
+  tb_occasion plan[$];
+  tb_occasion first;
+  ff_model_occasion m;
+  ff_model_attempt at;
+  ff_model_select_t sel;
+  tb_select_t shown[$];
+  longint unsigned start;
+  int unsigned index;
+  int unsigned resets_before;
+  int unsigned base;
+  logic [31:0] rdata;
+  logic error;
+  bit done;
+  int hyp;
+  int k;
+  int x;
+  int i;
+  int previous;
+  int decided;
+
+  // the early stop is off, so that attempts walk far and MODE holds a value that reset must clear
+  first = null;
+  for (int draws = 0; draws < 100 && first == null; draws++) begin
+    tb_occasion occ;
+    occ = abort_occasion();
+    occ.set.retries = 0;
+    make_list(occ);
+    occ.set.list_stop = '1;
+    m = predict_list(occ);
+    if (select_target(m, hyp) < 0) continue;
+    k = middle_split(m.hyps[hyp].attempts[0]);
+    if (k >= 0) first = occ;
+  end
+  if (first == null) $fatal(1, "no list attempt on core 0 and set 0 with a split to reset in");
+  at = m.hyps[hyp].attempts[0];
+  sel = at.selects[k];
+  previous = at.decision_cycle(at.selects[k-1].step);
+  decided = at.decision_cycle(sel.step) - SelectCycles;
+  if (!select) begin
+    x = $urandom_range(decided, previous + 1);
+    where = "a step cycle before";
+  end else begin
+    x = decided + (second ? 2 : 1);
+    where = second ? "the second selection cycle of" : "the first selection cycle of";
+  end
+  $display(
+      "reset from occasion cycle %0d, %s bit %0d (selection %0d of %0d, %0d live slots before it) of hyp %0d",
+      x, where, sel.bit_index, k, at.selects.size(), $countones(at.selects[k-1].slot_live), hyp);
+
+  for (int j = 0; j < 2; j++) begin
+    tb_occasion occ;
+    ff_model_occasion next;
+    occ = dci_occasion(8, 40, 0, 1'b0, 14.0);
+    if (j == 0) make_list(occ);
+    next = j == 0 ? predict_list(occ) : predict(occ);
+    if (next.hyps[0].core != 0 || next.hyps[0].set != 0 || next.hyps[0].outcome != StatusFound) begin
+      $fatal(1, "the model does not find the DCI of %s on core 0 set 0", occ.label);
+    end
+    plan.push_back(occ);
+  end
+
+  index = monitor.starts.size();
+  resets_before = monitor.resets;
+  fork
+    arm(first, done);
+    source.send(first);
+  join
+  if (!done) fail("the list occasion was not armed");
+  wait_start(index, start);
+  if (second) begin
+    reset_access(1'b0, 1'b0, RegMode, 32'h0, rdata, error, start + longint'(x));
+    if (error || rdata !== {ListStopReset, 16'h0}) begin
+      fail($sformatf(
+           "MODE read in the first cycle after reset: PSLVERR %0d, data %08h", error, rdata));
+    end
+`ifdef FF_TB_UE2
+    ring_setup();
+`endif
+  end else begin
+    reset_block($urandom_range(4, 1), 1'b0, start + longint'(x));
+    reg_check(RegMode, 32'hFFFF_FFFF, {ListStopReset, 16'h0}, "MODE after reset");
+  end
+
+  // the attempt shows the selections before the reset and no stop
+  if (monitor.resets != resets_before + 1) fail("the reset was not seen");
+  i = at_seen(index, hyp, 0);
+  if (i < 0) begin
+    fail($sformatf("hyp %0d never started", hyp));
+    return;
+  end
+  if (monitor.attempts[i].core != 0 || monitor.attempts[i].start != longint'(at.start_cycle) ||
+      monitor.attempts[i].aborted || monitor.attempts[i].stop != 0) begin
+    fail($sformatf(
+         "hyp %0d ran on core %0d from cycle %0d and showed an end in cycle %0d (aborted %0d), planned core 0 from %0d and no end",
+         hyp,
+         monitor.attempts[i].core,
+         monitor.attempts[i].start,
+         monitor.attempts[i].stop,
+         monitor.attempts[i].aborted,
+         at.start_cycle
+         ));
+  end
+  shown = monitor.attempts[i].selection;
+  if (shown.size() != k || shown[k-1].bit_index != at.selects[k-1].bit_index ||
+      shown[k-1].cycle != longint'(previous)) begin
+    fail($sformatf(
+         "hyp %0d showed %0d selections before the reset, expected %0d", hyp, shown.size(), k));
+  end
+
+  // the next two occasions on the same core and set
+  index = monitor.starts.size();
+  base  = scoreboard.records_read;
+  run_plan(plan, base + plan_records(plan));
+  for (int j = 0; j < 2; j++) begin
+    ff_model_hyp after;
+    after = scoreboard.model_hyp(index + j, 0);
+    if (after == null) begin
+      fail($sformatf("the model holds no hyp 0 of occasion %0d", plan[j].number));
+      continue;
+    end
+    if (after.core != 0 || after.set != 0 || after.record.status != StatusFound) begin
+      fail($sformatf("hyp 0 of occasion %0d did not decode on core 0 set 0", plan[j].number));
+    end
+    if (scoreboard.started[index+j].model.set.mode != (j == 0 ? ModeList : ModeFlip)) begin
+      fail($sformatf("occasion %0d after the reset ran in the wrong mode", plan[j].number));
+    end
+    at_expect(index + j, after, after.attempts[0], 1'b0,
+              j == 0 ? "list attempt after the reset" : "SC-flip attempt after the reset");
+  end
+endtask
+
+// a reset in the middle of a list walk (PHASE=list_attempt), or in each selection cycle of a split
+// (PHASE=list_select)
+task automatic test_reset_list(input string phase);
+  if (phase == "list_attempt") begin
+    reset_list(1'b0, 1'b0);
+  end else begin
+    reset_list(1'b1, 1'b0);
+    reset_list(1'b1, 1'b1);
+  end
 endtask
 
 // vector files of an early-stop case, checked to carry the LIST_STOP of the case: the reset value

@@ -431,6 +431,9 @@ finding before the specification's List mode and List attempt timing sections we
      - The claim was dropped. Mode changes are tested as back-to-back occasions.
      - ``tb_list_from_flip``, ``tb_list_to_flip``, ``tb2_list_from_flip``, ``tb2_list_to_flip``,
        ``tb_list_abort``, ``tb2_list_abort``, ``tb_list_abort_select``, ``tb2_list_abort_select``,
+       ``tb_reset_list_attempt``, ``tb2_reset_list_attempt``, ``tb_reset_list_select``,
+       ``tb2_reset_list_select`` (a reset in a list walk and in a selection cycle, then a list and
+       an SC-flip occasion on the same core and set),
        ``tb_hunt_mode_rob``, ``tb2_hunt_mode_rob`` (mode changes with the reorder buffer full),
        ``tb_hunt_abort_cut``, ``tb2_hunt_abort_cut`` (aborted list occasions before SC-flip ones),
        ``tb_alt_modes``, ``tb2_alt_modes`` and their ``_stall`` variants (four occasions of

@@ -808,6 +808,14 @@ tb_list_abort                         an abort in the middle of a list attempt, 
 tb_list_abort_select                  ta in the first and then in the second selection cycle of a split
                                       with eight live slots on core 0 and set 0, each followed by a list
                                       occasion and an SC-flip occasion on that core and set
+tb_reset_list_attempt,                a reset of the block in a step cycle before a split from the middle
+tb2_reset_list_attempt                of a list attempt with eight live slots on core 0 and set 0, then a
+                                      list occasion and an SC-flip occasion on that core and set. The
+                                      attempt must show the model's selections before the reset and no
+                                      stop, and MODE must read its reset value
+tb_reset_list_select,                 the same with the reset in the first and then in the second
+tb2_reset_list_select                 selection cycle of the split, the second with a read of MODE in
+                                      the first cycle after reset
 tb_list_deadline_fits, _cut           DEADLINE equal to the start of a list attempt plus L_full(list),
                                       and one less, so it starts or is DEADLINE_SKIPPED
 tb_list_from_flip, tb_list_to_flip    an occasion of one mode whose last attempt runs on core 0 and set

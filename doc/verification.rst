@@ -1237,6 +1237,10 @@ Group                              Sampled from
 ``cg_mode_turns``                  every attempt start of the other mode on a set that has changed
                                    mode before since reset, so that its modes went SC-flip, list,
                                    SC-flip or list, SC-flip, list
+``cg_list_reset``                  every reset of the block that falls in a list attempt of the
+                                   model after its first split and before its last cycle, in a step
+                                   cycle or in either selection cycle of a list leaf, from the
+                                   model's state at the falling edge before the reset
 ``c_fifo_full_stopped``            ``ff_scf_ue`` only: a STATUS read at the APB port that shows 32
                                    records after the reader has stopped
 ``c_ring_slverr``,                 ``ff_scf_ue2`` only: SLVERR and DECERR write responses at the AXI4
@@ -1271,6 +1275,9 @@ directed test alone, such as the abort phases, ``c_fifo_full_stopped`` and the r
 split with every slot flagged, the pass on the bound and the tie at the end are each hit only by the
 directed test of each build (``tb_stop_flagged``, ``tb_stop_edge`` and ``tb_list_tie_end``, and their
 ``tb2_`` forms).
+The two points of ``cg_list_reset`` came after that run. A run of ``tb_reset_list_attempt`` and
+``tb_reset_list_select`` and their ``tb2_`` forms alone under Verilator hit both, and no other test is
+known to hit them.
 
 .. csv-table:: Cover points of the test plan
    :file: ../dv/cover_points.txt

@@ -270,6 +270,11 @@ module ff_tb_cover
     ModeListToFlip
   } mode_change_e;
 
+  typedef enum int {
+    ListResetWalk,
+    ListResetSelect
+  } list_reset_e;
+
   covergroup cg_list_select with function sample (int live);
     live: coverpoint live {
       bins l1 = {1};
@@ -328,6 +333,12 @@ module ff_tb_cover
     }
   endgroup
 
+  // a reset of the block in a list attempt after its first split, in a step cycle or in either
+  // selection cycle of a list leaf
+  covergroup cg_list_reset with function sample (int kind);
+    at: coverpoint kind {bins walk = {ListResetWalk}; bins select = {ListResetSelect};}
+  endgroup
+
   cg_list_select list_select_cover;
   cg_list_flag   list_flag_cover;
   cg_list_stop   list_stop_cover;
@@ -335,6 +346,7 @@ module ff_tb_cover
   cg_mode        mode_cover;
   cg_mode_abort  mode_abort_cover;
   cg_mode_turns  mode_turns_cover;
+  cg_list_reset  list_reset_cover;
 
   initial begin
     list_select_cover = new();
@@ -344,6 +356,7 @@ module ff_tb_cover
     mode_cover        = new();
     mode_abort_cover  = new();
     mode_turns_cover  = new();
+    list_reset_cover  = new();
   end
 
   initial begin
@@ -404,10 +417,17 @@ module ff_tb_cover
   int unsigned issues_before;
 `endif
 
+  // per core, what a reset first low two cycles after the model's last cycle would cut, else -1
+  int              list_reset_kind     [MaxCores];
+  ff_model_attempt list_reset_at       [MaxCores];
+  int              list_reset_next     [MaxCores];
+  bit              list_reset_split    [MaxCores];
+  bit              rst_before;
+
   // per core, the cycle of the last attempt end and of the last skip or cut at dispatch
-  int      last_stop           [MaxCores];
-  int      last_dispatch       [MaxCores];
-  status_e last_dispatch_status[MaxCores];
+  int              last_stop           [MaxCores];
+  int              last_dispatch       [MaxCores];
+  status_e         last_dispatch_status[MaxCores];
 
   initial begin
     last_sched = null;
@@ -416,6 +436,11 @@ module ff_tb_cover
     abort_writes_done = 0;
     stream_events = '{default: 0};
     held_before = 1'b0;
+    list_reset_kind = '{default: -1};
+    list_reset_at = '{default: null};
+    list_reset_next = '{default: 0};
+    list_reset_split = '{default: 1'b0};
+    rst_before = 1'b0;
 `ifdef FF_TB_UE2
     ring_full_before = 0;
     ring_wraps_before = 0;
@@ -478,6 +503,39 @@ module ff_tb_cover
     if (ev.attempt_stop && !ev.attempt_abort && at.mode != ModeList) begin
       stop_cover.sample(int'(stop_cause(h, at)), at.retry != 0);
       if (at.pass && at.retry != 0) flip_cover.sample(int'(flip_kind(h, at.flip_bit)), 1'b1);
+    end
+  endfunction
+
+  // the model's last cycle is x, and the reset seen at the next falling edge is low from x + 2; the
+  // selections of each core's attempt are walked once, up to the first one shown from that cycle on
+  function automatic void watch_list_reset(ff_model_sched sched, int x);
+    for (int c = 0; c < int'(NumCores); c++) begin
+      ff_model_attempt at;
+      int cut;
+      int k;
+      at  = sched.running[c];
+      cut = x + 2;
+      if (!sched.core_busy[c] || at == null || at.mode != ModeList || cut >= at.last_cycle)
+        continue;
+      if (at != list_reset_at[c]) begin
+        list_reset_at[c] = at;
+        list_reset_next[c] = 0;
+        list_reset_split[c] = 1'b0;
+      end
+      k = list_reset_next[c];
+      while (k < at.selects.size() && at.decision_cycle(
+          at.selects[k].step
+      ) < cut) begin
+        if (at.selects[k].split) list_reset_split[c] = 1'b1;
+        k++;
+      end
+      list_reset_next[c] = k;
+      if (!list_reset_split[c]) continue;
+      if (k < at.selects.size() && at.decision_cycle(at.selects[k].step) <= cut + 1) begin
+        list_reset_kind[c] = ListResetSelect;
+      end else begin
+        list_reset_kind[c] = ListResetWalk;
+      end
     end
   endfunction
 
@@ -593,8 +651,10 @@ module ff_tb_cover
       void'(pending_aborts.pop_front());
     end
 
+    list_reset_kind = '{default: -1};
     if (!sched.active) return;
     x = int'(sched.now - 1 - sched.start_time);
+    watch_list_reset(sched, x);
     if (sched.ev.occ_start) timing_reset();
 
     if (sched.ev.prep_start && sched.ev.prep_hyp < sched.hyps.size()) begin
@@ -829,6 +889,13 @@ module ff_tb_cover
 `endif
 
   always @(negedge clk_i) begin
+    if (!rst_ni && rst_before) begin
+      foreach (list_reset_kind[c]) begin
+        if (list_reset_kind[c] >= 0) list_reset_cover.sample(list_reset_kind[c]);
+      end
+      list_reset_kind = '{default: -1};
+    end
+    rst_before = rst_ni;
     if (rst_ni) begin
       sample_abort_writes();
       sample_model(ff_scf_ue_tb.scoreboard.cycle - 1);

@@ -808,6 +808,14 @@ tb_list_abort                         an abort in the middle of a list attempt, 
 tb_list_abort_select                  ta in the first and then in the second selection cycle of a split
                                       with eight live slots on core 0 and set 0, each followed by a list
                                       occasion and an SC-flip occasion on that core and set
+tb_reset_list_attempt,                a reset of the block in a step cycle before a split from the middle
+tb2_reset_list_attempt                of a list attempt with eight live slots on core 0 and set 0, then a
+                                      list occasion and an SC-flip occasion on that core and set. The
+                                      attempt must show the model's selections before the reset and no
+                                      stop, and MODE must read its reset value
+tb_reset_list_select,                 the same with the reset in the first and then in the second
+tb2_reset_list_select                 selection cycle of the split, the second with a read of MODE in
+                                      the first cycle after reset
 tb_list_deadline_fits, _cut           DEADLINE equal to the start of a list attempt plus L_full(list),
                                       and one less, so it starts or is DEADLINE_SKIPPED
 tb_list_from_flip, tb_list_to_flip    an occasion of one mode whose last attempt runs on core 0 and set
@@ -1229,6 +1237,10 @@ Group                              Sampled from
 ``cg_mode_turns``                  every attempt start of the other mode on a set that has changed
                                    mode before since reset, so that its modes went SC-flip, list,
                                    SC-flip or list, SC-flip, list
+``cg_list_reset``                  every reset of the block that falls in a list attempt of the
+                                   model after its first split and before its last cycle, in a step
+                                   cycle or in either selection cycle of a list leaf, from the
+                                   model's state at the falling edge before the reset
 ``c_fifo_full_stopped``            ``ff_scf_ue`` only: a STATUS read at the APB port that shows 32
                                    records after the reader has stopped
 ``c_ring_slverr``,                 ``ff_scf_ue2`` only: SLVERR and DECERR write responses at the AXI4
@@ -1263,6 +1275,9 @@ directed test alone, such as the abort phases, ``c_fifo_full_stopped`` and the r
 split with every slot flagged, the pass on the bound and the tie at the end are each hit only by the
 directed test of each build (``tb_stop_flagged``, ``tb_stop_edge`` and ``tb_list_tie_end``, and their
 ``tb2_`` forms).
+The two points of ``cg_list_reset`` came after that run. A run of ``tb_reset_list_attempt`` and
+``tb_reset_list_select`` and their ``tb2_`` forms alone under Verilator hit both, and no other test is
+known to hit them.
 
 .. csv-table:: Cover points of the test plan
    :file: ../dv/cover_points.txt

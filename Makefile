@@ -107,7 +107,8 @@ MUTANT_PROOF = MUTANT_WORK=$(MUTANT_WORK) scripts/mutant_proof.sh
 # under the rules of their users
 # the m025 miter keeps only the core's own logic and cuts every unit below it, so its size does not
 # follow theirs; ff_psum takes the flip and gives its decided bit only in a decision cycle and ff_crc
-# reads that bit only while it is valid, so those ports are compared only then
+# reads that bit only while it is valid, so those ports are compared only then, and the last lines
+# of the recipe prove both rules and that of ff_sc_dp on two copies of each unit from reset
 MUTANT_CUT_m025 := ff_chan_set,ff_sc_ctrl,ff_sc_dp,ff_psum:decide_i:flip_en_i:flip_index_i:bit_o,ff_crc:bit_valid_i:bit_i,ff_flip,ff_scl
 mutant-proofs:
 	$(MUTANT_PROOF) --from-reset dv/unit/sc_core/crc_equal.sv m029 ff_crc \
@@ -124,6 +125,12 @@ mutant-proofs:
 	  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_list_ctrl.sv
 	$(MUTANT_PROOF) --from-reset dv/unit/sc_core/crc_equal.sv m053 ff_crc \
 	  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_crc.sv
+	MUTANT_WORK=$(MUTANT_WORK) scripts/port_rule_proof.sh ff_psum:decide_i:flip_en_i:flip_index_i:bit_o \
+	  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_core_pkg.sv rtl/ff_psum.sv
+	MUTANT_WORK=$(MUTANT_WORK) scripts/port_rule_proof.sh ff_crc:bit_valid_i:bit_i \
+	  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_crc.sv
+	MUTANT_WORK=$(MUTANT_WORK) scripts/port_rule_proof.sh ff_sc_dp:next_merge_i:next_merge_g_i \
+	  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_core_pkg.sv rtl/ff_sc_pe.sv rtl/ff_sc_root.sv rtl/ff_sc_dp.sv
 
 # the full BLER sweep of the measured targets, about ten minutes
 bler: venv

@@ -136,7 +136,7 @@ extraction.
 | Release 1.1 is not closed on this RTL. `make pnr`, `make lec` and `make gls` were run on the RTL before the datapath was shared and not since, and no mutant rows have been drawn over the shared units. | The shared datapath landed after those runs. The release runs follow on this RTL. |
 | `.ci/run` takes well over the half hour the requirements aim at: the last run on this RTL took 87 minutes on eight cores with other work beside it, most of it in `make test` and `make coverage`, each of which runs every test once. | Every test runs on the simulator and again under Verilator for coverage, and the tests that decode every core unit case in both modes are the longest. Stages now share the cores where their limits allow. |
 | The proof of the stage-pointer rule (`make formal`, `list_ptr`) holds the shared datapath in list mode with no paired steps, so SC-flip's paired steps are checked only by the simulation assertions of the datapath. | The proof's properties describe list attempts. |
-| The proof of `m025` cuts `ff_psum` and `ff_crc` under two port rules that no proof checks: `ff_psum` uses its flip inputs and decided bit only with `decide_i`, and `ff_crc` reads its bit only with `bit_valid_i`. | Both hold in the RTL by reading. Without the cut the miter grows with the eight-slot stores. |
+| The proofs of `m025` and `m062` cut `ff_psum`, `ff_crc` and `ff_sc_dp` under port rules that `make mutant-proofs` proves on two copies of each unit from reset (`scripts/port_rule_proof.sh`). The outputs of `ff_psum` other than `bit_o` depend on `flip_en_i` and `flip_index_i` only in cycles with `decide_i` high, and `bit_o` is compared only in those cycles. The outputs of `ff_crc` depend on `bit_i` only with `bit_valid_i` high, and those of `ff_sc_dp` on `next_merge_g_i` only with `next_merge_i` high. Each proof reads an undefined mux input of the RTL as the other input of its mux, in both copies. | Those inputs sit on branches that cannot be taken. Left free in each copy, they kept the `ff_sc_dp` proof from deciding within 600 seconds, and the `ff_psum` and `ff_crc` proofs pass either way. Without the cuts the core's miter grows with the eight-slot stores. |
 | py3gpp 0.6.0's `nrPolarDecode` takes a list length but decodes by plain SC, so its "list of eight" figures in `make bler` are an SC curve, close to the double-precision SC-flip model with T = 0, and no floating-point list peer from outside the project is run. Those figures come from a run before the early stop was added, which does not affect them. | No package served here has a list decoder for NR polar codes. The project's own double-precision list model is the peer of the fixed-point list mode. |
 | The early stop is tuned for input LLRs that use the 6-bit range, as in the noise-only measure. Noise-only input at the LLR scale of a real receiver near the 1% point has small metrics, which the rule does not stop, and there the mean list attempt stays at 0.72 to 0.83 of L_full(list) (Python decoder, 2,000 draws a point, not a make target). | The bound grows by one LLR unit a bit whatever the input scale. LIST_STOP can be set for another demapper scale. |
 | A deliberate fault that lets an abort in a selection cycle complete its slot-row copies is caught only by the engine's assertion `a_select_follows_leaf` (`tb_list_abort_select`, `tb2_list_abort_select`). | The next attempt sets every slot up again, so the copies have no effect that the ports or the model can see. |

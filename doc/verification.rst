@@ -1460,6 +1460,37 @@ no rule on attempt starts in ``sc_core_observed``                    2
 mutant copy with ``flip_en_q`` set from ``flip_select_valid`` alone  2
 ===================================================================  ===================
 
+Each qualified cut stands for a rule of its unit, which ``scripts/port_rule_proof.sh`` proves on the
+unit alone from the same cut entry, as the last lines of ``make mutant-proofs``. It joins two copies
+of the unit in a SymbiYosys miter. Both copies share every input and start with every register at
+zero under a free reset, and a register without reset is cut as above. A qualified input reaches each
+copy only while its flag is high and is free in each copy otherwise. A qualified output is compared
+only while the flag is high, and every other output in every cycle. No input is constrained, and
+ABC's ``scorr`` closes each proof before ``pdr`` starts. The rules proved are these:
+
+============  ================  ===============================  =================
+Unit          Flag              Qualified inputs                 Qualified outputs
+============  ================  ===============================  =================
+``ff_psum``   ``decide_i``      ``flip_en_i``, ``flip_index_i``  ``bit_o``
+``ff_crc``    ``bit_valid_i``   ``bit_i``
+``ff_sc_dp``  ``next_merge_i``  ``next_merge_g_i``
+============  ================  ===============================  =================
+
+``ff_sc_dp`` loads ``next_merge_g_i`` into a register in every cycle, so the two copies can hold
+different values there, but that register is read only in a cycle after one with ``next_merge_i``
+high. The undefined mux inputs of the RTL lie on branches that cannot be taken (the fall-through of
+a complete case, code after a function's return, a mux inside another on the same select), and each
+is read as the other input of its mux in both copies. Left free in each copy, they kept the
+``ff_sc_dp`` miter from deciding within the 600-second limit, and the ``ff_psum`` and ``ff_crc``
+proofs also passed with them free. Two runs of each proof passed at load averages of about 10 to 25,
+in 29 and 25 seconds for ``ff_psum``, 46 and 41 seconds for ``ff_crc``, and 5 minutes 22 seconds and
+4 minutes 2 seconds for ``ff_sc_dp``, of which about two minutes go to reading and converting the
+design. A copy of ``ff_psum`` that also sets ``pending_q`` from ``flip_en_i`` fails at step 1, and a
+copy of ``ff_crc`` that takes a decision in every cycle of a run, whether ``bit_valid_i`` is high or
+not, fails at step 4. A copy of ``ff_sc_dp`` whose paired elements select the merge g by the merge g
+itself reached the 600-second limit, which the target counts as a failure, and a bounded run of the
+same miter to depth 4 failed at step 1.
+
 Formal proofs
 -------------
 

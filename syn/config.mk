@@ -35,5 +35,8 @@ export HOLD_SLACK_MARGIN = 30
 # hold repair past the stock buffer cap, after the clock tree
 export POST_CTS_TCL = $(FF_SYN_DIR)/pnr_hold.tcl
 
+# setup repair again after the hold repair of global route
+export POST_GLOBAL_ROUTE_TCL = $(FF_SYN_DIR)/pnr_setup.tcl
+
 # per-corner figures, routed nets and the clock after the final report
 export POST_FINAL_REPORT_TCL = $(FF_SYN_DIR)/pnr_figures.tcl

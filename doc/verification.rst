@@ -1376,7 +1376,62 @@ names ``tb_list_flagged_parity``, whose scoreboard ends the run, in place of the
 after 89 seconds, within the 164 seconds that ``make mutants`` gives that test. Of the 32 older rows, 29 are killed, ``m038`` by the directed test
 ``hyp_sched_first_invalid``.
 
-``make mutant-proofs`` proves ``m029``, ``m046``, ``m049``, ``m052`` and ``m053`` equal from reset for
+The shared datapath added 1,423 lines to the RTL files and removed 1,561, against the RTL with a
+datapath per mode, which at one row for every 150 added lines calls for ten rows. A fifth draw added
+``m061`` to ``m070``, five of them in control logic, from the lines added or changed in the shared and
+list units::
+
+   scripts/mutants.py draw --count 10 --since <commit before the merge> \
+     --files "ff_crc ff_psum ff_sc_core ff_sc_dp ff_sc_root ff_scl ff_list ff_list_ctrl ff_hyp_sched ff_csr"
+
+The draw was made without ``--prefer list``, so every row first named an SC-flip test, and
+``make mutants JOBS=3`` with those rows killed four of them. The six that survived sit on lines that
+only list mode uses: the list branch of the core's step select, the Rate-0 penalty, the forwarding of
+the narrow list reads and the child-fail rule of the CRC slots. Their rows now name ``sc_core_list``
+or ``list_state_s1``, and a second run killed ``m061``, ``m066`` and ``m069``. ``m062``, ``m067`` and
+``m068`` survive both tests, and ``make mutant-proofs`` proves them equal (below).
+
+``m042`` was drawn in the third draw and dropped before the table was committed, when ``list_stop`` of
+``ff_scl`` was renamed ``list_done``. The third draw, run again on the RTL before the rename, gives the
+same rows, so ``m042`` is back in the table at its renamed line, and ``sc_core_list`` kills it.
+``m048`` and ``m058`` stay out, because the merge removed their lines. The table now holds 60 rows.
+
+=========  ================  ============================  ==========================  ============
+Row        Unit and kind     Line                          Catching test               Outcome
+=========  ================  ============================  ==========================  ============
+``m042``   ff_scl, control   ``ff_scl.sv`` 223             ``sc_core_list``            killed
+``m061``   ff_sc_core,       ``ff_sc_core.sv`` 240         ``sc_core_list``            killed
+           control
+``m062``   ff_sc_core,       ``ff_sc_core.sv`` 241         ``sc_core_list``            proved equal
+           control
+``m063``   ff_crc, control   ``ff_crc.sv`` 156             ``crc_flip_s1``             killed
+``m064``   ff_crc, control   ``ff_crc.sv`` 136             ``crc_flip_s1``             killed
+``m065``   ff_sc_core,       ``ff_sc_dp.sv`` 434           ``sc_core_fixed``           killed
+           control
+``m066``   ff_sc_core,       ``ff_sc_dp.sv`` 92            ``sc_core_list``            killed
+           datapath
+``m067``   ff_sc_core,       ``ff_sc_dp.sv`` 99            ``sc_core_list``            proved equal
+           datapath
+``m068``   ff_sc_core,       ``ff_sc_dp.sv`` 411           ``sc_core_list``            proved equal
+           datapath
+``m069``   ff_crc, datapath  ``ff_crc.sv`` 176             ``list_state_s1``           killed
+``m070``   ff_crc, datapath  ``ff_crc.sv`` 375             ``crc_flip_s1``             killed
+=========  ================  ============================  ==========================  ============
+
+``m062`` sets the merge g that the core hands the datapath in list mode, where the core gives no
+merge step. Its proof uses the miter of ``m025``, the logic of ``ff_sc_core`` alone with every unit
+below it cut, and compares ``next_merge_g_i`` of ``ff_sc_dp`` only while ``next_merge_i`` is high,
+under the port rule of ``ff_sc_dp`` proved below. With that input compared in every cycle the same
+miter fails at step 1. ``m067`` changes the Rate-0 penalty's compare for two non-negative operands,
+whose result is never read, and ``m068`` changes a forwarding condition only for stages 2 and 3, which
+have one narrow chunk, so that both branches forward from chunk 0. Both are proved from reset through
+``dp_equal`` (``dv/unit/sc_core``), which resets the miter of ``ff_sc_dp`` and its mutant in the first
+cycle and leaves every input free after it. Run as the other harnesses are, the proof of ``m068`` ran
+into the 600-second limit. With ``--mux-undef`` each copy reads an undefined mux input of the RTL as
+the other input of its mux, as in the port-rule proofs, and each proof passed in about 5 minutes at a
+load average near 20, most of it in reading the unit twice.
+
+``make mutant-proofs`` proves ``m029``, ``m046``, ``m049``, ``m052``, ``m053``, ``m067`` and ``m068`` equal from reset for
 every input sequence with SymbiYosys miters, and it shows
 ``m037`` and ``m025`` equal from reset under the rules of their users. ``m025`` and ``m037`` are the two
 waivers, with their reasons in the table. Each SymbiYosys proof has a limit of 600 seconds. In three

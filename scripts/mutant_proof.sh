@@ -1,11 +1,16 @@
 #!/usr/bin/env bash
-# Usage: mutant_proof.sh [--from-reset HARNESS | --observe WRAPPER CUT] ID TOP FILE...
+# Usage: mutant_proof.sh [--mux-undef] [--from-reset HARNESS | --observe WRAPPER CUT] ID TOP FILE...
 # Proves mutant ID of dv/mutants.tsv equal to the design on module TOP, read from the listed
 # RTL files (packages first). MUTANT_WORK names the folder of the work (build/mutants by default).
 set -euo pipefail
 
 harness=""
 wrapper=""
+mux_undef=""
+if [[ ${1:-} == --mux-undef ]]; then
+  mux_undef="opt_expr -mux_undef"
+  shift
+fi
 if [[ ${1:-} == --from-reset ]]; then
   harness=${2:?harness file}
   shift 2
@@ -157,6 +162,10 @@ fi
 # so the proof holds from any start value that both copies share.
 # Every register of both copies is also an output of the miter (gold.NAME and gate.NAME), so that
 # HARNESS can assert the invariants that make its proof inductive.
+# With --mux-undef each copy reads an undefined mux input of the RTL as the other input of its mux,
+# as synthesis may. The ones traced in ff_sc_dp sit on branches that cannot be taken (the
+# fall-through of a complete case, code after a function's return), but left free and different in
+# the two copies they keep its proof from deciding.
 bench=$(basename "$harness" .sv)
 cat >"$id.sby" <<CONFIG
 [options]
@@ -169,11 +178,13 @@ abc scorr; pdr
 [script]
 $read -D SYNTHESIS ${gold[*]} --top $top
 proc
+$mux_undef
 expose -evert-dff t:\$dff
 rename $top gold
 design -stash gold
 $read -D SYNTHESIS ${gate[*]} --top $top
 proc
+$mux_undef
 expose -evert-dff t:\$dff
 rename $top gate
 design -stash gate

@@ -1043,14 +1043,13 @@ Setting                                   Value                                 
 ``HOLD_SLACK_MARGIN``                     30 ps                                      the same
 ``RESET_TREE_BUILT``                      set                                        the SDC then times ``rst_ni``
 ``POST_CTS_TCL``                          ``syn/pnr_hold.tcl``                       hold repair past the stock buffer cap
+``POST_GLOBAL_ROUTE_TCL``                 ``syn/pnr_setup.tcl``                      setup repair to 120 ps before routing
 ``POST_FINAL_REPORT_TCL``                 ``syn/pnr_figures.tcl``                    slacks per corner and unrouted nets
 ========================================  =========================================  ======================================
 
 Setup and hold are repaired before detailed routing, on estimated wires, and the routed wires move the
 slacks. The registers of the eight stage slices of ``ff_sc_dp`` are loaded straight from the
 elements, so each of them needs a hold buffer at the fast corner, more than the stock repair inserts.
-In the release 1.1 layouts below these were the list slices and a separate SC-flip stage memory. The
-layout has not been rerun on the RTL with one datapath.
 ``syn/pnr_hold.tcl`` therefore repairs hold again after the clock tree, with buffers allowed up to half
 the instance count, and legalizes the placement. Layouts of ``ff_scf_ue`` with hold margins of 0 and 10
 ps and no setup margin missed hold at the fast corner by 0.5 and 5.6 ps, at the write data pins of an
@@ -1059,42 +1058,45 @@ ps alone padded the APB write paths, whose inputs need some 250 ps of delay for 
 propagated clock, until one of them missed setup at the slow corner by 38 ps after routing, 45 ps below
 its estimate. The setup margin keeps that room on the long paths while hold is padded.
 
+The first layout of ``ff_scf_ue2`` on the RTL with one datapath left the APB input paths into
+``ff_csr`` at +72.9 ps on the wires of global route, and detailed routing took 78 ps of that, to
+-5.4 ps at the slow corner. ``syn/pnr_setup.tcl`` therefore repairs setup once more after global route,
+to 120 ps on the estimated wires, keeps every hold buffer, repairs hold again if it went negative,
+and writes the route guides anew.
+
 A layout passes only if every signal net is routed, the router reports no DRC violation, no setup or
 hold slack is negative at either corner, the clock period is 2,083 ps, and every input except
 ``clk_i`` and every output has both a minimum and a maximum delay. ``scripts/pnr_report.py`` reads
 these from the flow's reports and fails on a missing report or figure.
 
-Both tops of release 1.1 passed. The figures below are from ``make pnr`` on the release RTL, with setup
-at the slow corner (``WC``) and hold at both, after extraction of the routed wires. The layout of
-``ff_scf_ue`` took 55 minutes and that of ``ff_scf_ue2`` 94 minutes, each on four threads of a shared
-eight-core machine.
+Both tops passed. The figures below are from ``make pnr`` on the release RTL, with setup at the slow
+corner (``WC``) and hold at both, after extraction of the routed wires. The layout of ``ff_scf_ue``
+took 35 minutes and that of ``ff_scf_ue2`` 46 minutes, each on four threads of a shared eight-core
+machine beside a CI run.
 
 ====================================  =======================  =======================
 Figure                                ``ff_scf_ue``            ``ff_scf_ue2``
 ====================================  =======================  =======================
-setup worst slack, TNS at ``WC``      +6.0 ps, 0               +19.1 ps, 0
-hold worst slack, TNS at ``WC``       +82.5 ps, 0              +91.1 ps, 0
-setup worst slack, TNS at ``BC``      +458.2 ps, 0             +443.5 ps, 0
-hold worst slack, TNS at ``BC``       +3.2 ps, 0               +21.1 ps, 0
-standard cells without fill           644,199                  1,177,858
-area of cells and macros              91,496 um^2              155,891 um^2
-utilization                           55.8%                    56.1%
-signal nets routed                    631,273 of 631,273       1,158,277 of 1,158,277
+setup worst slack, TNS at ``WC``      +69.9 ps, 0              +40.3 ps, 0
+hold worst slack, TNS at ``WC``       +76.4 ps, 0              +72.7 ps, 0
+setup worst slack, TNS at ``BC``      +484.6 ps, 0             +471.7 ps, 0
+hold worst slack, TNS at ``BC``       +14.5 ps, 0              +5.9 ps, 0
+standard cells without fill           583,605                  1,075,556
+area of cells and macros              85,237 um^2              145,399 um^2
+utilization                           56.0%                    56.9%
+signal nets routed                    574,012 of 574,012       1,057,803 of 1,057,803
 router DRC violations                 0                        0
 ====================================  =======================  =======================
 
-Hold repair inserted about 168,000 buffers in ``ff_scf_ue`` and 303,000 in ``ff_scf_ue2``, summed over
-the repair steps of the flow's logs, against 270,390 and 453,709 cells in all for the two layouts of
-release 1.0, which had neither the list engine nor the hook. The figures of this section come from
-the RTL of release 1.1, in which each mode had a datapath of its own.
+Hold repair inserted about 155,000 buffers in ``ff_scf_ue`` and 296,000 in ``ff_scf_ue2``, summed over
+the repair steps of the flow's logs, against about 168,000 and 303,000 with a datapath per mode.
 
-The latest path of each top starts at an APB input and ends in ``ff_csr``, at the read data register
-in ``ff_scf_ue`` and at a working register in ``ff_scf_ue2``. The inputs' minimum delay of 20 ps is
-taken against a clock that reaches the registers later at the fast corner, so hold repair pads these
-paths with buffers that the slow corner then pays for. The latest path between registers has +92.6 ps
-in ``ff_scf_ue``, from the list controller into an operand register of the list datapath. The worst
-hold paths at the fast corner end at the pins of a macro, the record FIFO's write data in
-``ff_scf_ue`` and an LLR bank in ``ff_scf_ue2``.
+The latest path of each top starts at an APB input and ends at the read data register of ``ff_csr``.
+The inputs' minimum delay of 20 ps is taken against a clock that reaches the registers later at the
+fast corner, so hold repair pads these paths with buffers that the slow corner then pays for. The
+latest path between registers has +208.6 ps in ``ff_scf_ue``, from a parameter word of a core's input
+set into an operand register of ``ff_sc_dp``, and +180.3 ps in ``ff_scf_ue2``, inside ``ff_csr``. The
+worst hold paths at the fast corner end at the pins of an LLR bank in both tops.
 
 Paths that miss the clock are fixed in the RTL, by pipelining or by moving logic, never by a longer
 period. The SDC holds two exceptions, each with its reason in a comment beside it. The path from

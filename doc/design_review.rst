@@ -523,10 +523,10 @@ functional fault. The rows below are what was found.
        mode select and the slice-0 read select into the operand registers was estimated at one or two
        cell levels more than the list path that had +92.6 ps after layout.
      - high
-     - None needed at synthesis. The core alone closes with +425.9 ps worst slack over every path,
-       and the design description gives the slack of the read select from each controller. The
-       layout has not been rerun on this RTL.
-     - ``make synth`` (``ff_sc_core``, ``ff_scf_ue``, ``ff_scf_ue2``)
+     - None needed. The core alone closes at synthesis with +425.9 ps worst slack over every path,
+       and both tops close after layout at both corners (figures in the design description, section
+       Layout).
+     - ``make synth`` (``ff_sc_core``, ``ff_scf_ue``, ``ff_scf_ue2``), ``make pnr``
    * - SD-2
      - The CRC's role pipeline now moves on at an SC-flip decision or a list selection, which puts a
        gate on the late decision enable, the worst path of the release 1.0 core.

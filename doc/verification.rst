@@ -963,7 +963,8 @@ stops, ``tb_hunt_mode_rob`` mode and LIST_STOP changes with the reorder buffer f
 aborts and deadline cuts at the edges of preps, selections and verdicts, ``tb2_hunt_cores`` one core in
 a long list attempt while the other finishes, is skipped or ends in the same cycle, and
 ``tb_hunt_collide`` payloads that share a CRC under two enabled RNTI entries. Each fails unless it
-reaches the cases it names. No test resets the block during a list attempt.
+reaches the cases it names. The ``tb_reset_list_`` and ``tb2_reset_list_`` tests reset the block
+during a list attempt (see the table above).
 
 ``model_stats_list`` is the regression of the
 noise-only target. It runs in ``make test`` at the reset value on 1,000 draws a point and fails when
@@ -1080,10 +1081,10 @@ eight cores (``make formal FORMAL_LANES=1 FORMAL_JOBS_list=8 FORMAL_PROOFS=list`
 ``make test`` and ``make elab`` side by side (``-k -j 3``) into ``build/ci.log``, then
 ``make coverage`` on every core with ``TEST_TIMEOUT=3000``, so each test may run for 3,000 seconds
 under Verilator against the 900 seconds of the default, then ``make noise-stats``,
-``make noise-stats-list`` and ``make mutants`` for every unit of ``MUTANT_UNITS``. On a machine of
-more than four cores ``make mutant-proofs`` runs in the background beside those stages, and on four
-cores or fewer after the tests. Its log is printed at the end, and the run fails when any target
-fails or when the log holds no test summary line. ``make synth``, ``make gls``, ``make bler`` and
+``make noise-stats-list`` and ``make mutants`` for every unit of ``MUTANT_UNITS``, and last
+``make mutant-proofs`` alone. Beside the coverage runs the proof of ``m067`` spent 9 of its 10 minutes
+in reading ``ff_sc_dp`` twice and ran out of time. The run fails when any target fails or when the
+log holds no test summary line. ``make synth``, ``make gls``, ``make bler`` and
 ``make format-check`` are not run in CI.
 
 ``make test`` runs the register header and Python checks beside the tests, which start longest first
@@ -1135,6 +1136,7 @@ File                   Lines         Reason
 ``ff_pkg.sv``          whole file    types, constants and functions that are only used in
                                      continuous assignments, which carry no points
 ``ff_tables_pkg.sv``   whole file    generated constant tables
+``ff_core_pkg.sv``     whole file    offset and index functions evaluated at elaboration only
 ``ff_list_ctrl.sv``    246           first step of a list attempt into the root's right child,
                                      which needs a Rate-0 left child of the root, and no code
                                      of the specification has one
@@ -1146,25 +1148,23 @@ such branches read as missed although the tests take them. They are kept in the 
 below these were four branches of the Rate-0 penalty function, then in the list datapath and now in
 ``ff_sc_dp.sv``, and two of ``ff_list_ctrl.sv``.
 
-The figures below come from ``make coverage JOBS=2 TEST_TIMEOUT=1500`` on the release 1.1 RTL, with
-the list mode included, run on two cores. That RTL had a datapath, partial sums and CRC of its own
-for each mode, and the run has not been repeated since they were shared. It took 2 hours 4 minutes, 25 of them in the Verilator
-builds. The lowest files are ``ff_frozen_pkg.sv`` (70.0% of line points) and ``ff_hyp_sched.sv``
-(73.7% of line points, 96.6% of branch points).
+The figures below come from the ``make coverage TEST_TIMEOUT=3000 JOBS=8`` of the ``.ci/run`` of the
+release, on the RTL with one datapath per core and the list mode included, on eight cores beside
+the layout runs.
 
 ===============================  ============================================================
 Figure                           Result
 ===============================  ============================================================
-tests                            313 passed, 0 failed, with no expected failure
-line points of ``rtl/``          97.6% (820 of 840)
-branch points of ``rtl/``        98.1% (893 of 910)
+tests                            345 passed, 0 failed, with no expected failure
+line points of ``rtl/``          97.5% (776 of 796)
+branch points of ``rtl/``        98.1% (877 of 894)
 excluded points                  4 branch points, the two arms of the first-step select in
                                  ``ff_list_ctrl.sv`` and in ``ff_sc_ctrl.sv``
-cover points                     122 of 122 hit, 7 excluded, 129 in the plan
+cover points                     128 of 128 hit, 7 excluded, 135 in the plan
 ===============================  ============================================================
 
 An exclusion takes every point of its line, so the two exclusions also remove the else arm of each
-select, which the tests hit. Without them the branch figure is 97.9% (895 of 914).
+select, which the tests hit. Without them the branch figure is 97.9% (879 of 898).
 
 Cover points
 ~~~~~~~~~~~~
@@ -1267,17 +1267,14 @@ selection has 1, 2, 4 or 8 live slots. A live count of 1 is seen only at a list 
 set before the first split, which some N = 512 codes have. An excluded point that is hit fails the
 gate, so a test that reaches one of these cases is caught rather than counted.
 
-In the release 1.1 run of ``make coverage`` (see Coverage) each of the 122 points that are not
+In the release 1.1 run of ``make coverage`` (see Coverage) each of the 128 points that are not
 excluded was hit, by the test named for it and in most cases by several, and none of the 7 excluded
 points was hit. The named test is one that hit the point in that run. Some points are hit by one
 directed test alone, such as the abort phases, ``c_fifo_full_stopped`` and the responder's points of
 ``cg_ring``, so a change to that test's stimulus can fail the gate. In list mode the fail at the last
 split with every slot flagged, the pass on the bound and the tie at the end are each hit only by the
 directed test of each build (``tb_stop_flagged``, ``tb_stop_edge`` and ``tb_list_tie_end``, and their
-``tb2_`` forms).
-The two points of ``cg_list_reset`` came after that run. A run of ``tb_reset_list_attempt`` and
-``tb_reset_list_select`` and their ``tb2_`` forms alone under Verilator hit both, and no other test is
-known to hit them.
+``tb2_`` forms). The two points of ``cg_list_reset`` are hit by the list-mode reset tests.
 
 .. csv-table:: Cover points of the test plan
    :file: ../dv/cover_points.txt
@@ -1489,6 +1486,8 @@ Row         Harness                  Miter fails at step
 ``m060``    ``list_ctrl_equal``      2
 ``m057``    ``psum_equal``           1
 ``m043``    ``crc_equal``            3
+``m066``    ``dp_equal``, with       1
+            ``--mux-undef``
 ==========  =======================  ===============================
 
 A copy of ``ff_psum`` whose leaf writes all ones to ``last_index_q`` fails the invariant of
@@ -2098,33 +2097,33 @@ stop or attempts on both cores, cannot run at gate level. The tests whose reorde
 with ``+EXPECT_ROB_FULL``, so each fails unless all eight reorder slots were taken in some cycle.
 
 For release 1.1, ``make gls JOBS=2`` ran on the netlists that ``make synth`` wrote of the release RTL
-(421,010 cells for ``ff_scf_ue`` and 784,970 for ``ff_scf_ue2``), on a shared eight-core machine at a
-load average near 28, beside two layout runs. All 18 tests passed, and the target took 24 minutes
-21 seconds.
+(375,700 cells for ``ff_scf_ue`` and 698,973 for ``ff_scf_ue2``), on a shared eight-core machine at a
+load average between 13 and 19, beside two layout runs. All 18 tests passed, and the target took 5
+minutes 7 seconds.
 Each time below includes the vector generation and the compile of the netlist, which every test does
 afresh. The target needs the netlists of ``make synth``, and neither runs in CI.
 
 =======================  ======  =======  =====================================================
 Test                     Result  Seconds  Records read
 =======================  ======  =======  =====================================================
-gls_smoke                pass    14
-gls_n512                 pass    39
-gls_flip_crc             pass    42
-gls_registers            pass    13
-gls_stream_errors        pass    47
-gls_quiesce_irq          pass    17
-gls_dr_slow_reader       pass    410      82, the reorder buffer full in 9,834 cycles
-gls_dr_deadline_cut      pass    87       96, the reorder buffer full in 401 cycles
-gls_list_n512            pass    121      24 in 12 list occasions, 12 of them FOUND
-gls2_smoke               pass    46
-gls2_n512                pass    212
-gls2_dup_levels          pass    79
-gls2_registers           pass    198
-gls2_stream_errors       pass    99
-gls2_slow_reader         pass    277
-gls2_dr_ring_full        pass    268      48, the reorder buffer full in 5,707 cycles
-gls2_ring_error          pass    360      74, the reorder buffer full in 1,562 cycles
-gls2_list_n512           pass    162      24 in 12 list occasions, 12 of them FOUND
+gls_smoke                pass    12
+gls_n512                 pass    22
+gls_flip_crc             pass    31
+gls_registers            pass    14
+gls_stream_errors        pass    29
+gls_quiesce_irq          pass    14
+gls_dr_slow_reader       pass    65       82, the reorder buffer full in 9,834 cycles
+gls_dr_deadline_cut      pass    29       96, the reorder buffer full in 401 cycles
+gls_list_n512            pass    25       24 in 12 list occasions, 12 of them FOUND
+gls2_smoke               pass    17
+gls2_n512                pass    36
+gls2_dup_levels          pass    17
+gls2_registers           pass    32
+gls2_stream_errors       pass    58
+gls2_slow_reader         pass    91
+gls2_dr_ring_full        pass    33       48, the reorder buffer full in 5,707 cycles
+gls2_ring_error          pass    45       74, the reorder buffer full in 1,562 cycles
+gls2_list_n512           pass    27       24 in 12 list occasions, 12 of them FOUND
 =======================  ======  =======  =====================================================
 
 Layout and equivalence
@@ -2140,8 +2139,9 @@ After the clock tree, the hook ``syn/pnr_hold.tcl`` repairs hold again when the 
 negative, with buffers allowed up to 50% of the instance count, and then legalizes the placement. The
 stock repair stops short of that, because the registers of the eight stage slices of ``ff_sc_dp`` are
 loaded straight from the processing elements, so each of them needs a hold buffer at the fast corner.
-The layouts of release 1.1 were made on the RTL with a separate list datapath, and the layout has not
-been rerun on the RTL with one datapath. ``syn/pnr_figures.tcl`` writes the figures of each corner, the routed nets and the clock
+After global route, the hook ``syn/pnr_setup.tcl`` repairs setup again to 120 ps on the estimated
+wires, keeping every buffer, because detailed routing took up to 78 ps on the APB input paths.
+``syn/pnr_figures.tcl`` writes the figures of each corner, the routed nets and the clock
 after the final report, and ``scripts/pnr_report.py`` fails the layout unless every net is routed,
 the router reports no DRC violation and neither corner has negative setup or hold slack.
 
@@ -2183,44 +2183,55 @@ routed netlists or with delays, and a static timing run at corners other than th
 Release 1.1
 -----------
 
-The release RTL is that of the commit that the README calls release 1.1, the same for both builds.
-These runs were made on it, before the datapath, partial sums and CRC of the two modes were shared.
+The release RTL is the RTL with one datapath per core, the same for both builds. No file of ``rtl/``
+changed after the runs below, which were made on it.
 
 ===========================  ==============================================================================
 Run                          Result
 ===========================  ==============================================================================
-``make synth``               no negative slack: ``ff_scf_ue`` +355.8 ps, 421,010 cells; ``ff_scf_ue2``
-                             +290.4 ps, 784,970 cells; ``ff_sc_core`` +494.3 ps, 364,240 cells
+``make lint``                Verilator ``-Wall`` and slang clean on both builds
+``make test``                345 passed, 0 failed, with no expected failure
+``make elab``                no latch, loop, undriven or multiply driven net in either build
+``make formal``              every proof and cover task passed, the 18 tasks of ``ff_list`` and the
+                             stage-pointer proof of ``ff_sc_dp`` included
+``make coverage``            345 tests passed; 97.5% of line points, 98.1% of branch points, 128 of
+                             128 cover points hit, 7 excluded
+``make noise-stats``         mean plus three standard errors at most 0.5964 at the four points
+``make noise-stats-list``    mean plus three standard errors at most 0.5709 at the four points, 0 FOUND in 80,000 draws
+``make mutants``             60 rows: 50 killed, 8 proved equal, ``m025`` and ``m037`` waived
+``make mutant-proofs``       every one of the 10 mutant proofs and the three port-rule proofs passed
+``make synth``               no negative slack: ``ff_scf_ue`` +295.4 ps, 375,700 cells; ``ff_scf_ue2``
+                             +214.9 ps, 698,973 cells; ``ff_sc_core`` +425.9 ps, 322,871 cells
 ``make pnr``                 both tops laid out whole, every net routed, no router DRC violation, no
                              negative setup or hold slack at either corner (figures in the design
                              description, section Layout)
 ``make lec``                 both routed netlists proved equal to the RTL
 ``make gls``                 9 of 9 tests of each build passed, one list occasion and two with the reorder
                              buffer full in each build
-``make coverage``            313 tests passed; 97.6% of line points, 98.1% of branch points, 122 of 122
-                             cover points hit, 7 excluded (two jobs, 2 hours 4 minutes)
-``make formal``              every proof and cover task of the ten units passed: nine in the clean-clone run
-                             below, and the 18 tasks of ``ff_list`` in ``make formal FORMAL_PROOFS=list``
-                             (15 minutes 5 seconds)
-``make mutants``             51 rows: 44 killed, five proved equal, ``m025`` and ``m037`` waived
-``make mutant-proofs``       every one of the seven proofs passed
-``make test`` (measures)     ``tb_measure``, ``tb2_measure``, their ``_retry`` and ``_list`` forms,
-                             ``model_stats`` and ``model_stats_list`` passed with the README's figures
 ===========================  ==============================================================================
 
-``.ci/run`` ran on a clean clone with an empty HOME of the commit before the proof of ``ff_list`` was
-merged, whose RTL is the release RTL. Its ``make lint test elab`` passed with 332 tests passed and none
-failed, ``make formal`` passed for the other nine units, ``make coverage`` passed with the figures
-above (332 tests), and ``make noise-stats`` and ``make noise-stats-list`` gave the README's figures.
-Its ``make mutants`` gave the same 51 rows, 44 killed, five proved and two waived, with no time-out.
-Its ``make mutant-proofs`` had not ended when this table was written, so that row comes from the
-separate run. After the merge of the proof, the list unit tests,
-``sc_core_list``, ``tb_list_n512``, ``tb2_list_n512`` and ``tb_list_ties`` passed with the list
-properties bound.
+The first nine make up ``.ci/run``, which ran on a clean clone with an empty HOME, on eight cores
+beside the layout and equivalence runs, and took 96 minutes. Every stage passed but ``make
+mutant-proofs``, which ran in the background beside the coverage runs, where the proof of ``m067``
+spent 9 of its 10 minutes reading ``ff_sc_dp`` twice and ran out of time, so the proofs after it did
+not run. ``.ci/run`` now runs the proofs last and alone, and the row above is from ``make
+mutant-proofs`` run alone on the same RTL (every proof passed, 15 minutes 18 seconds at a load average
+between 2 and 6, beside an equivalence run). The commits after that run change only ``.ci/run`` and
+documents. ``make synth`` and ``make gls`` ran before the mutant draw and the layout hook, which
+change no file of ``rtl/``.
 
-``make bler`` was not run again for release 1.1. Not run for the release: a DRC or LVS check beyond the
-router's own, a gate-level run of the routed netlists or with delays, and a static timing run at
-corners other than the two of the layout.
+The first layout of ``ff_scf_ue2`` missed setup at the slow corner by 5.4 ps, at an APB input path into
+``ff_csr``. The second, with the setup repair after global route (``syn/pnr_setup.tcl``), passed, and
+``ff_scf_ue`` was laid out again with it. The first ``make lec`` of ``ff_scf_ue`` on that layout ended
+without an answer (exit 2) after the system had stopped one equivalence process for lack of memory
+beside the layout and CI runs. Run again with more memory free, it proved the netlist equal in 9
+minutes.
+
+The same runs, but for the mutant draw over the shared units and the list-mode reset tests, were made
+on the RTL with a datapath per mode before the datapath was shared, and passed. ``make bler`` was not
+run again for release 1.1. Not run for the release: a DRC or LVS check beyond the router's own, a
+gate-level run of the routed netlists or with delays, and a static timing run at corners other than
+the two of the layout.
 
 Not yet covered
 ---------------
@@ -2242,10 +2253,11 @@ Not yet covered
   fails the gate.
 - The gate-level runs use the synthesized netlist, not a routed one, and take no delays from the
   layout. No DRC or LVS check beyond the router's own was run on the layouts.
-- The proof of ``m025`` cuts every unit below ``ff_sc_core``, so it covers any leaf timing, LLRs,
-  decided bits and verdicts that they could give. It rests on the port rules of ``ff_psum`` and
-  ``ff_crc`` given in the section Mutants, which no proof checks, and it shows the mutant equal in the
-  qualified fields only.
+- The proofs of ``m025`` and ``m062`` cut every unit below ``ff_sc_core``, so they cover any leaf
+  timing, LLRs, decided bits and verdicts that those units could give, and show the mutant equal in
+  the qualified fields only. The port rules of ``ff_psum``, ``ff_crc`` and ``ff_sc_dp`` that the cuts
+  rest on are proved (section Mutants) with each undefined mux input of the RTL read as the other
+  input of its mux, as are the proofs of ``m067`` and ``m068``.
 - The noise-only ratio of ``make noise-stats`` comes from the same Python decoder, tied to the RTL
   the same way. Its uniform integer LLRs follow ``model_stats``, not a channel model.
 - In ``ff_scf_ue2`` the model takes the cycles in which bursts are issued and answered from the ports,

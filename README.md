@@ -19,9 +19,8 @@ Both builds, `ff_scf_ue` and `ff_scf_ue2`, add the list mode of eight paths with
 release 1.0, and the ID register reports 0x4646_0101. Each core holds one datapath for both modes:
 one stage memory of eight slices, one array of 64 elements, one partial-sum store and one CRC store,
 with SC-flip on slot 0. The SC-flip mode decides, records and times every attempt exactly as in
-release 1.0. This RTL has been synthesized and tested. The layout, equivalence and gate-level runs of
-release 1.1 were made on the earlier RTL, in which the list mode had a datapath of its own, and have
-not been repeated, so release 1.1 is not yet closed (see Known issues).
+release 1.0. This is release 1.1, synthesized, laid out whole at both corners, proved equal
+after routing and run at gate level on this RTL (see Measured results).
 
 The specification is [doc/interface.rst](doc/interface.rst) and the design is described in
 [doc/design.rst](doc/design.rst). The review findings and the tests covering them are in
@@ -65,9 +64,8 @@ cores fed by one prep stage, an AXI4 manager writing 32-byte records to a ring i
 
 ## Measured results
 
-Every figure except those of `make bler`, which come from the Python decoders, was measured on this RTL,
-except the rows marked "earlier RTL", which were measured on the release 1.1 RTL before the datapath
-was shared and have not been repeated.
+Every figure except those of `make bler`, which come from the Python decoders, was measured on this
+RTL.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -84,14 +82,14 @@ was shared and have not been repeated.
 | `ff_scf_ue` at the ASAP7 slow corner, 480 MHz, before layout | no negative slack | +295.4 ps worst slack, 67,287 flops, 375,700 cells (with a datapath per mode: +355.8 ps, 73,286 flops, 421,010 cells; release 1.0: +163.8 ps, 31,013 flops, 182,782 cells) | `make synth` |
 | `ff_scf_ue2`, same corner and clock, before layout | no negative slack | +214.9 ps worst slack, 124,553 flops, 698,973 cells (with a datapath per mode: +290.4 ps, 136,550 flops, 784,970 cells; release 1.0: +232.3 ps, 52,311 flops, 312,649 cells) | `make synth` |
 | `ff_sc_core` alone, same corner and clock, before layout | no negative slack | +425.9 ps worst slack, 57,341 flops, 322,871 cells (with a datapath per mode: +494.3 ps, 63,339 flops, 364,240 cells; release 1.0: +90.5 ps with its observation port timed, 21,350 flops, 122,217 cells) | `make synth` |
-| `ff_scf_ue` laid out whole, 2,083 ps: setup worst slack and TNS at the slow corner (WC), hold at WC and at the fast corner (BC), earlier RTL | no negative slack | setup +6.0 ps (WC), +458.2 ps (BC), TNS 0; hold +82.5 ps (WC), +3.2 ps (BC), TNS 0 | `make pnr` |
-| `ff_scf_ue2`, same, earlier RTL | no negative slack | setup +19.1 ps (WC), +443.5 ps (BC), TNS 0; hold +91.1 ps (WC), +21.1 ps (BC), TNS 0 | `make pnr` |
-| cells without fill, area with macros, utilization, earlier RTL | none set | ue: 644,199 cells, 91,496 um², 55.8%; ue2: 1,177,858 cells, 155,891 um², 56.1% | `make pnr` |
-| routed nets and router DRC violations, earlier RTL | every net routed, no violation | ue: 631,273 of 631,273, 0; ue2: 1,158,277 of 1,158,277, 0 | `make pnr` |
-| routed netlist against RTL, earlier RTL | proved equal | both builds proved equal, macros compared at their pins | `make pnr` (`make lec`) |
-| synthesized netlists in top-level tests, started from X, earlier RTL | pass, control outputs known after reset | 9 tests of each build pass, one of them in each build a list occasion and two with the reorder buffer full; TREADY, PREADY, PSLVERR, the interrupt, AWVALID, WVALID and BREADY known from the first edge | `make gls` |
-| line and branch coverage of `rtl/` over every test under Verilator | at least 90% each | 97.5% of line points (775 of 795), 98.1% of branch points (877 of 894) | `make coverage` |
-| cover points of the test plan over every test under Verilator | every point hit that is not excluded | 126 of 126 hit, 7 excluded: three rate-matching cases that the code parameters never produce, and live counts 3, 5, 6 and 7, which a list that doubles at each split up to eight never holds | `make coverage` |
+| `ff_scf_ue` laid out whole, 2,083 ps: setup worst slack and TNS at the slow corner (WC), hold at WC and at the fast corner (BC) | no negative slack | setup +69.9 ps (WC), +484.6 ps (BC), TNS 0; hold +76.4 ps (WC), +14.5 ps (BC), TNS 0 | `make pnr` |
+| `ff_scf_ue2`, same | no negative slack | setup +40.3 ps (WC), +471.7 ps (BC), TNS 0; hold +72.7 ps (WC), +5.9 ps (BC), TNS 0 | `make pnr` |
+| cells without fill, area with macros, utilization | none set | ue: 583,605 cells, 85,237 um², 56.0%; ue2: 1,075,556 cells, 145,399 um², 56.9% | `make pnr` |
+| routed nets and router DRC violations | every net routed, no violation | ue: 574,012 of 574,012, 0; ue2: 1,057,803 of 1,057,803, 0 | `make pnr` |
+| routed netlist against RTL | proved equal | both builds proved equal, macros compared at their pins | `make pnr` (`make lec`) |
+| synthesized netlists in top-level tests, started from X | pass, control outputs known after reset | 9 tests of each build pass, one of them in each build a list occasion and two with the reorder buffer full; TREADY, PREADY, PSLVERR, the interrupt, AWVALID, WVALID and BREADY known from the first edge | `make gls` |
+| line and branch coverage of `rtl/` over every test under Verilator | at least 90% each | 97.5% of line points (776 of 796), 98.1% of branch points (877 of 894) | `make coverage` |
+| cover points of the test plan over every test under Verilator | every point hit that is not excluded | 128 of 128 hit, 7 excluded: three rate-matching cases that the code parameters never produce, and live counts 3, 5, 6 and 7, which a list that doubles at each split up to eight never holds | `make coverage` |
 
 The figures in parentheses, from the RTL with a datapath per mode and from release 1.0, are given
 for comparison. The core synthesized alone no longer
@@ -133,17 +131,16 @@ extraction.
 
 | Issue | Reason |
 |---|---|
-| Release 1.1 is not closed on this RTL. `make pnr`, `make lec` and `make gls` were run on the RTL before the datapath was shared and not since, and no mutant rows have been drawn over the shared units. | The shared datapath landed after those runs. The release runs follow on this RTL. |
-| `.ci/run` takes well over the half hour the requirements aim at: the last run on this RTL took 87 minutes on eight cores with other work beside it, most of it in `make test` and `make coverage`, each of which runs every test once. | Every test runs on the simulator and again under Verilator for coverage, and the tests that decode every core unit case in both modes are the longest. Stages now share the cores where their limits allow. |
+| `.ci/run` takes well over the half hour the requirements aim at: the last run on a clean clone with an empty HOME took 96 minutes on eight cores beside two layout runs, most of it in `make test` and `make coverage`, each of which runs every test once, and the mutant proofs now add about 15 minutes alone at the end. That run failed only in `make mutant-proofs`, whose proof of `m067` ran out of its 600 seconds beside the coverage runs; the proofs have run last since. | Every test runs on the simulator and again under Verilator for coverage, and the tests that decode every core unit case in both modes are the longest. Stages share the cores where their limits allow. |
 | The proof of the stage-pointer rule (`make formal`, `list_ptr`) holds the shared datapath in list mode with no paired steps, so SC-flip's paired steps are checked only by the simulation assertions of the datapath. | The proof's properties describe list attempts. |
-| The proofs of `m025` and `m062` cut `ff_psum`, `ff_crc` and `ff_sc_dp` under port rules that `make mutant-proofs` proves on two copies of each unit from reset (`scripts/port_rule_proof.sh`). The outputs of `ff_psum` other than `bit_o` depend on `flip_en_i` and `flip_index_i` only in cycles with `decide_i` high, and `bit_o` is compared only in those cycles. The outputs of `ff_crc` depend on `bit_i` only with `bit_valid_i` high, and those of `ff_sc_dp` on `next_merge_g_i` only with `next_merge_i` high. Each proof reads an undefined mux input of the RTL as the other input of its mux, in both copies. | Those inputs sit on branches that cannot be taken. Left free in each copy, they kept the `ff_sc_dp` proof from deciding within 600 seconds, and the `ff_psum` and `ff_crc` proofs pass either way. Without the cuts the core's miter grows with the eight-slot stores. |
+| The proofs of `m025` and `m062` cut `ff_psum`, `ff_crc` and `ff_sc_dp` under port rules that `make mutant-proofs` proves on two copies of each unit from reset (`scripts/port_rule_proof.sh`). The outputs of `ff_psum` other than `bit_o` depend on `flip_en_i` and `flip_index_i` only in cycles with `decide_i` high, and `bit_o` is compared only in those cycles. The outputs of `ff_crc` depend on `bit_i` only with `bit_valid_i` high, and those of `ff_sc_dp` on `next_merge_g_i` only with `next_merge_i` high. Each proof, and those of `m067` and `m068` over `ff_sc_dp`, reads an undefined mux input of the RTL as the other input of its mux, in both copies. | Those inputs sit on branches that cannot be taken. Left free in each copy, they kept the `ff_sc_dp` proof from deciding within 600 seconds, and the `ff_psum` and `ff_crc` proofs pass either way. Without the cuts the core's miter grows with the eight-slot stores. |
 | py3gpp 0.6.0's `nrPolarDecode` takes a list length but decodes by plain SC, so its "list of eight" figures in `make bler` are an SC curve, close to the double-precision SC-flip model with T = 0, and no floating-point list peer from outside the project is run. Those figures come from a run before the early stop was added, which does not affect them. | No package served here has a list decoder for NR polar codes. The project's own double-precision list model is the peer of the fixed-point list mode. |
 | The early stop is tuned for input LLRs that use the 6-bit range, as in the noise-only measure. Noise-only input at the LLR scale of a real receiver near the 1% point has small metrics, which the rule does not stop, and there the mean list attempt stays at 0.72 to 0.83 of L_full(list) (Python decoder, 2,000 draws a point, not a make target). | The bound grows by one LLR unit a bit whatever the input scale. LIST_STOP can be set for another demapper scale. |
 | A deliberate fault that lets an abort in a selection cycle complete its slot-row copies is caught only by the engine's assertion `a_select_follows_leaf` (`tb_list_abort_select`, `tb2_list_abort_select`). | The next attempt sets every slot up again, so the copies have no effect that the ports or the model can see. |
 | The noise-only ratio at A = 64, L = 8 is 0.5954 over 200,000 draws (`make noise-stats`), a margin of about 0.005 below 0.60. `model_stats` gives 0.597 on its 4,000 draws, whose spread is about 0.002, so a change of its random stream could take that regression check over the limit. | The margin comes from shortening every attempt by two cycles. The design description lists the other schedules that were estimated. |
 | Several cover points are hit by one test alone in each build (the abort phases, the FIFO full with the reader stopped, the responder's ring points, the attempt timing cases, and in list mode the all-flagged fail at the last split, a pass exactly on the early-stop bound and a tie at the end), so a change to that test's stimulus fails the coverage gate. | Each such case needs a directed stimulus. |
-| `ff_scf_ue` keeps only +6.0 ps of setup slack at the slow corner after layout and +3.2 ps of hold slack at the fast corner, and `ff_scf_ue2` +19.1 and +21.1 ps (`make pnr`). | Timing is repaired before detailed routing only, with the setup and hold margins of the layout configuration (60 and 30 ps), and the routed wires move the slacks by tens of picoseconds. |
-| Hold repair inserts about 168,000 buffers in `ff_scf_ue` and 303,000 in `ff_scf_ue2` (sums of the flow's repair logs of `make pnr`), over a quarter of the cells, and takes the area to 91,496 and 155,891 um². | The registers of the list slices and of the SC-flip stage memory are loaded straight from the processing elements, so at the fast corner each needs a hold buffer. How many of the buffers sit on those paths was not counted, and retiming those loads or skewing the clock tree was not tried for this release. |
+| After layout `ff_scf_ue` keeps +69.9 ps of setup slack at the slow corner and +14.5 ps of hold slack at the fast corner, and `ff_scf_ue2` +40.3 and +5.9 ps (`make pnr`). The first layout of `ff_scf_ue2` on this RTL missed setup by 5.4 ps at an APB input path into `ff_csr`, before setup was repaired again after global route. | Timing is repaired before detailed routing only, on estimated wires, and the routed wires move the slacks by tens of picoseconds. The setup repair after global route keeps 120 ps for them. |
+| Hold repair inserts about 155,000 buffers in `ff_scf_ue` and 296,000 in `ff_scf_ue2` (sums of the flow's repair logs of `make pnr`), over a quarter of the cells. | The registers of the eight stage slices of `ff_sc_dp` are loaded straight from the processing elements, so at the fast corner each needs a hold buffer. How many of the buffers sit on those paths was not counted, and retiming those loads or skewing the clock tree was not tried for this release. |
 | The gate-level runs use the synthesized netlist, not the routed one, and cannot see the observation points, so attempt starts, decisions and stops are checked only through the records. | The netlist keeps no `dut.mon`. The retire into the duplicate check is predicted from the ports as in the RTL runs, and a retire in another cycle shows through the records' completion cycles and STATUS.FIFO_LEVEL. |
 | In `ff_scf_ue2` the model takes the cycles in which bursts are issued and answered from the AXI4 ports, so the issue cycle and the W beats are checked against the ring writer's rules by the memory responder, not predicted. The interrupt and ERR event cycles of the sinks are not compared with the model at the top level. | The retire rule needs only those handshakes; the rest is checked by the responder, the ring writer's unit tests and its proof. |
 | The vectors of a succeeding flip on the last information or CRC bit, on each of CRC bits 0 to 7, and on leaves decided in a pair of steps are built by editing the LLRs of a clean codeword, not found by a noise search. | Noise never placed the last bit among the eight least reliable decisions in 400,000 draws, and a noise search of 2,048 draws per point found no succeeding flip on CRC bits 0 to 7. |
@@ -156,17 +153,18 @@ extraction.
 | The proof of `ff_list` in `make formal` runs at 5-bit path metrics, bit index and LIST_STOP, 3-bit leaf LLRs and 5-bit penalties, and covers only attempts in which no path metric passes 31. It is split into 18 tasks, each assuming claims that another task proves. | A solver does not find the rank argument over 16 candidates in one run. At full width the metric bound is checked only by the assertions of the unit and top-level tests, which drive metrics up to 60,100. |
 | The stage-pointer proof of `make formal` assumes the order in which the list controller walks the stages and hands out slices. | Those rules are checked against the real controller only by the assertions of the unit and top-level tests. |
 | The gate-level list runs are one N = 512 list occasion in each build. Ties, the all-flagged stop, the early stop on noise and the mode changes run at RTL only. | A gate-level test of the list mode takes minutes on the dual-core netlist, and the netlist is proved equal to the RTL. |
+| The list-mode reset tests (`tb_reset_list_attempt`, `tb_reset_list_select` and their `tb2_` forms) reset the block at one split of one noise occasion, on hypothesis 0 with the early stop off, the input stream idle and the other LLR bank empty. The testbench sees nothing while the reset is low, so the first and second selection cycles look alike from outside. | The tests show that the block recovers, not the state it held when the reset came. |
+| `make lec` of `ff_scf_ue` ended once without an answer (exit 2), after the system had stopped an equivalence process for lack of memory beside two layout runs and a CI run. Run again with memory free, it proved the routed netlist equal in 9 minutes. | The machine's 23 GB are shared with the layout, which peaks near 11 GB for `ff_scf_ue2`. The setup repair after global route rebuilds some logic cones, which the router reports makes equivalence slower. |
 | A record does not say which mode decoded it. A list record shows one attempt and no flipped bit, as does an SC-flip record that passed at its first attempt. | The record layout is that of release 1.0. Software knows the mode of each occasion from the MODE value it wrote before arming. |
-| The testbench's timed register write accepts a write that lands one cycle after the cycle asked for without an error of its own. A timed ABORT still reports it, and the list-mode stress tests leave 12 cycles of margin. No test resets the block during a list attempt. | Found after the tests were written. The reset tests run SC-flip occasions only. |
-| A coverage exclusion drops every point on its line. The two lines excluded as the first step into the root's right child (`ff_sc_ctrl.sv`, `ff_list_ctrl.sv`) thereby also drop the other side of each select, which the tests hit; without them the branch figure would be 97.9% (895 of 914). | The coverage tool excludes by line. |
+| The testbench's timed register write accepts a write that lands one cycle after the cycle asked for without an error of its own. A timed ABORT still reports it, and the list-mode stress tests leave 12 cycles of margin. | Found after the tests were written. |
+| A coverage exclusion drops every point on its line. The two lines excluded as the first step into the root's right child (`ff_sc_ctrl.sv`, `ff_list_ctrl.sv`) thereby also drop the other side of each select, which the tests hit; without them the branch figure would be 97.9% (879 of 898). | The coverage tool excludes by line. |
 | py3gpp's decoder serves as the floating-point peer only for L = 8 and 16. | py3gpp 0.6.0 has no pre-frozen bits, so its encoder and decoder do not follow TS 38.212 for puncturing and shortening. The generator builds those cases itself. |
 
 ## Build and test
 
 The test command is `make lint test elab`. `.ci/run` installs what the flow needs, runs `make formal`
 alone, then that command, `make coverage`, `make noise-stats`, `make noise-stats-list` and every
-mutant. On more than four cores the mutant proofs run beside those stages and their output is printed
-at the end; on four cores or fewer they run after the test command.
+mutant, and last the mutant proofs, alone.
 
 | Target | What it does |
 |---|---|

@@ -113,13 +113,16 @@ MUTANT_CUT_m025 := ff_chan_set,ff_sc_ctrl,ff_sc_dp,ff_psum:decide_i:flip_en_i:fl
 # m062 changes the merge g that the core gives the datapath in list mode, where it gives no merge
 # step, and the datapath reads that g only with a merge step
 MUTANT_CUT_m062 := ff_chan_set,ff_sc_ctrl,ff_sc_dp:next_merge_i:next_merge_g_i,ff_psum,ff_crc,ff_flip,ff_scl
+# the files of the core miters and of the datapath proofs
+MUTANT_CORE_FILES := rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_core_pkg.sv rtl/ff_psum.sv rtl/ff_sc_ctrl.sv rtl/ff_crc.sv rtl/ff_flip.sv rtl/ff_sc_core.sv
+MUTANT_DP_FILES := rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_core_pkg.sv rtl/ff_sc_pe.sv rtl/ff_sc_root.sv rtl/ff_sc_dp.sv
 mutant-proofs:
 	$(MUTANT_PROOF) --from-reset dv/unit/sc_core/crc_equal.sv m029 ff_crc \
 	  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_crc.sv
 	$(MUTANT_PROOF) --from-reset dv/unit/frozen/frozen_roles_equal.sv m037 ff_frozen_roles \
 	  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_frozen_roles.sv
 	$(MUTANT_PROOF) --observe dv/unit/sc_core/sc_core_observed.sv $(MUTANT_CUT_m025) m025 ff_sc_core \
-	  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_core_pkg.sv rtl/ff_psum.sv rtl/ff_sc_ctrl.sv rtl/ff_crc.sv rtl/ff_flip.sv rtl/ff_sc_core.sv
+	  $(MUTANT_CORE_FILES)
 	$(MUTANT_PROOF) --from-reset dv/unit/list/list_ctrl_equal.sv m046 ff_list_ctrl \
 	  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_list_ctrl.sv
 	$(MUTANT_PROOF) --from-reset dv/unit/sc_core/psum_equal.sv m049 ff_psum \
@@ -129,17 +132,17 @@ mutant-proofs:
 	$(MUTANT_PROOF) --from-reset dv/unit/sc_core/crc_equal.sv m053 ff_crc \
 	  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_crc.sv
 	$(MUTANT_PROOF) --observe dv/unit/sc_core/sc_core_observed.sv $(MUTANT_CUT_m062) m062 ff_sc_core \
-	  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_core_pkg.sv rtl/ff_psum.sv rtl/ff_sc_ctrl.sv rtl/ff_crc.sv rtl/ff_flip.sv rtl/ff_sc_core.sv
+	  $(MUTANT_CORE_FILES)
 	$(MUTANT_PROOF) --mux-undef --from-reset dv/unit/sc_core/dp_equal.sv m067 ff_sc_dp \
-	  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_core_pkg.sv rtl/ff_sc_pe.sv rtl/ff_sc_root.sv rtl/ff_sc_dp.sv
+	  $(MUTANT_DP_FILES)
 	$(MUTANT_PROOF) --mux-undef --from-reset dv/unit/sc_core/dp_equal.sv m068 ff_sc_dp \
-	  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_core_pkg.sv rtl/ff_sc_pe.sv rtl/ff_sc_root.sv rtl/ff_sc_dp.sv
+	  $(MUTANT_DP_FILES)
 	MUTANT_WORK=$(MUTANT_WORK) scripts/port_rule_proof.sh ff_psum:decide_i:flip_en_i:flip_index_i:bit_o \
 	  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_core_pkg.sv rtl/ff_psum.sv
 	MUTANT_WORK=$(MUTANT_WORK) scripts/port_rule_proof.sh ff_crc:bit_valid_i:bit_i \
 	  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_crc.sv
 	MUTANT_WORK=$(MUTANT_WORK) scripts/port_rule_proof.sh ff_sc_dp:next_merge_i:next_merge_g_i \
-	  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_core_pkg.sv rtl/ff_sc_pe.sv rtl/ff_sc_root.sv rtl/ff_sc_dp.sv
+	  $(MUTANT_DP_FILES)
 
 # the full BLER sweep of the measured targets, about ten minutes
 bler: venv

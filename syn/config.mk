@@ -35,7 +35,7 @@ export HOLD_SLACK_MARGIN = 30
 # hold repair past the stock buffer cap, after the clock tree
 export POST_CTS_TCL = $(FF_SYN_DIR)/pnr_hold.tcl
 
-# setup repair again after the hold repair of global route
+# setup repair after global route to a margin wider than the stock one, for the routed wires
 export POST_GLOBAL_ROUTE_TCL = $(FF_SYN_DIR)/pnr_setup.tcl
 
 # per-corner figures, routed nets and the clock after the final report

@@ -93,14 +93,14 @@ run_one() {
   local status=fail reason=""
   local start=$SECONDS
 
-  if ! absolute_list "$root/$files" >"$dir/files.f" 2>"$dir/sim.log"; then
-    reason="file list, log $dir/sim.log"
+  local model="${MODEL_DIR:-$out/models}/$(model_name "$files" "$top")"
+  if [[ ! -f $model/files.f ]]; then
+    reason="file list $files not expanded"
   elif [[ -n $pre ]] && ! run_pre "$dir" "$pre" >"$dir/pre.log" 2>&1; then
     reason="pre-command, log $dir/pre.log"
   else
-    local model="${MODEL_DIR:-$out/models}/$(model_name "$files" "$top")"
     local command
-    command=$(fill "$TEST_SIM" "$dir/files.f" "$top" "$seed" "$plusargs" "$dir" "$model")
+    command=$(fill "$TEST_SIM" "$model/files.f" "$top" "$seed" "$plusargs" "$dir" "$model")
     echo "$command" >"$dir/command"
     local rc=0
     (cd "$dir" && timeout "$timeout_s" bash -c "$command") >"$dir/sim.log" 2>&1 || rc=$?
@@ -130,11 +130,23 @@ run_pre() {
   fi
 }
 
-build_model() {
+# one expanded file list for every test of a list and top, so that the simulator's compile cache,
+# which keys on the path of the list, serves them all
+expand_list() {
   local files=$1 top=$2 out=$3
   local model="${MODEL_DIR:-$out/models}/$(model_name "$files" "$top")"
   mkdir -p "$model"
-  absolute_list "$root/$files" >"$model/files.f"
+  if ! absolute_list "$root/$files" >"$model/files.f.new" 2>"$model/files.log"; then
+    rm -f "$model/files.f" "$model/files.f.new"
+    return 0
+  fi
+  cmp -s "$model/files.f.new" "$model/files.f" 2>/dev/null || mv "$model/files.f.new" "$model/files.f"
+  rm -f "$model/files.f.new"
+}
+
+build_model() {
+  local files=$1 top=$2 out=$3
+  local model="${MODEL_DIR:-$out/models}/$(model_name "$files" "$top")"
   local command
   command=$(fill "$TEST_BUILD" "$model/files.f" "$top" "" "" "" "$model")
   if (cd "$model" && bash -c "$command") >"$model/build.log" 2>&1; then
@@ -202,6 +214,10 @@ if [[ -n $duplicates ]]; then
   echo "duplicate test names: $duplicates"
   exit 1
 fi
+
+while read -r files top; do
+  expand_list "$files" "$top" "$out"
+done < <(printf '%s\n' "${lines[@]}" | awk '{print $2, $3}' | sort -u)
 
 if [[ -n ${TEST_BUILD:-} ]]; then
   printf '%s\n' "${lines[@]}" | awk '{print $2, $3}' | sort -u |

@@ -2,7 +2,11 @@
 
 # simulation: compile and run in one step, assertions on
 SIM := poppy sim
-TEST_SIM := $(SIM) --stop-after-errors 10 -f @FILES@ --top @TOP@ --seed @SEED@ @PLUSARGS@
+# one simulation thread and one build thread a test, since the tests run side by side on every core,
+# and a compile cache shared by the tests of one file list
+SIM_CACHE ?= $(abspath $(BUILD))/sim-cache
+TEST_SIM = $(SIM) --threads 1 --build-threads 1 --cache $(SIM_CACHE) --stop-after-errors 10 -f @FILES@ --top @TOP@ \
+  --seed @SEED@ @PLUSARGS@
 TEST_RANDOM_START := --two-state=random:@SEED@ --two-state-module @MODULE@
 
 # gate-level runs: the netlist and the cell models as arguments, specify blocks off, four-state

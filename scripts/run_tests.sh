@@ -6,7 +6,8 @@
 # each file list and top before the tests. JOBS, TEST_TIMEOUT, TEST_FILTER,
 # PYTHON (of the pre-commands) and ROOT (the tree the lists name) are optional.
 # The tests start longest first by the seconds of the last run in OUT_DIR, or
-# of the run in TEST_SECONDS.
+# of the run in TEST_SECONDS. TEST_INPUTS names an earlier run whose generated inputs are copied
+# rather than made again.
 # TEST_RANDOM_START holds the options of a run from a random initial state, with
 # @SEED@ and @MODULE@, for a test marked random_start=MODULE.
 set -euo pipefail
@@ -96,14 +97,15 @@ run_one() {
   local model="${MODEL_DIR:-$out/models}/$(model_name "$files" "$top")"
   if [[ ! -f $model/files.f ]]; then
     reason="file list $files not expanded"
-  elif [[ -n $pre ]] && ! run_pre "$dir" "$pre" >"$dir/pre.log" 2>&1; then
+  elif [[ -n $pre ]] && ! inputs "$name" "$dir" "$pre" >"$dir/pre.log" 2>&1; then
     reason="pre-command, log $dir/pre.log"
   else
     local command
     command=$(fill "$TEST_SIM" "$model/files.f" "$top" "$seed" "$plusargs" "$dir" "$model")
     echo "$command" >"$dir/command"
     local rc=0
-    (cd "$dir" && timeout "$timeout_s" bash -c "$command") >"$dir/sim.log" 2>&1 || rc=$?
+    (cd "$dir" && /usr/bin/time -f '%U %S' -o "$dir/cpu" timeout "$timeout_s" bash -c "$command") >"$dir/sim.log" 2>&1 ||
+      rc=$?
     if [[ $rc -eq 124 ]]; then
       reason="time-out after ${timeout_s} s, log $dir/sim.log"
     elif [[ $rc -ne 0 ]]; then
@@ -119,10 +121,35 @@ run_one() {
   echo $((SECONDS - start)) >"$dir/seconds"
 }
 
+# the inputs of a test: copied from the same test of the run in TEST_INPUTS when it ran the same
+# pre-command and no generator has changed since, otherwise made by the pre-command
+inputs() {
+  local name=$1 dir=$2 pre=$3
+  local source=${TEST_INPUTS:-}/$name
+  if [[ -n ${TEST_INPUTS:-} && -f $source/pre.files && "$(cat "$source/pre.command" 2>/dev/null)" == "$pre" &&
+    -z "$(find "$root/dv" "$root/scripts" -name '*.py' -newer "$source/pre.files" -print -quit)" ]]; then
+    echo "inputs copied from $source"
+    local file
+    while read -r file; do
+      cp -pr "$source/$file" "$dir/$file" || return 1
+    done <"$source/pre.files"
+    return 0
+  fi
+  local before
+  before=$(ls -A "$dir")
+  run_pre "$dir" "$pre" || return 1
+  echo "$pre" >"$dir/pre.command"
+  local made
+  made=$(comm -13 <(echo "$before" | sort) <(ls -A "$dir" | grep -vx 'pre.command' | sort))
+  echo "$made" >"$dir/pre.files"
+}
+
+# generators run one BLAS thread each, since the tests already fill every core
 run_pre() {
   local dir=$1 pre=$2
   local -a words
   read -r -a words <<<"$pre"
+  export OPENBLAS_NUM_THREADS=1 OMP_NUM_THREADS=1 MKL_NUM_THREADS=1
   if [[ ${words[0]} == *.py && -f $root/${words[0]} ]]; then
     (cd "$dir" && "$python" "$root/${words[0]}" "${words[@]:1}")
   else

@@ -3,7 +3,7 @@
 #
 # TEST_SIM is the command that runs one test, with @FILES@, @TOP@, @SEED@,
 # @PLUSARGS@, @DIR@ and @MODEL@ filled in. TEST_BUILD, if set, runs once for
-# each file list and top before the tests. JOBS, TEST_TIMEOUT, TEST_FILTER,
+# each file list and top before the tests. JOBS, TEST_TIMEOUT (CPU seconds), TEST_FILTER,
 # PYTHON (of the pre-commands) and ROOT (the tree the lists name) are optional.
 # The tests start longest first by the seconds of the last run in OUT_DIR, or
 # of the run in TEST_SECONDS. TEST_INPUTS names an earlier run whose generated inputs are copied
@@ -16,7 +16,10 @@ self=$(readlink -f "$0")
 repo=$(cd "$(dirname "$self")/.." && pwd)
 root=$(readlink -f "${ROOT:-$repo}")
 python=${PYTHON:-python3}
+# the limit is on the CPU time of each process of a run, so that a loaded machine does not end a test,
+# with ten times as much wall time behind it for a run that waits
 timeout_s=${TEST_TIMEOUT:-300}
+wall_s=$((timeout_s * 10))
 
 # file list with absolute paths
 absolute_list() {
@@ -104,10 +107,13 @@ run_one() {
     command=$(fill "$TEST_SIM" "$model/files.f" "$top" "$seed" "$plusargs" "$dir" "$model")
     echo "$command" >"$dir/command"
     local rc=0
-    (cd "$dir" && /usr/bin/time -f '%U %S' -o "$dir/cpu" timeout "$timeout_s" bash -c "$command") >"$dir/sim.log" 2>&1 ||
-      rc=$?
+    (cd "$dir" && ulimit -t "$timeout_s" &&
+      /usr/bin/time -f '%U %S' -o "$dir/cpu" timeout "$wall_s" bash -c "$command") >"$dir/sim.log" 2>&1 || rc=$?
     if [[ $rc -eq 124 ]]; then
-      reason="time-out after ${timeout_s} s, log $dir/sim.log"
+      reason="time-out after ${wall_s} s of wall time, log $dir/sim.log"
+    elif [[ $rc -eq 137 || $rc -eq 152 ]] &&
+      awk -v limit="$timeout_s" 'END { exit !($1 + $2 >= 0.95 * limit) }' "$dir/cpu"; then
+      reason="time-out after ${timeout_s} s of CPU time, log $dir/sim.log"
     elif [[ $rc -ne 0 ]]; then
       reason="exit $rc, log $dir/sim.log"
     elif ! grep -qx 'TEST PASSED' "$dir/sim.log"; then

@@ -93,11 +93,17 @@ test: venv
 	wait $$checks || failed=1; \
 	[[ $$failed -eq 0 ]]
 
+# worker processes of the Python checks, which run NumPy on one BLAS thread each; OMP_NUM_THREADS is
+# not exported here because nproc obeys it, and JOBS would then be 1
+PY_JOBS ?= $(JOBS)
+py-check bler noise-stats noise-stats-list: export OPENBLAS_NUM_THREADS := 1
+py-check bler noise-stats noise-stats-list: export MKL_NUM_THREADS := 1
+
 # the vector generator's own checks, the floating-point peer, the attempt lengths and a short BLER run
 py-check: venv
 	cd dv/py && $(PYTHON) -m unittest -q test_nr_polar test_lengths
 	$(PYTHON) dv/py/bler.py
-	$(PYTHON) dv/py/bler.py --mode list --jobs $(JOBS)
+	$(PYTHON) dv/py/bler.py --mode list --jobs $(PY_JOBS)
 
 # copies, runs and proofs of the mutants
 MUTANT_WORK = $(abspath $(BUILD))/mutants
@@ -147,12 +153,12 @@ mutant-proofs:
 # the full BLER sweep of the measured targets, about ten minutes
 bler: venv
 	$(PYTHON) dv/py/bler.py --full
-	$(PYTHON) dv/py/bler.py --full --mode list --jobs $(JOBS)
+	$(PYTHON) dv/py/bler.py --full --mode list --jobs $(PY_JOBS)
 
-# fails when the mean plus three standard errors passes 0.60 at any point, under a minute on four cores
+# fails when the mean plus three standard errors passes 0.60 at any point
 NOISE_DRAWS ?= 200000
 noise-stats: venv
-	$(PYTHON) dv/py/noise_stats.py --draws $(NOISE_DRAWS)
+	$(PYTHON) dv/py/noise_stats.py --draws $(NOISE_DRAWS) --jobs $(PY_JOBS)
 
 # list mode at the reset early-stop offset, judged on the length rule and on at most 3 FOUND over the 80,000
 # draws, then with the early stop off, judged on the FOUND count alone
@@ -160,9 +166,9 @@ noise-stats: venv
 NOISE_LIST_DRAWS ?= 20000
 noise-stats-list: venv
 	@status=0; \
-	$(PYTHON) dv/py/noise_stats.py --mode list --draws $(NOISE_LIST_DRAWS) --jobs $(JOBS) || status=1; \
+	$(PYTHON) dv/py/noise_stats.py --mode list --draws $(NOISE_LIST_DRAWS) --jobs $(PY_JOBS) || status=1; \
 	$(PYTHON) dv/py/noise_stats.py --mode list --list-stop 65535 --found-only --draws $(NOISE_LIST_DRAWS) \
-	  --jobs $(JOBS) || status=1; \
+	  --jobs $(PY_JOBS) || status=1; \
 	exit $$status
 
 regs-check:

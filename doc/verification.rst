@@ -72,7 +72,7 @@ itself). ``make bler`` runs the full sweep of the fixed-point decoder against a 
 ``make noise-stats`` measures the noise-only mean attempt length over L_full with the Python decoder
 at T = 0, for A = 40 and 64 at L = 2 and 8. Each draw has uniform integer input LLRs from -31 to 31
 and a table of eight enabled random RNTIs, as in ``model_stats``. It decodes 200,000 draws per point
-(``NOISE_DRAWS``) in four processes from a fixed seed, prints the mean and its standard error at each
+(``NOISE_DRAWS``) from a fixed seed, prints the mean and its standard error at each
 point, and fails when the mean plus three standard errors exceeds 0.60 at any point or when a point
 has fewer draws than asked for.
 
@@ -1086,6 +1086,9 @@ under Verilator against the 900 seconds of the default, then ``make noise-stats`
 in reading ``ff_sc_dp`` twice and ran out of time. The run fails when any target fails or when the
 log holds no test summary line. ``make synth``, ``make gls``, ``make bler`` and
 ``make format-check`` are not run in CI.
+
+The Python scripts start one worker process for each core that they may use, or ``PY_JOBS`` (``JOBS``
+by default) when that is fewer, and every process runs NumPy on one BLAS thread.
 
 ``make test`` runs the register header and Python checks beside the tests, which start longest first
 by the seconds of the last run in the test folder, and ``make coverage`` takes the same order from

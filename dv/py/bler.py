@@ -6,6 +6,7 @@ import sys
 import threading
 import time
 
+import cores  # before NumPy
 import numpy as np
 
 import channel
@@ -233,13 +234,14 @@ def main():
     parser.add_argument("--blocks", type=int, help="blocks a point")
     parser.add_argument("--mode", choices=("flip", "list"), default="flip")
     parser.add_argument("--peer-blocks", type=int, help="blocks a point for py3gpp in list mode")
-    parser.add_argument("--jobs", type=int, default=multiprocessing.cpu_count())
+    parser.add_argument("--jobs", type=int, help="worker processes, at most the usable cores (the default)")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--scale", type=float, default=channel.LLR_SCALE, help="input steps per LLR unit")
     parser.add_argument("--list-stop", type=int, default=decoder.LIST_STOP_RESET,
                         help=f"early-stop offset of the list mode, {decoder.LIST_STOP_OFF} for none")
     parser.add_argument("--quiet", action="store_true")
     args = parser.parse_args()
+    args.jobs = cores.workers(args.jobs)
 
     blocks = args.blocks or (FULL_BLOCKS if args.full else 400)
     slack = 0.0 if blocks >= FULL_BLOCKS else SHORT_SLACK

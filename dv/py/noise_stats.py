@@ -1,9 +1,9 @@
 import argparse
 import concurrent.futures
-import multiprocessing
 import sys
 import time
 
+import cores  # before NumPy
 import numpy as np
 
 import decoder
@@ -25,7 +25,7 @@ LIST_CHUNK = 1000
 def parser():
     p = argparse.ArgumentParser(description="noise-only mean attempt length over L_full at T = 0")
     p.add_argument("--draws", type=int, default=200000, help="draws per point")
-    p.add_argument("--jobs", type=int, default=min(4, multiprocessing.cpu_count()))
+    p.add_argument("--jobs", type=int, help="worker processes, at most the usable cores (the default)")
     p.add_argument("--seed", type=int, default=1)
     p.add_argument("--mode", choices=("flip", "list"), default="flip",
                    help="SC-flip at T = 0, or the list mode, whose FOUND count is also judged")
@@ -88,9 +88,10 @@ def list_report(totals, draws, judge_lengths):
 
 def main():
     args = parser().parse_args()
-    if args.draws < 1 or args.jobs < 1:
+    if args.jobs is not None and args.jobs < 1 or args.draws < 1:
         print("nothing to measure")
         return 1
+    args.jobs = cores.workers(args.jobs)
     if not 0 <= args.list_stop <= decoder.LIST_STOP_OFF:
         print(f"early-stop offset {args.list_stop} outside 0 to {decoder.LIST_STOP_OFF}")
         return 1

@@ -82,15 +82,28 @@ elab:
 	  if grep -E '^(Warning|ERROR)' $(BUILD)/elab/$(b).log; then exit 1; fi;)
 
 # tests
-# the register header and Python checks run beside the tests and fail the target without stopping them
+# the register header and Python checks run beside the tests in one of the JOBS slots, which the
+# tests take over when the checks end, and fail the target without stopping them; with a single slot
+# they run after the tests, so that no core is shared
+CHECKS_DONE = $(BUILD)/test/checks.done
 test: venv
 	@mkdir -p $(BUILD)/test
-	@$(MAKE) -s regs-check py-check & checks=$$!; \
-	failed=0; \
-	TEST_SIM='$(TEST_SIM)' TEST_RANDOM_START='$(TEST_RANDOM_START)' JOBS=$(JOBS) \
-	  TEST_TIMEOUT=$(TEST_TIMEOUT) PYTHON=$(PYTHON) \
+	@rm -f $(CHECKS_DONE); \
+	failed=0; checks=; slot_file=; test_jobs=$(JOBS); \
+	if (( $(JOBS) > 1 )); then \
+	  { status=0; $(MAKE) -s regs-check py-check PY_JOBS=1 || status=$$?; touch $(CHECKS_DONE); exit $$status; } & \
+	  checks=$$!; \
+	  slot_file=$(CHECKS_DONE); \
+	  test_jobs=$$(( $(JOBS) - 1 )); \
+	fi; \
+	TEST_SIM='$(TEST_SIM)' TEST_RANDOM_START='$(TEST_RANDOM_START)' JOBS=$$test_jobs \
+	  TEST_TIMEOUT=$(TEST_TIMEOUT) PYTHON=$(PYTHON) TEST_SLOT_FILE=$$slot_file \
 	  scripts/run_tests.sh $(TEST_LIST) $(BUILD)/test || failed=1; \
-	wait $$checks || failed=1; \
+	if [[ -n $$checks ]]; then \
+	  wait $$checks || failed=1; \
+	else \
+	  $(MAKE) -s regs-check py-check PY_JOBS=1 || failed=1; \
+	fi; \
 	[[ $$failed -eq 0 ]]
 
 # worker processes of the Python checks, which run NumPy on one BLAS thread each; OMP_NUM_THREADS is

@@ -1087,8 +1087,11 @@ in reading ``ff_sc_dp`` twice and ran out of time. The run fails when any target
 log holds no test summary line. ``make synth``, ``make gls``, ``make bler`` and
 ``make format-check`` are not run in CI.
 
-The Python scripts start one worker process for each core that they may use, or ``PY_JOBS`` (``JOBS``
-by default) when that is fewer, and every process runs NumPy on one BLAS thread.
+The register header and Python checks of ``make test`` hold one of the ``JOBS`` slots, in which the
+BLER run also keeps its pool, and the tests take that slot over when the checks end. With a single
+slot the checks run after the tests. The Python scripts start one worker process for each core that
+they may use, or ``PY_JOBS`` (``JOBS`` by default) when that is fewer, and every process runs NumPy on
+one BLAS thread.
 
 ``make test`` runs the register header and Python checks beside the tests, which start longest first
 by the seconds of the last run in the test folder, and ``make coverage`` takes the same order from

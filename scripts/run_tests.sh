@@ -10,6 +10,8 @@
 # rather than made again.
 # TEST_RANDOM_START holds the options of a run from a random initial state, with
 # @SEED@ and @MODULE@, for a test marked random_start=MODULE.
+# TEST_SLOT_FILE names a file whose appearance adds one slot to the JOBS of the tests, for a
+# job that ran beside them in that slot.
 set -euo pipefail
 
 self=$(readlink -f "$0")
@@ -257,13 +259,44 @@ if [[ -n ${TEST_BUILD:-} ]]; then
     xargs -P "$jobs" -L 1 "$self" --build "$out" 2>&1 | sed 's/^/  /' || true
 fi
 
+# xargs takes one more process on SIGUSR1, which ends it if it comes before xargs catches the signal
+usr1_caught() {
+  local caught
+  caught=$(awk '$1 == "SigCgt:" { print $2 }' "/proc/$1/status" 2>/dev/null)
+  [[ -n $caught ]] && (((0x$caught >> 9) & 1))
+}
+give_slot() {
+  local runner=""
+  while kill -0 "$$" 2>/dev/null; do
+    [[ -n $runner ]] || runner=$(cat "$out/.runner" 2>/dev/null || true)
+    if [[ -n $runner && -e $TEST_SLOT_FILE ]] && usr1_caught "$runner"; then
+      kill -USR1 "$runner"
+      return
+    fi
+    sleep 1
+  done
+}
+rm -f "$out/.runner"
+watcher=""
+if [[ -n ${TEST_SLOT_FILE:-} ]]; then
+  give_slot &
+  watcher=$!
+fi
+
 # the longest tests of the last run, or of the run in TEST_SECONDS, go first
 seconds_dir=${TEST_SECONDS:-$out}
 for i in "${!lines[@]}"; do
   read -r name _ <<<"${lines[$i]}"
   printf '%s\t%s\t%s\n' "$(cat "$seconds_dir/$name/seconds" 2>/dev/null || echo 0)" "$i" "${lines[$i]}"
-done | sort -t $'\t' -k1,1nr -k2,2n | cut -f 3- | tr '\n' '\0' |
-  xargs -0 -P "$jobs" -I{} "$self" --one {} "$out"
+done | sort -t $'\t' -k1,1nr -k2,2n | cut -f 3- | tr '\n' '\0' | {
+  echo "$BASHPID" >"$out/.runner"
+  exec xargs -0 -P "$jobs" -I{} "$self" --one {} "$out"
+}
+if [[ -n $watcher ]]; then
+  kill "$watcher" 2>/dev/null || true
+  wait "$watcher" 2>/dev/null || true
+fi
+rm -f "$out/.runner"
 
 passed=0
 failed=0

@@ -1,3 +1,4 @@
+import collections.abc
 import functools
 
 import numpy as np
@@ -8,6 +9,7 @@ import channel
 import nr_polar
 
 LLR_MAX = 127
+SIGN_SHIFT_16 = 15
 # shortened bits are known zeros; a large finite value keeps b - a defined where infinity would not
 SHORTENED_FLOAT = 1.0e4
 SETUP_CYCLES = 1
@@ -43,80 +45,154 @@ def rate_recover(code, e_llr, fixed):
     return alpha
 
 
+# steps of the SC walk, in the order of visit
+_F, _G, _LEAF, _KEEP_LEFT, _COMBINE, _ZERO = range(6)
+
+
 class _Tree:
     def __init__(self, code, fixed):
-        self.frozen = code.frozen
         self.fixed = fixed
+        self.n = code.n
         self.log_n = code.n.bit_length() - 1
-        self.rate0 = [code.schedule]
+        rate0 = [np.asarray(code.schedule, dtype=bool)]
         for _ in range(self.log_n):
-            below = self.rate0[-1]
-            self.rate0.append(below[0::2] & below[1::2])
+            below = rate0[-1]
+            rate0.append(below[0::2] & below[1::2])
+        self.plan = []
+        if not rate0[self.log_n][0]:
+            self._walk(rate0, code.frozen, self.log_n, 0)
+
+    def _walk(self, rate0, frozen, stage, index):
+        # a Rate-0 child gives zero partial sums, and its leaves keep their zero LLRs and decisions
+        for side in (0, 1):
+            child = 2 * index + side
+            if rate0[stage - 1][child]:
+                self.plan.append((_ZERO, stage, side))
+                continue
+            self.plan.append((_G if side else _F, stage, 0))
+            if stage == 1:
+                self.plan.append((_LEAF, child, bool(frozen[child])))
+            else:
+                self._walk(rate0, frozen, stage - 1, child)
+            self.plan.append((_COMBINE if side else _KEEP_LEFT, stage, 0))
 
     def decode(self, alpha, flip):
         batch = alpha.shape[0]
-        self.flip = flip
-        self.bits = np.zeros((batch, alpha.shape[1]), dtype=np.uint8)
-        self.leaf = np.zeros(alpha.shape, dtype=alpha.dtype)
-        self._visit(alpha, self.log_n, 0)
-        return self.bits, self.leaf
+        dtype = alpha.dtype
+        # 16-bit words hold every fixed-point value, since g saturates right after its sum
+        if self.fixed and np.abs(alpha).max(initial=0) <= LLR_MAX:
+            dtype = np.int16
+        integer = np.issubdtype(dtype, np.integer)
+        sign_shift = np.iinfo(dtype).bits - 1 if integer else 0
 
-    def _visit(self, alpha, stage, index):
-        if self.rate0[stage][index]:
-            return np.zeros(alpha.shape, dtype=np.uint8)
+        # one row a bit position, so that every half of a node is a contiguous block
+        llrs = [np.empty((1 << stage, batch), dtype=dtype) for stage in range(self.log_n + 1)]
+        sums = [np.zeros((1 << stage, batch), dtype=np.uint8) for stage in range(self.log_n + 1)]
+        spare = [(np.empty((1 << stage, batch), dtype=dtype), np.empty((1 << stage, batch), dtype=dtype))
+                 for stage in range(self.log_n)]
+        llrs[self.log_n][:] = alpha.T
+        bits = np.zeros((self.n, batch), dtype=np.uint8)
+        leaf = np.zeros((self.n, batch), dtype=alpha.dtype)
+        flip = np.asarray(flip)
+        flipped = set(flip.tolist())
 
-        if stage == 0:
-            llr = alpha[:, 0]
-            self.leaf[:, index] = llr
-            if self.frozen[index]:
-                bit = np.zeros(llr.shape, dtype=np.uint8)
+        # masked ufuncs and np.where are slow, so signs are applied by arithmetic: for integers
+        # (x ^ s) - s negates x where s = -1, and for floats a product with -1.0 is exact
+        for op, stage, value in self.plan:
+            if op == _F:
+                half = 1 << (stage - 1)
+                a = llrs[stage][:half]
+                b = llrs[stage][half:]
+                out = llrs[stage - 1]
+                first, second = spare[stage - 1]
+                np.abs(a, out=first)
+                np.abs(b, out=second)
+                np.minimum(first, second, out=out)
+                if integer:
+                    np.bitwise_xor(a, b, out=first)
+                    np.right_shift(first, sign_shift, out=first)
+                    np.bitwise_xor(out, first, out=out)
+                    np.subtract(out, first, out=out)
+                else:
+                    negative = (a < 0) ^ (b < 0)
+                    np.multiply(out, 1.0 - 2.0 * negative, out=out)
+            elif op == _G:
+                half = 1 << (stage - 1)
+                a = llrs[stage][:half]
+                b = llrs[stage][half:]
+                out = llrs[stage - 1]
+                first, second = spare[stage - 1]
+                if integer:
+                    np.subtract(0, sums[stage][:half], out=first, dtype=dtype, casting="unsafe")
+                    np.bitwise_xor(a, first, out=second)
+                    np.subtract(second, first, out=second)
+                    np.add(b, second, out=out)
+                else:
+                    np.multiply(a, 1.0 - 2.0 * sums[stage][:half], out=second)
+                    np.add(b, second, out=out)
+                if self.fixed:
+                    np.minimum(out, LLR_MAX, out=out)
+                    np.maximum(out, -LLR_MAX, out=out)
+            elif op == _LEAF:
+                llr = llrs[0][0]
+                leaf[stage] = llr
+                if value:
+                    sums[0][0] = 0
+                else:
+                    bit = llr < 0
+                    if stage in flipped:
+                        bit ^= flip == stage
+                    sums[0][0] = bit
+                    bits[stage] = bit
+            elif op == _KEEP_LEFT:
+                sums[stage][: 1 << (stage - 1)] = sums[stage - 1]
+            elif op == _COMBINE:
+                half = 1 << (stage - 1)
+                sums[stage][half:] = sums[stage - 1]
+                sums[stage][:half] ^= sums[stage - 1]
             else:
-                bit = (llr < 0).astype(np.uint8) ^ (self.flip == index)
-            self.bits[:, index] = bit
-            return bit[:, None]
+                half = 1 << (stage - 1)
+                sums[stage][half * value : half * (value + 1)] = 0
 
-        half = alpha.shape[1] // 2
-        a = alpha[:, :half]
-        b = alpha[:, half:]
+        return np.ascontiguousarray(bits.T), np.ascontiguousarray(leaf.T)
 
-        magnitude = np.minimum(np.abs(a), np.abs(b))
-        left = np.where((a < 0) ^ (b < 0), -magnitude, magnitude)
-        beta_left = self._visit(left, stage - 1, 2 * index)
 
-        right = np.where(beta_left == 1, b - a, b + a)
-        if self.fixed:
-            np.clip(right, -LLR_MAX, LLR_MAX, out=right)
-        beta_right = self._visit(right, stage - 1, 2 * index + 1)
-
-        return np.concatenate([beta_left ^ beta_right, beta_right], axis=1)
+@functools.lru_cache(maxsize=None)
+def _crc_checks(a, level):
+    # the column that each payload decision adds to the syndrome, 0 at a CRC decision, and the decision
+    # index and CRC bit of every CRC decision in decision order
+    code = nr_polar.dci_code(a, level)
+    columns = nr_polar.crc_columns()
+    weights = np.zeros(code.k, dtype=np.int64)
+    checks = []
+    for k, role in enumerate(code.roles):
+        if role < code.a:
+            weights[k] = columns[code.a + 23 - role]
+        else:
+            checks.append((k, int(role) - code.a))
+    return weights, tuple(checks)
 
 
 def crc_verdict(code, info_bits, rntis, enabled):
     batch = info_bits.shape[0]
-    columns = nr_polar.crc_columns()
+    weights, checks = _crc_checks(code.a, code.level)
     # one RNTI table for the batch, or one a row
     rntis = np.broadcast_to(np.asarray(rntis, dtype=np.int64), (batch, len(enabled)))
 
-    syndrome = np.full(batch, nr_polar.crc_ones(code.a), dtype=np.int64)
+    # syndrome at every decision, from the payload decisions before it
+    syndromes = np.bitwise_xor.accumulate(info_bits * weights, axis=1) ^ nr_polar.crc_ones(code.a)
     mask = np.tile(np.asarray(enabled, dtype=bool), (batch, 1))
     stop = np.full(batch, code.k - 1)
     failed = np.zeros(batch, dtype=bool)
 
-    for k, role in enumerate(code.roles):
-        bit = info_bits[:, k].astype(np.int64)
-        if role < code.a:
-            syndrome ^= bit * columns[code.a + 23 - role]
-            continue
-
-        i = role - code.a
-        parity = ((syndrome >> i) & 1) ^ bit
+    for k, i in checks:
+        parity = ((syndromes[:, k] >> i) & 1) ^ info_bits[:, k].astype(np.int64)
         if i < nr_polar.CRC_PLAIN:
             newly = ~failed & (parity == 1)
         else:
             rnti_bit = (rntis >> (15 - (i - nr_polar.CRC_PLAIN))) & 1
-            live = ~failed
-            mask[live] &= rnti_bit[live] == parity[live, None]
-            newly = live & ~mask.any(axis=1)
+            mask &= (rnti_bit == parity[:, None]) | failed[:, None]
+            newly = ~failed & ~mask.any(axis=1)
         stop[newly] = k
         failed |= newly
 
@@ -151,21 +227,47 @@ def _attempt(code, tree, alpha, flip, rntis, enabled):
     }
 
 
-def _trace_attempt(code, attempt, row, flip):
-    stop_bit = int(code.info[attempt["stop"][row]])
+class _Decisions(collections.abc.Sequence):
+    # the decisions of one attempt up to its stop bit, as (bit, value, information flag, magnitude), made
+    # only when first read because most searches look at the stop alone
+    def __init__(self, leaves, information, bits, leaf):
+        self._arrays = (leaves, information, bits, leaf)
+        self._items = None
+
+    def __len__(self):
+        return len(self._arrays[0])
+
+    def __getitem__(self, index):
+        if self._items is None:
+            leaves, information, bits, leaf = self._arrays
+            self._items = list(zip(leaves.tolist(), bits[leaves].tolist(), information.tolist(),
+                                   np.abs(leaf[leaves]).astype(int).tolist()))
+        return self._items[index]
+
+
+@functools.lru_cache(maxsize=None)
+def _decided_leaves(a, level):
+    code = nr_polar.dci_code(a, level)
     leaves = np.flatnonzero(~code.schedule)
-    leaves = leaves[leaves <= stop_bit]
-    magnitude = np.abs(attempt["leaf"][row, leaves]).astype(int)
-    return {
+    return leaves, (~code.frozen[leaves]).astype(int)
+
+
+def _trace_attempts(code, attempt, flips):
+    leaves, information = _decided_leaves(code.a, code.level)
+    stop_bits = code.info[attempt["stop"]]
+    counts = np.searchsorted(leaves, stop_bits, side="right").tolist()
+    masks = (attempt["mask"].astype(np.int64) << np.arange(attempt["mask"].shape[1])).sum(axis=1).tolist()
+    passed = attempt["passed"].tolist()
+    rnti_index = attempt["rnti_index"].tolist()
+    return [{
         "flip_bit": flip,
-        "decisions": list(zip(leaves.tolist(), attempt["bits"][row, leaves].tolist(),
-                              (~code.frozen[leaves]).astype(int).tolist(), magnitude.tolist())),
+        "decisions": _Decisions(leaves[:count], information[:count], attempt["bits"][row], attempt["leaf"][row]),
         "stop_bit": stop_bit,
-        "passed": bool(attempt["passed"][row]),
-        "mask": sum(1 << r for r, on in enumerate(attempt["mask"][row]) if on),
-        "rnti_index": int(attempt["rnti_index"][row]),
+        "passed": passed[row],
+        "mask": masks[row],
+        "rnti_index": rnti_index[row],
         "payload": attempt["payload"][row],
-    }
+    } for row, (flip, stop_bit, count) in enumerate(zip(flips, stop_bits.tolist(), counts))]
 
 
 def sc_flip(code, alpha, rntis, enabled, retries, fixed, trace=False):
@@ -191,7 +293,7 @@ def sc_flip(code, alpha, rntis, enabled, retries, fixed, trace=False):
     result["list_bits"] = [code.info[order[b, listed[b]]] for b in range(batch)]
     result["list_magnitudes"] = [magnitude[b, order[b, listed[b]]].astype(int) for b in range(batch)]
     if trace:
-        result["trace"] = [[_trace_attempt(code, first, b, -1)] for b in range(batch)]
+        result["trace"] = [[entry] for entry in _trace_attempts(code, first, [-1] * batch)]
 
     for r in range(retries):
         rows = np.flatnonzero(~result["found"] & listed[:, r])
@@ -208,8 +310,8 @@ def sc_flip(code, alpha, rntis, enabled, retries, fixed, trace=False):
         result["flip_bit"][rows] = flip
         result["info_bits"][rows] = retry["info_bits"]
         if trace:
-            for position, row in enumerate(rows):
-                result["trace"][row].append(_trace_attempt(code, retry, position, int(flip[position])))
+            for row, entry in zip(rows, _trace_attempts(code, retry, flip.tolist())):
+                result["trace"][row].append(entry)
 
     result["payload"] = code.payload_from_bits(result["info_bits"])
     result["payload"][~result["found"]] = 0
@@ -351,11 +453,14 @@ class _ListTree:
         self.alpha = [None] * (self.log_n + 1)
         self.alpha[self.log_n] = alpha.astype(dtype)[:, None, :]
         self.left = [None] * (self.log_n + 1)
+        # slot moves of each stage entry since it was last copied, applied when it is next read
+        self.alpha_moves = [None] * (self.log_n + 1)
+        self.left_moves = [None] * (self.log_n + 1)
         self.pm = np.zeros((batch, 1), dtype=np.int64 if self.fixed else np.float64)
         self.flag = np.zeros((batch, 1), dtype=bool)
         self.syndrome = np.full((batch, 1), nr_polar.crc_ones(code.a), dtype=np.int64)
         self.mask = np.tile(np.asarray(enabled, dtype=bool), (batch, 1, 1))
-        self.bits = np.zeros((batch, 1, code.k), dtype=np.uint8)
+        self.decisions = []
         self.reached = False
 
         self.done = np.zeros(batch, dtype=bool)
@@ -377,17 +482,34 @@ class _ListTree:
             raise RuntimeError("a path metric passed 16 bits")
         return self
 
+    def _read(self, memory, moves, stage):
+        if moves[stage] is not None:
+            memory[stage] = _gather(memory[stage], moves[stage])
+            moves[stage] = None
+        return memory[stage]
+
     def _step(self, stage, side):
-        parent = self.alpha[stage]
+        # signs by arithmetic as in the SC walk, for 16-bit words in fixed point
+        parent = self._read(self.alpha, self.alpha_moves, stage)
         half = parent.shape[2] // 2
         a = parent[:, :, :half]
         b = parent[:, :, half:]
         if side == 0:
-            magnitude = np.minimum(np.abs(a), np.abs(b))
-            return np.where((a < 0) ^ (b < 0), -magnitude, magnitude)
-        right = np.where(self.left[stage] == 1, b - a, b + a)
-        if self.fixed:
-            np.clip(right, -LLR_MAX, LLR_MAX, out=right)
+            out = np.minimum(np.abs(a), np.abs(b))
+            if self.fixed:
+                sign = (a ^ b) >> SIGN_SHIFT_16
+                out ^= sign
+                out -= sign
+            else:
+                out *= 1.0 - 2.0 * ((a < 0) ^ (b < 0))
+            return out
+        left = self._read(self.left, self.left_moves, stage)
+        if not self.fixed:
+            return b + a * (1.0 - 2.0 * left)
+        sign = np.negative(left, dtype=np.int16)
+        right = b + ((a ^ sign) - sign)
+        np.minimum(right, LLR_MAX, out=right)
+        np.maximum(right, -LLR_MAX, out=right)
         return right
 
     def _visit(self, stage, index):
@@ -406,11 +528,13 @@ class _ListTree:
                     beta = self._leaf(child, llr[:, :, 0])
                 else:
                     self.alpha[stage - 1] = llr
+                    self.alpha_moves[stage - 1] = None
                     beta = self._visit(stage - 1, child)
             if side == 0:
                 self.left[stage] = beta
+                self.left_moves[stage] = None
         right = beta
-        return np.concatenate([self.left[stage] ^ right, right], axis=2)
+        return np.concatenate([self._read(self.left, self.left_moves, stage) ^ right, right], axis=2)
 
     def _leaf(self, leaf, llr):
         batch, live = llr.shape
@@ -454,13 +578,18 @@ class _ListTree:
         self.flag = np.take_along_axis(flag.reshape(batch, 2 * live), order, axis=1)
         self.syndrome = np.take_along_axis(syndrome.reshape(batch, 2 * live), order, axis=1)
         self.mask = _gather(mask.reshape(batch, 2 * live, -1), order)
-        self.bits = _gather(self.bits, parent)
-        self.bits[:, :, position] = child_bit
+        self.decisions.append((position, parent, child_bit))
         # stage LLRs and left partial sums follow their path; stale entries are rewritten before use
-        for memory, top in ((self.alpha, self.log_n), (self.left, self.log_n + 1)):
+        for memory, moves, top in ((self.alpha, self.alpha_moves, self.log_n),
+                                   (self.left, self.left_moves, self.log_n + 1)):
             for stage in range(1, top):
-                if memory[stage] is not None and memory[stage].shape[1] == live:
-                    memory[stage] = _gather(memory[stage], parent)
+                if memory[stage] is None:
+                    continue
+                if moves[stage] is None:
+                    if memory[stage].shape[1] == live:
+                        moves[stage] = parent
+                elif moves[stage].shape[1] == live:
+                    moves[stage] = np.take_along_axis(moves[stage], parent, axis=1)
         self._record(leaf, llr, parent, child_bit)
 
         # no unflagged path within the early-stop bound, or the last information or CRC bit
@@ -479,11 +608,19 @@ class _ListTree:
             self.winner[rows] = winner
             self.winner_mask[rows] = self.mask[rows, winner]
             self.rnti_index[rows] = np.argmax(self.mask[rows, winner], axis=1)
-            self.info_bits[rows] = self.bits[rows, winner]
+            self.info_bits[rows] = self._path_bits(rows, winner)
             self.done[:] = True
         if self.done.all():
             raise _ListStop
         return child_bit[:, :, None]
+
+    def _path_bits(self, rows, slot):
+        # decisions of the path in slot, traced back through its parents
+        bits = np.zeros((len(rows), self.code.k), dtype=np.uint8)
+        for position, parent, child_bit in reversed(self.decisions):
+            bits[:, position] = child_bit[rows, slot]
+            slot = parent[rows, slot]
+        return bits
 
     def _record(self, leaf, llr, parent, bit):
         if self.trace is None:
@@ -491,7 +628,7 @@ class _ListTree:
         self.trace.append({
             "bit": leaf,
             "split": not self.code.frozen[leaf],
-            "rows": np.flatnonzero(~self.done),
+            "live": ~self.done,
             "llr": llr.copy(),
             "parent": parent.copy(),
             "bit_value": bit.copy(),
@@ -505,22 +642,39 @@ def _list_tree(a, level, fixed):
     return _ListTree(nr_polar.dci_code(a, level), fixed)
 
 
-def _list_selections(tree, row):
+def _list_selections(trace, fixed, row):
     selections = []
-    for entry in tree.trace:
-        if not np.isin(row, entry["rows"]):
+    for entry in trace:
+        if not entry["live"][row]:
             break
         pm = entry["pm"][row]
         selections.append({
             "bit": entry["bit"],
             "split": entry["split"],
-            "llr": (entry["llr"][row].astype(int) if tree.fixed else entry["llr"][row]).tolist(),
+            "llr": (entry["llr"][row].astype(int) if fixed else entry["llr"][row]).tolist(),
             "parent": entry["parent"][row].tolist(),
             "bit_value": entry["bit_value"][row].tolist(),
-            "pm": (pm.astype(int) if tree.fixed else pm).tolist(),
+            "pm": (pm.astype(int) if fixed else pm).tolist(),
             "flag": entry["flag"][row].astype(int).tolist(),
         })
     return selections
+
+
+class _Rows(collections.abc.Sequence):
+    # one value a block, made when first read
+    def __init__(self, count, make):
+        self._count = count
+        self._make = make
+        self._made = {}
+
+    def __len__(self):
+        return self._count
+
+    def __getitem__(self, row):
+        row = range(self._count)[row]
+        if row not in self._made:
+            self._made[row] = self._make(row)
+        return self._made[row]
 
 
 def scl(code, alpha, rntis, enabled, fixed, trace=False, stop_offset=LIST_STOP_RESET, llr_scale=channel.LLR_SCALE):
@@ -539,7 +693,7 @@ def scl(code, alpha, rntis, enabled, fixed, trace=False, stop_offset=LIST_STOP_R
     result["payload"] = code.payload_from_bits(result["info_bits"])
     result["payload"][~result["found"]] = 0
     if trace:
-        result["selections"] = [_list_selections(tree, row) for row in range(alpha.shape[0])]
+        result["selections"] = _Rows(alpha.shape[0], functools.partial(_list_selections, tree.trace, fixed))
         result["winner"] = np.where(tree.passed, tree.winner, 0)
         result["winner_mask"] = tree.winner_mask & tree.passed[:, None]
     tree.trace = None

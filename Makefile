@@ -309,11 +309,17 @@ $(LEC_DIR)/%/proved: $(PNR_DIR)/%/flow.done
 	@touch $@
 
 # mutants, all rows of UNITS or only the rows named in MUTANT_ROWS
+# each copy compiles into a cache of its own, deleted after its runs, since every mutant would
+# otherwise leave an image of its own in the shared cache; the baselines use the shared cache, and a
+# passing run of make test stands for a baseline when nothing that it read has changed since
 MUTANT_ROWS ?=
+MUTANT_TEST_CACHE := $(SIM_CACHE)
+mutants: override SIM_CACHE = @CACHE@
 mutants: venv
 	TEST_SIM='$(TEST_SIM)' SIM_COMPILE_ONLY='$(call SIM_COMPILE_ONLY,@FILES@,@TOP@)' \
 	  TEST_TIMEOUT=$(TEST_TIMEOUT) PYTHON=$(PYTHON) JOBS=$(JOBS) MUTANT_WORK=$(MUTANT_WORK) \
-	  TEST_SECONDS=$(abspath $(BUILD))/test python3 scripts/mutants.py run --units "$(UNITS)" --ids "$(MUTANT_ROWS)"
+	  TEST_SECONDS=$(abspath $(BUILD))/test TEST_CACHE=$(MUTANT_TEST_CACHE) \
+	  python3 scripts/mutants.py run --units "$(UNITS)" --ids "$(MUTANT_ROWS)"
 
 # rows added by one draw, half of them in control logic
 MUTANT_DRAW ?= 10

@@ -11,19 +11,24 @@
   mutants.py list                print the table
 
 MUTANT_WORK names the folder of the copies, runs and draw files (build/mutants by default).
-TEST_SECONDS, if set, names a folder of test runs whose seconds order the baseline runs.
+TEST_SECONDS, if set, names the folder of make test, whose seconds order the baseline runs and whose
+passing run of a catching test stands for its baseline when TEST_CACHE names that run's cache and
+nothing it read has changed since. A baseline that runs uses TEST_CACHE and the file lists of
+TEST_SECONDS, so that it finds the compile of make test.
+@CACHE@ in TEST_SIM stands for a compile cache of the run's own, deleted with its copy.
 """
 
 import argparse
-import concurrent.futures
 import csv
 import hashlib
+import heapq
 import os
 import random
 import re
 import shutil
 import subprocess
 import sys
+import threading
 from pathlib import Path
 
 REPO = Path(__file__).resolve().parent.parent
@@ -348,16 +353,38 @@ def test_line(name):
     return None
 
 
-def run_test(root, line, out, simulator, timeout):
-    """Run one test line under root; returns (status, reason, seconds)."""
+CPU_SECONDS = {}
+CPU_LOCK = threading.Lock()
+
+
+def run_child(kind, command, **options):
+    """Run command and add the CPU seconds of it and its children to those of kind."""
+    process = subprocess.Popen(command, **options)
+    _, status, usage = os.wait4(process.pid, 0)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    with CPU_LOCK:
+        CPU_SECONDS[kind] = CPU_SECONDS.get(kind, 0.0) + usage.ru_utime + usage.ru_stime
+    return process.returncode
+
+
+def run_test(kind, root, line, out, simulator, timeout, cache, models=None):
+    """Run one test line under root with its compile cache in cache and its expanded file lists in
+    models (its own folder if None); returns (status, reason, seconds)."""
     out.mkdir(parents=True, exist_ok=True)
     name = line.split()[0]
     list_path = out / f"{name}.list"
     list_path.write_text(line + "\n")
+    simulator = simulator.replace("@CACHE@", str(cache))
     environment = dict(os.environ, ROOT=str(root), TEST_SIM=simulator, JOBS="1", TEST_TIMEOUT=str(timeout))
     environment.pop("TEST_BUILD", None)
     environment.pop("TEST_FILTER", None)
-    subprocess.run([str(RUNNER), str(list_path), str(out)], env=environment, capture_output=True, text=True)
+    environment.pop("TEST_INPUTS", None)
+    environment.pop("MODEL_DIR", None)
+    if models is not None:
+        environment["MODEL_DIR"] = str(models)
+    run_child(
+        kind, [str(RUNNER), str(list_path), str(out)], env=environment, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL
+    )
     folder = out / name
 
     def field(file_name, default):
@@ -365,6 +392,39 @@ def run_test(root, line, out, simulator, timeout):
         return path.read_text().strip() if path.exists() else default
 
     return field("status", "fail"), field("reason", "not run"), int(field("seconds", "0"))
+
+
+def split_pre(line):
+    """The test line without its pre-command, and the pre-command's words."""
+    words = line.split()
+    if "pre:" not in words:
+        return line, []
+    index = words.index("pre:")
+    return " ".join(words[:index]), words[index + 1 :]
+
+
+def make_vectors(line, folder):
+    """Run the test's pre-command once in folder, as the test runner would in the test's folder, so
+    that the baseline and every mutant read the same generated inputs; returns the line that copies
+    them in, or None with the log's path when the command fails."""
+    head, pre = split_pre(line)
+    if not pre:
+        return line, None
+    if folder.exists():
+        shutil.rmtree(folder)
+    folder.mkdir(parents=True)
+    log = folder.with_suffix(".log")
+    if pre[0].endswith(".py") and (REPO / pre[0]).is_file():
+        command = [os.environ.get("PYTHON", "python3"), str(REPO / pre[0]), *pre[1:]]
+    else:
+        command = ["bash", "-c", " ".join(pre)]
+    with log.open("w") as handle:
+        # one BLAS thread, as the test runner gives its generators
+        environment = dict(os.environ, ROOT=str(REPO), OPENBLAS_NUM_THREADS="1", OMP_NUM_THREADS="1", MKL_NUM_THREADS="1")
+        code = run_child("vectors", command, cwd=folder, env=environment, stdout=handle, stderr=subprocess.STDOUT)
+    if code != 0:
+        return None, log
+    return f"{head} pre: cp -R {folder}/. .", None
 
 
 def last_seconds(name):
@@ -406,20 +466,93 @@ def mirror(root, row):
     return None
 
 
-def run_mutant(row, simulator, compile_only, timeouts):
+def earlier_pass(name, line, simulator, vectors):
+    """Seconds of a passing run of the test in the folder TEST_SECONDS (that of make test), if it ran
+    the same command with the cache TEST_CACHE, read the same generated inputs, and neither the
+    simulator nor its file list nor any file of rtl/ or dv/ has changed since it started; else None."""
+    if not os.environ.get("TEST_SECONDS") or not os.environ.get("TEST_CACHE"):
+        return None
+    tests = Path(os.environ["TEST_SECONDS"]).resolve()
+    folder = tests / name
+    try:
+        if (folder / "status").read_text().strip() != "pass" or (folder / "xfail").read_text().strip() != "0":
+            return None
+        seconds = int((folder / "seconds").read_text())
+        command = (folder / "command").read_text().split()
+        started = min(entry.stat(follow_symlinks=False).st_mtime for entry in os.scandir(folder))
+    except (OSError, ValueError):
+        return None
+
+    # same command
+    words = split_pre(line)[0].split()
+    if not all(word.startswith("+") for word in words[4:]):
+        return None
+    files, top, seed = words[1:4]
+    model = tests / "models" / f"{files.removesuffix('.f').replace('/', '_')}-{top}"
+    filled = simulator.replace("@CACHE@", os.environ["TEST_CACHE"])
+    for key, value in (
+        ("@FILES@", str(model / "files.f")),
+        ("@TOP@", top),
+        ("@SEED@", seed),
+        ("@PLUSARGS@", " ".join(words[4:])),
+        ("@DIR@", str(folder)),
+        ("@MODEL@", str(model)),
+    ):
+        filled = filled.replace(key, value)
+    if filled.split() != command:
+        return None
+
+    # same generated inputs
+    if vectors.is_dir():
+        for path in vectors.rglob("*"):
+            if path.is_file():
+                copy = folder / path.relative_to(vectors)
+                if not copy.is_file() or copy.read_bytes() != path.read_bytes():
+                    return None
+
+    # nothing read has changed since
+    listed = subprocess.run(
+        ["git", "-C", str(REPO), "ls-files", "-z", "--cached", "--others", "--exclude-standard", "rtl", "dv"],
+        capture_output=True,
+        text=True,
+    )
+    if listed.returncode != 0:
+        return None
+    paths = [REPO / entry for entry in listed.stdout.split("\0") if entry]
+    try:
+        paths.append(model / "files.f")
+        paths.extend(Path(word) for word in (model / "files.f").read_text().split() if word.startswith("/"))
+    except OSError:
+        return None
+    program = shutil.which(simulator.split()[0])
+    if program is None:
+        return None
+    paths.extend([Path(program), RUNNER])
+    for path in paths:
+        try:
+            if path.stat().st_mtime >= started:
+                return None
+        except OSError:
+            return None
+    return seconds
+
+
+def run_mutant(row, line, simulator, compile_only, timeout):
     root = WORK / row["id"]
-    line = test_line(row["test"])
-    if line is None:
-        return row, "no test", f"test {row['test']} is not in the list"
     problem = mirror(root / "tree", row)
     if problem == "line gone":
         return row, "line gone", f"{row['file']} no longer holds the line"
     if problem:
         return row, "line moved", problem
-    status, reason, _ = run_test(root / "tree", line, root / "compile", compile_only + " && echo 'TEST PASSED'", 600)
-    if status != "pass":
-        return row, "no build", reason
-    status, reason, _ = run_test(root / "tree", line, root / "run", simulator, timeouts[row["test"]])
+    cache = root / "cache"
+    try:
+        check = compile_only + " && echo 'TEST PASSED'"
+        status, reason, _ = run_test("compile checks", root / "tree", split_pre(line)[0], root / "compile", check, 600, cache)
+        if status != "pass":
+            return row, "no build", reason
+        status, reason, _ = run_test("mutant runs", root / "tree", line, root / "run", simulator, timeout, cache)
+    finally:
+        shutil.rmtree(cache, ignore_errors=True)
     if status == "pass":
         return row, "survived", ""
     if reason.startswith("time-out"):
@@ -427,6 +560,51 @@ def run_mutant(row, simulator, compile_only, timeouts):
     if reason.startswith(("exit", "no pass line")):
         return row, "killed", reason.split(",")[0]
     return row, "no run", reason
+
+
+class Pool:
+    """Worker threads that take the ready task of the highest priority; a task may add tasks."""
+
+    def __init__(self, workers):
+        self.workers = workers
+        self.queue = []
+        self.pending = 0
+        self.order = 0
+        self.errors = []
+        self.condition = threading.Condition()
+
+    def add(self, priority, action):
+        with self.condition:
+            heapq.heappush(self.queue, (-priority, self.order, action))
+            self.order += 1
+            self.pending += 1
+            self.condition.notify()
+
+    def work(self):
+        while True:
+            with self.condition:
+                while not self.queue and self.pending:
+                    self.condition.wait()
+                if not self.queue:
+                    return
+                _, _, action = heapq.heappop(self.queue)
+            try:
+                action()
+            except Exception as error:
+                self.errors.append(error)
+            finally:
+                with self.condition:
+                    self.pending -= 1
+                    self.condition.notify_all()
+
+    def run(self):
+        threads = [threading.Thread(target=self.work) for _ in range(self.workers)]
+        for thread in threads:
+            thread.start()
+        for thread in threads:
+            thread.join()
+        if self.errors:
+            raise self.errors[0]
 
 
 def run(arguments):
@@ -456,33 +634,67 @@ def run(arguments):
             sys.exit(f"no row {' '.join(missing)} among the mutants of the units named")
         rows = [row for row in rows if row["id"] in named]
     limit = int(os.environ.get("TEST_TIMEOUT", "300"))
-    jobs = int(os.environ.get("JOBS", "2"))
+    # every run takes one core, so no more runs than cores
+    cores = len(os.sched_getaffinity(0))
+    jobs = max(1, min(int(os.environ.get("JOBS") or cores), cores))
 
-    # every catching test must pass on the unchanged design first, the longest first
-    names = [name for name in sorted({row["test"] for row in rows}) if test_line(name) is not None]
-    names.sort(key=lambda name: -last_seconds(name))
-    timeouts, baseline = {}, {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = {name: pool.submit(run_test, REPO, test_line(name), WORK / "baseline", simulator, limit) for name in names}
-    for name in sorted(names):
-        status, reason, seconds = futures[name].result()
-        baseline[name] = (status, reason)
+    # each catching test runs once on the unchanged design, after its pre-command has made the
+    # inputs that its mutants reuse, and the rows of a test start as soon as its baseline passes
+    lines = {row["test"]: test_line(row["test"]) for row in rows}
+    names = sorted(name for name, line in lines.items() if line is not None)
+    by_test = {name: [row for row in rows if row["test"] == name] for name in names}
+    results = [(row, "no test", f"test {row['test']} is not in the list") for row in rows if lines[row["test"]] is None]
+    baseline = {}
+    left = [len(names)]
+    lock = threading.Lock()
+    pool = Pool(jobs)
+    # the baselines compile into the cache of make test, with their file lists expanded where make
+    # test expands them, since the cache keys on the path of the list
+    baseline_cache = Path(os.environ.get("TEST_CACHE") or WORK / "baseline" / "cache")
+    baseline_models = Path(os.environ["TEST_SECONDS"]) / "models" if os.environ.get("TEST_SECONDS") else None
+
+    def run_baseline(name):
+        line, log = make_vectors(lines[name], WORK / "vectors" / name)
+        earlier = None if line is None else earlier_pass(name, lines[name], simulator, WORK / "vectors" / name)
+        if line is None:
+            status, reason, seconds = "fail", f"pre-command, log {log}", 0
+        elif earlier is not None:
+            status, reason, seconds = "pass", f"in {Path(os.environ['TEST_SECONDS']) / name}, {earlier} s", earlier
+        else:
+            status, reason, seconds = run_test(
+                "baselines", REPO, line, WORK / "baseline", simulator, limit, baseline_cache, baseline_models
+            )
         # a short test can take minutes on a machine shared with other runs, so no limit is under
         # three minutes
-        timeouts[name] = min(limit, max(180, 4 * seconds))
+        timeout = min(limit, max(180, 4 * seconds))
+        with lock:
+            baseline[name] = (status, reason)
+            left[0] -= 1
+            if not left[0] and not os.environ.get("TEST_CACHE"):
+                shutil.rmtree(baseline_cache, ignore_errors=True)
+        for row in by_test[name]:
+            if status != "pass":
+                with lock:
+                    results.append((row, "no baseline", reason))
+                continue
+
+            def action(row=row):
+                result = run_mutant(row, line, simulator, compile_only, timeout)
+                with lock:
+                    results.append(result)
+
+            pool.add(timeout, action)
+
+    for name in names:
+        pool.add(limit + last_seconds(name), lambda name=name: run_baseline(name))
+    pool.run()
+    for name in names:
+        status, reason = baseline[name]
         print(f"baseline {name}: {status} {reason}".rstrip())
 
-    results = []
-    runnable = [row for row in rows if baseline.get(row["test"], ("pass",))[0] == "pass"]
-    # the rows of the longest tests first, so that no long run starts last
-    runnable.sort(key=lambda row: -timeouts.get(row["test"], 0))
-    for row in rows:
-        if row not in runnable:
-            results.append((row, "no baseline", baseline.get(row["test"], ("", "no test"))[1]))
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = [pool.submit(run_mutant, row, simulator, compile_only, timeouts) for row in runnable]
-        results.extend(future.result() for future in futures)
-
+    # a row that got no outcome fails the run
+    done = {result[0]["id"] for result in results}
+    results.extend((row, "no run", "no outcome recorded") for row in rows if row["id"] not in done)
     results.sort(key=lambda result: result[0]["id"])
     # a survivor passes when the table proves or waives it; any other outcome but a kill fails
     counts = {}
@@ -504,6 +716,7 @@ def run(arguments):
         + f" ({excused['proved']} proved, {excused['waived']} waived)"
         + (f", {others}" if others else "")
     )
+    print("CPU seconds: " + ", ".join(f"{kind} {seconds:.0f}" for kind, seconds in CPU_SECONDS.items()))
     return 1 if failed else 0
 
 

@@ -1099,10 +1099,11 @@ that run. The coverage models are built without optimisation, since most tests a
 that of the core unit testbench, whose per-cycle code is built at ``-O1``: its tests of both modes
 ran for up to 1,461 seconds unoptimised on a loaded machine, and at ``-O1`` ``sc_core_fixed_modes``
 and ``sc_core_t3_modes`` ran three times as fast with the same coverage data. The simulator ends a run at its tenth error, so
-that a hung attempt whose assertions fire in every cycle fails in seconds. ``make mutants`` runs the
-baselines of the catching tests side by side, longest first, and gives each mutant run four times
-the seconds of its baseline, at least 180 seconds and at most ``TEST_TIMEOUT``. The mutants of the
-longest tests start first.
+that a hung attempt whose assertions fire in every cycle fails in seconds. ``make mutants`` runs no
+more simulations at once than the cores that it may use, however large ``JOBS`` is. The baselines
+of the catching tests start first, longest first, and the rows of a test start as soon as its
+baseline has passed, those of the longest tests first. Each mutant run may use four times the
+seconds of its baseline in CPU time, at least 180 seconds and at most ``TEST_TIMEOUT``.
 
 Coverage
 --------
@@ -1320,20 +1321,34 @@ because the merge removed their lines from ``ff_sc_core`` and ``ff_scl``. List m
 eight of them in control logic, in the units ``ff_scl``, ``ff_sc_core``, ``ff_psum``, ``ff_crc`` and
 ``ff_hyp_sched``. Every one of these units is in ``MUTANT_UNITS``, so CI runs their rows.
 
-``dv/mutants.tsv`` holds 49 rows, each with the test that must catch it. ``make mutants`` applies each
+``dv/mutants.tsv`` holds 60 rows, each with the test that must catch it. ``make mutants`` applies each
 row to a copy of the RTL, compiles the copy alone and then runs the catching test on it. Each catching
-test must first pass on the unchanged design. A copy that does not compile, a wall-clock time-out and a
-catching test that fails on the design all fail the run and never count as kills. A test that stops on
-its own cycle watchdog does kill. ``MUTANT_ROWS`` keeps a run to the named rows, for example
+test must first pass on the unchanged design. A copy that does not compile, a time-out of CPU or wall
+time and a catching test that fails on the design all fail the run and never count as kills. A test
+that stops on its own cycle watchdog does kill.
+
+A catching test runs once on the unchanged design, however many rows name it, and its vector
+generator runs once before that baseline. The baseline and every mutant run of the test read copies
+of the generated files. A passing run of the test by ``make test`` in the same ``BUILD`` folder stands
+for the baseline, and the log names that run, when it ran the same command on the same vectors byte
+for byte and nothing under ``rtl/`` or ``dv/``, in its expanded file list, the simulator or the test
+runner has changed since it started. In CI ``make test`` runs first, so no baseline runs again there.
+
+The simulator's compile cache keys on the path of the file list. A baseline that does run expands its
+list where ``make test`` does and compiles into the shared cache (``build/sim-cache``), so it reuses
+the image of ``make test``. Every copy compiles into a cache in its own folder, which is deleted when
+its runs end, because each copy would otherwise leave an image in the shared cache (284 MB for the
+core unit testbench). ``MUTANT_ROWS`` keeps a run to the named rows, for example
 ``make mutants BUILD=build JOBS=2 MUTANT_ROWS="m041 m043"``. ``make mutants-draw`` adds the rows of a
 further draw and never changes the existing ones. Both targets and ``make mutant-proofs`` keep their
 copies, runs and proofs in ``mutants`` under the ``BUILD`` folder (``build/mutants`` by default), which
 the Makefile passes to the scripts as ``MUTANT_WORK``.
 
-In the last run, on the release 1.1 RTL, every row was run with two jobs in 21 minutes 49 seconds on a
-shared machine at a load average near 28. ``m060`` ran out of its wall time there, which is no kill,
-and was killed when its row was run again alone with ``TEST_TIMEOUT=1500``. Of the 51 rows, 44 are
-killed, five are proved equal and two are waived.
+In the last run every row was run on one core of a shared machine (``taskset -c 2 make mutants
+JOBS=1``). With the catching tests already run in ``build/test`` as ``make test`` runs them, every
+baseline was taken from there, and the run took 5 minutes 17 seconds and 5 minutes 11 seconds of CPU
+time. Without them it took 9 minutes 15 seconds and 6 minutes of CPU time. Of the 60 rows, 50 are
+killed, eight are proved equal and two are waived.
 
 On the RTL with the merged datapath, the 13 rows whose lines moved (``m007``, ``m017``, ``m025``,
 ``m029``, ``m041``, ``m043``, ``m045``, ``m049``, ``m050``, ``m051``, ``m053``, ``m054`` and ``m057``)

@@ -1,11 +1,18 @@
 #!/usr/bin/env bash
-# Usage: mutant_proof.sh [--mux-undef] [--from-reset HARNESS | --observe WRAPPER CUT] ID TOP FILE...
+# Usage: mutant_proof.sh [--inputs] [--mux-undef] [--from-reset HARNESS | --observe WRAPPER CUT] ID TOP FILE...
 # Proves mutant ID of dv/mutants.tsv equal to the design on module TOP, read from the listed
 # RTL files (packages first). MUTANT_WORK names the folder of the work (build/mutants by default).
+# With --inputs it lists what the proof reads instead, a file or a file and the id of its row a line.
 set -euo pipefail
 
+inputs=""
+if [[ ${1:-} == --inputs ]]; then
+  inputs=yes
+  shift
+fi
 harness=""
 wrapper=""
+cut=""
 mux_undef=""
 if [[ ${1:-} == --mux-undef ]]; then
   mux_undef="opt_expr -mux_undef"
@@ -22,6 +29,22 @@ fi
 id=${1:?mutant id}
 top=${2:?top module}
 shift 2
+(($# > 0)) || { echo "$id: no files" >&2; exit 1; }
+
+# what the proof reads: the listed files and, for its header, the file of each cut module
+if [[ -n $inputs ]]; then
+  echo "scripts/mutant_proof.sh"
+  echo "scripts/mutants.py"
+  echo "dv/mutants.tsv $id"
+  [[ -n $harness ]] && echo "$harness"
+  [[ -n $wrapper ]] && echo "$wrapper"
+  printf '%s\n' "$@"
+  for entry in ${cut//,/ }; do
+    echo "rtl/${entry%%:*}.sv"
+  done
+  exit 0
+fi
+
 repo=$(cd "$(dirname "$(readlink -f "$0")")/.." && pwd)
 work=${MUTANT_WORK:-$repo/build/mutants}/proofs/$id
 rm -rf "$work"

@@ -2,9 +2,14 @@
 # Usage: port_rule_proof.sh MODULE:FLAG:PORT:... FILE...
 # Proves the port rule that a qualified cut entry of mutant_proof.sh --observe stands for, on
 # MODULE read from the listed RTL files (packages first). MUTANT_WORK names the folder of the work
-# (build/mutants by default).
+# (build/mutants by default). With --inputs it lists the files that the proof reads instead.
 set -euo pipefail
 
+inputs=""
+if [[ ${1:-} == --inputs ]]; then
+  inputs=yes
+  shift
+fi
 entry=${1:?cut entry}
 shift
 IFS=: read -r module flag ports <<<"$entry"
@@ -13,10 +18,6 @@ if [[ -z $flag || -z $ports ]]; then
   exit 1
 fi
 repo=$(cd "$(dirname "$(readlink -f "$0")")/.." && pwd)
-work=${MUTANT_WORK:-$repo/build/mutants}/rules/$module
-rm -rf "$work"
-mkdir -p "$work"
-cd "$work"
 
 files=()
 for file in "$@"; do
@@ -28,6 +29,17 @@ if [[ -z $source ]]; then
   echo "$entry: $module.sv is not among the files" >&2
   exit 1
 fi
+
+if [[ -n $inputs ]]; then
+  echo "scripts/port_rule_proof.sh"
+  printf '%s\n' "$@"
+  exit 0
+fi
+
+work=${MUTANT_WORK:-$repo/build/mutants}/rules/$module
+rm -rf "$work"
+mkdir -p "$work"
+cd "$work"
 
 # Both copies are the wrapper below, and the miter shares every input and compares every output of
 # them. A listed input reaches the unit only while FLAG is high and is free in each copy otherwise,

@@ -52,7 +52,9 @@ help:
 	@echo "make formal        SymbiYosys proofs of the LLR banks, scheduler, hypothesis iterator, dispatch, ring writer,"
 	@echo "                   reorder buffer, flip list, duplicate check, list stage pointers and list selection"
 	@echo "make mutants       mutants of UNITS (or the rows of MUTANT_ROWS) against their catching tests"
-	@echo "make mutant-proofs  equivalence proofs of the surviving mutants"
+	@echo "make mutant-proofs  equivalence proofs of the surviving mutants and the port rules, PROOF_JOBS at once,"
+	@echo "                   each pass recorded in dv/proof_record.tsv"
+	@echo "make proof-record-check  each proof's recorded pass against the files that it reads now"
 	@echo "make format-check  Verible format check of rtl/, dv/ and formal/"
 	@echo "make tables        regenerate the constant tables"
 
@@ -120,7 +122,6 @@ py-check: venv
 
 # copies, runs and proofs of the mutants
 MUTANT_WORK = $(abspath $(BUILD))/mutants
-MUTANT_PROOF = MUTANT_WORK=$(MUTANT_WORK) scripts/mutant_proof.sh
 
 # surviving mutants proved equal to the design, m025 and m037 only in the states reached from reset
 # under the rules of their users
@@ -135,33 +136,56 @@ MUTANT_CUT_m062 := ff_chan_set,ff_sc_ctrl,ff_sc_dp:next_merge_i:next_merge_g_i,f
 # the files of the core miters and of the datapath proofs
 MUTANT_CORE_FILES := rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_core_pkg.sv rtl/ff_psum.sv rtl/ff_sc_ctrl.sv rtl/ff_crc.sv rtl/ff_flip.sv rtl/ff_sc_core.sv
 MUTANT_DP_FILES := rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_core_pkg.sv rtl/ff_sc_pe.sv rtl/ff_sc_root.sv rtl/ff_sc_dp.sv
+
+# the proofs of make mutant-proofs
+PROOF_m029 := scripts/mutant_proof.sh --from-reset dv/unit/sc_core/crc_equal.sv m029 ff_crc \
+  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_crc.sv
+PROOF_m037 := scripts/mutant_proof.sh --from-reset dv/unit/frozen/frozen_roles_equal.sv m037 ff_frozen_roles \
+  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_frozen_roles.sv
+PROOF_m025 := scripts/mutant_proof.sh --observe dv/unit/sc_core/sc_core_observed.sv $(MUTANT_CUT_m025) m025 ff_sc_core \
+  $(MUTANT_CORE_FILES)
+PROOF_m046 := scripts/mutant_proof.sh --from-reset dv/unit/list/list_ctrl_equal.sv m046 ff_list_ctrl \
+  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_list_ctrl.sv
+PROOF_m049 := scripts/mutant_proof.sh --from-reset dv/unit/sc_core/psum_equal.sv m049 ff_psum \
+  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_core_pkg.sv rtl/ff_psum.sv
+PROOF_m052 := scripts/mutant_proof.sh --from-reset dv/unit/list/list_ctrl_equal.sv m052 ff_list_ctrl \
+  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_list_ctrl.sv
+PROOF_m053 := scripts/mutant_proof.sh --from-reset dv/unit/sc_core/crc_equal.sv m053 ff_crc \
+  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_crc.sv
+PROOF_m062 := scripts/mutant_proof.sh --observe dv/unit/sc_core/sc_core_observed.sv $(MUTANT_CUT_m062) m062 ff_sc_core \
+  $(MUTANT_CORE_FILES)
+PROOF_m067 := scripts/mutant_proof.sh --mux-undef --from-reset dv/unit/sc_core/dp_equal.sv m067 ff_sc_dp \
+  $(MUTANT_DP_FILES)
+PROOF_m068 := scripts/mutant_proof.sh --mux-undef --from-reset dv/unit/sc_core/dp_equal.sv m068 ff_sc_dp \
+  $(MUTANT_DP_FILES)
+PROOF_rule_ff_psum := scripts/port_rule_proof.sh ff_psum:decide_i:flip_en_i:flip_index_i:bit_o \
+  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_core_pkg.sv rtl/ff_psum.sv
+PROOF_rule_ff_crc := scripts/port_rule_proof.sh ff_crc:bit_valid_i:bit_i \
+  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_crc.sv
+PROOF_rule_ff_sc_dp := scripts/port_rule_proof.sh ff_sc_dp:next_merge_i:next_merge_g_i \
+  $(MUTANT_DP_FILES)
+
+# longest first, so that the short proofs fill in beside the long ones
+PROOFS := m067 m068 rule_ff_sc_dp m025 m062 m029 m053 rule_ff_crc m049 rule_ff_psum m046 m052 m037
+
+# Each proof is one solver process whose limit is wall time, so at most one proof a core runs at
+# once and nothing else should share the cores. A pass writes the proof's fingerprint into
+# dv/proof_record.tsv, and a failure removes it.
+PROOF_JOBS ?= $(JOBS)
 mutant-proofs:
-	$(MUTANT_PROOF) --from-reset dv/unit/sc_core/crc_equal.sv m029 ff_crc \
-	  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_crc.sv
-	$(MUTANT_PROOF) --from-reset dv/unit/frozen/frozen_roles_equal.sv m037 ff_frozen_roles \
-	  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_frozen_roles.sv
-	$(MUTANT_PROOF) --observe dv/unit/sc_core/sc_core_observed.sv $(MUTANT_CUT_m025) m025 ff_sc_core \
-	  $(MUTANT_CORE_FILES)
-	$(MUTANT_PROOF) --from-reset dv/unit/list/list_ctrl_equal.sv m046 ff_list_ctrl \
-	  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_list_ctrl.sv
-	$(MUTANT_PROOF) --from-reset dv/unit/sc_core/psum_equal.sv m049 ff_psum \
-	  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_core_pkg.sv rtl/ff_psum.sv
-	$(MUTANT_PROOF) --from-reset dv/unit/list/list_ctrl_equal.sv m052 ff_list_ctrl \
-	  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_list_ctrl.sv
-	$(MUTANT_PROOF) --from-reset dv/unit/sc_core/crc_equal.sv m053 ff_crc \
-	  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_crc.sv
-	$(MUTANT_PROOF) --observe dv/unit/sc_core/sc_core_observed.sv $(MUTANT_CUT_m062) m062 ff_sc_core \
-	  $(MUTANT_CORE_FILES)
-	$(MUTANT_PROOF) --mux-undef --from-reset dv/unit/sc_core/dp_equal.sv m067 ff_sc_dp \
-	  $(MUTANT_DP_FILES)
-	$(MUTANT_PROOF) --mux-undef --from-reset dv/unit/sc_core/dp_equal.sv m068 ff_sc_dp \
-	  $(MUTANT_DP_FILES)
-	MUTANT_WORK=$(MUTANT_WORK) scripts/port_rule_proof.sh ff_psum:decide_i:flip_en_i:flip_index_i:bit_o \
-	  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_core_pkg.sv rtl/ff_psum.sv
-	MUTANT_WORK=$(MUTANT_WORK) scripts/port_rule_proof.sh ff_crc:bit_valid_i:bit_i \
-	  rtl/ff_pkg.sv rtl/ff_tables_pkg.sv rtl/ff_crc.sv
-	MUTANT_WORK=$(MUTANT_WORK) scripts/port_rule_proof.sh ff_sc_dp:next_merge_i:next_merge_g_i \
-	  $(MUTANT_DP_FILES)
+	$(MAKE) -k -O -j $(PROOF_JOBS) $(addprefix proof-,$(PROOFS))
+
+.PHONY: $(addprefix proof-,$(PROOFS)) proof-record-check
+$(addprefix proof-,$(PROOFS)): proof-%:
+	MUTANT_WORK=$(MUTANT_WORK) scripts/proof_record.sh run $* $(PROOF_$*)
+
+# every proof's recorded pass against the files that it reads now, in seconds
+proof-record-check:
+	@failed=0; \
+	$(foreach proof,$(PROOFS),scripts/proof_record.sh check $(proof) $(PROOF_$(proof)) || failed=1;) \
+	scripts/proof_record.sh others $(PROOFS) || failed=1; \
+	if ((failed)); then echo "rerun make mutant-proofs for the proofs above"; exit 1; fi; \
+	echo "every proof of make mutant-proofs has a recorded pass on the files that it reads"
 
 # the full BLER sweep of the measured targets, about ten minutes
 bler: venv

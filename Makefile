@@ -166,7 +166,7 @@ PROOF_rule_ff_sc_dp := scripts/port_rule_proof.sh ff_sc_dp:next_merge_i:next_mer
   $(MUTANT_DP_FILES)
 
 # longest first, so that the short proofs fill in beside the long ones
-PROOFS := m067 m068 rule_ff_sc_dp m025 m062 m029 m053 rule_ff_crc m049 rule_ff_psum m046 m052 m037
+PROOFS := m067 m068 rule_ff_sc_dp rule_ff_crc m052 m046 m053 m029 m049 rule_ff_psum m037 m062 m025
 
 # Each proof is one solver process whose limit is wall time, so at most one proof a core runs at
 # once and nothing else should share the cores. A pass writes the proof's fingerprint into

@@ -1040,33 +1040,36 @@ mean.
 Running
 -------
 
-==========================  ==========================================================================
-Target                      What it does
-==========================  ==========================================================================
-``make lint``               Verilator ``-Wall`` with ``lint/verilator.vlt`` and slang ``-Werror`` on
-                            ``ff_scf_ue`` and ``ff_scf_ue2``
-``make test``               the register header check, the generator's self-checks and short BLER
-                            run, then every test of ``TEST_LIST`` (``dv/tests.list``)
-``make elab``               synthesis lint of both builds, which fails on a latch, a combinational
-                            loop, an undriven or multiply driven net, or any warning
-``make synth``              synthesis and timing of ``ff_scf_ue``, ``ff_scf_ue2`` and ``ff_sc_core`` at
-                            the ASAP7 slow corner and 480 MHz
-``make gls``                the tests of ``dv/tb/tests_gate.list`` on the netlists of ``make synth``
-                            (see Gate-level runs)
-``make formal``             the SymbiYosys proofs, longest first in ``FORMAL_LANES`` lanes (two by
-                            default), each on jobs of its own (see Formal proofs)
-``make coverage``           the same tests under Verilator, then the line and branch coverage gate
-                            (see Coverage)
-``make mutants``            the mutants of ``UNITS`` from ``dv/mutants.tsv`` against their catching tests
-``make mutant-proofs``      the equivalence proofs of the surviving mutants (see Mutants)
-``make bler``               the full BLER sweep of the fixed-point against the double-precision decoder
-``make noise-stats``        the noise-only mean attempt length at the four points with the Python
-                            decoder, against 0.60 with a margin of three standard errors
-``make noise-stats-list``   the same for list mode at the reset value of LIST_STOP, which also fails
-                            on the FOUND count, then the FOUND count alone with the early stop off
-                            (see List mode)
-``make format-check``       the Verible format check of the RTL and the testbenches
-==========================  ==========================================================================
+============================  ==========================================================================
+Target                        What it does
+============================  ==========================================================================
+``make lint``                 Verilator ``-Wall`` with ``lint/verilator.vlt`` and slang ``-Werror`` on
+                              ``ff_scf_ue`` and ``ff_scf_ue2``
+``make test``                 the register header check, the generator's self-checks and short BLER
+                              run, then every test of ``TEST_LIST`` (``dv/tests.list``)
+``make elab``                 synthesis lint of both builds, which fails on a latch, a combinational
+                              loop, an undriven or multiply driven net, or any warning
+``make synth``                synthesis and timing of ``ff_scf_ue``, ``ff_scf_ue2`` and ``ff_sc_core`` at
+                              the ASAP7 slow corner and 480 MHz
+``make gls``                  the tests of ``dv/tb/tests_gate.list`` on the netlists of ``make synth``
+                              (see Gate-level runs)
+``make formal``               the SymbiYosys proofs, longest first in ``FORMAL_LANES`` lanes (two by
+                              default), each on jobs of its own (see Formal proofs)
+``make coverage``             the same tests under Verilator, then the line and branch coverage gate
+                              (see Coverage)
+``make mutants``              the mutants of ``UNITS`` from ``dv/mutants.tsv`` against their catching tests
+``make mutant-proofs``        the equivalence proofs of the surviving mutants and the port-rule proofs,
+                              each pass recorded in ``dv/proof_record.tsv`` (see Proof record)
+``make proof-record-check``   every recorded pass of ``make mutant-proofs`` against the files that the
+                              proof reads now (see Proof record)
+``make bler``                 the full BLER sweep of the fixed-point against the double-precision decoder
+``make noise-stats``          the noise-only mean attempt length at the four points with the Python
+                              decoder, against 0.60 with a margin of three standard errors
+``make noise-stats-list``     the same for list mode at the reset value of LIST_STOP, which also fails
+                              on the FOUND count, then the FOUND count alone with the early stop off
+                              (see List mode)
+``make format-check``         the Verible format check of the RTL and the testbenches
+============================  ==========================================================================
 
 ``make test TEST_LIST=dv/tb/tests_ue2.list TEST_FILTER=tb2_smoke`` runs one top-level test. A test
 passes when the simulator exits with 0 and prints ``TEST PASSED``, and a time-out fails it. A test
@@ -1580,6 +1583,72 @@ copy of ``ff_crc`` that takes a decision in every cycle of a run, whether ``bit_
 not, fails at step 4. A copy of ``ff_sc_dp`` whose paired elements select the merge g by the merge g
 itself reached the 600-second limit, which the target counts as a failure, and a bounded run of the
 same miter to depth 4 failed at step 1.
+
+Proof record
+~~~~~~~~~~~~
+
+The mutant and port-rule proofs run in the release regression (``make mutant-proofs``), outside CI,
+because together they take 15 to 33 minutes and each needs a core of its own to stay within its
+600-second limit. CI runs ``make proof-record-check`` in their place. It takes seconds and fails
+whenever a file that a proof reads has changed since the proof last passed, so that no proof is
+trusted on RTL that it did not read. A change under a proof must therefore land with a new pass of
+that proof in the record.
+
+``dv/proof_record.tsv`` is written by ``make mutant-proofs`` and committed. The target removes a
+proof's line before the proof starts and writes it again only when the proof passes, so a failure, a
+time-out or an undecided proof leaves no line. The fingerprint is computed again after the pass, and
+a proof whose inputs changed while it ran is not recorded. A line holds the proof's name, the SHA-256
+of its fingerprint and its inputs, each with the first 16 hexadecimal digits of its own SHA-256. The
+fingerprint covers these inputs:
+
+- every RTL file on the proof's command line and, for a miter with cuts (``--observe``), the file of
+  each cut module, whose header the proof reads;
+- the harness or wrapper in ``dv/unit``;
+- the mutant's row of ``dv/mutants.tsv``, by its text alone, because rows are only ever added;
+- ``scripts/mutant_proof.sh`` and ``scripts/mutants.py``, which applies the mutant, or
+  ``scripts/port_rule_proof.sh``;
+- the command line itself, with its options (``--mux-undef``, ``--observe`` and the cut list) and the
+  order of its files.
+
+Each proof script lists these inputs when called with ``--inputs`` and the arguments of its proof, so
+a file that a script comes to read enters the fingerprint with it. The versions of the open tools
+are not part of it. ``make proof-record-check`` names the proof and each changed input when a proof of
+the target has no line or a stale one. It also fails when an input cannot be read, when the table
+does not hold the mutant's row exactly once, and when the record holds a proof that the target no
+longer runs. ``make proof-m067`` runs and records one proof. On a copy of the tree with one character
+of ``ff_crc.sv`` changed (the start value of the fetch index), the check failed in 3 seconds and named
+``rtl/ff_crc.sv`` for ``m025``, ``m029``, ``m053``, ``m062`` and the ``ff_crc`` rule, the proofs that
+read that file. A failing proof run on a copy removed its line.
+
+``make mutant-proofs`` runs ``PROOF_JOBS`` proofs at once (``nproc`` by default), longest first. A proof
+runs one process at a time, the reader and then ABC, so one proof a core never oversubscribes the
+machine. The limit counts wall time, so nothing else should run beside the target.
+
+The record was written by ``make mutant-proofs PROOF_JOBS=3`` on a shared machine of eight cores,
+where other work held the load average between 30 and 37. The whole run took 17 minutes 8 seconds.
+CPU time is user plus system time of the proof and its processes:
+
+=================  ============  ============  ===========================
+Proof              Wall (s)      CPU (s)       Outcome
+=================  ============  ============  ===========================
+``m025``           31            13            passed
+``m029``           165           72            passed
+``m037``           35            19            passed
+``m046``           143           77            passed
+``m049``           126           67            passed
+``m052``           132           86            passed
+``m053``           168           73            passed
+``m062``           34            14            passed
+``m067``           603           n/a           600-second limit
+``m068``           603           n/a           600-second limit
+``ff_psum`` rule   98            52            passed
+``ff_crc`` rule    215           95            passed
+``ff_sc_dp`` rule  603           280           600-second limit
+=================  ============  ============  ===========================
+
+The three proofs over ``ff_sc_dp`` ran out of their limit at about 40% of a core each, the two mutant
+proofs while still reading the design and the rule while converting it for ABC. Their CPU time is not
+counted where the limit ended the reader.
 
 Formal proofs
 -------------

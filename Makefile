@@ -367,3 +367,12 @@ clean:
 
 print-%:
 	@printf '%s\n' '$($*)'
+
+# tests of a release beyond the CI suite, under the runner and limits of make test
+RELEASE_LIST := dv/release.list
+.PHONY: release-regression
+release-regression: venv
+	@mkdir -p $(BUILD)/release
+	TEST_SIM='$(TEST_SIM)' TEST_RANDOM_START='$(TEST_RANDOM_START)' JOBS=$(JOBS) \
+	  TEST_TIMEOUT=$(TEST_TIMEOUT) PYTHON=$(PYTHON) \
+	  scripts/run_tests.sh $(RELEASE_LIST) $(BUILD)/release

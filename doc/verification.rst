@@ -196,7 +196,12 @@ Tests
 
 ``dv/tests.list`` includes the lists of the model, of the Python check, of the unit testbenches, of
 the top-level tests of ``ff_scf_ue`` (``dv/tb/tests.list``), of ``ff_scf_ue2`` and the duplicate check
-(``dv/tb/tests_ue2.list``) and of the register tests (``dv/tb_regs/tests.list``). A test marked
+(``dv/tb/tests_ue2.list``) and of the register tests (``dv/tb_regs/tests.list``). These make up the CI
+suite, which alone hits every cover point. ``dv/release.list`` holds the tests of
+``make release-regression``, which runs outside CI for every release. Each of them repeats the purpose
+of CI tests with more stimulus: the core unit tests of both modes over the random and list cases,
+further seeds of the random top-level tests of ``ff_scf_ue`` (one of them from a random initial
+state) and every value of LIST_STOP. The tables below mark them. A test marked
 ``random_start=MODULE`` runs with that module started from a random two-state value. Every test of
 ``ff_scf_ue_tb`` runs the model comparison and the invariants, and a test with vector files also
 compares each record with the file's ``model`` lines unless it draws its own T. The names starting
@@ -364,17 +369,20 @@ tb_dr_reader_stop, tb2_reader_stop    the reader stops for 20,000 cycles while t
 tb_dr_bank_hold, tb2_bank_hold        a first beat arrives with one bank owned and the other filling, a
                                       hold is required
 tb_random_1, _2                       six random noise occasions with random T, 30% stalls, a random
-                                      reader, and some deadlines at a fit edge
+                                      reader, and some deadlines at a fit edge, ``_2`` in the release
+                                      regression
 tb_random_vec_1, _2                   generator occasions with DCIs at 4 and 1 dB mixed with noise
-                                      occasions
+                                      occasions, ``_2`` in the release regression
 tb_random_retry_1, _2                 generator occasions with DCIs at 3 and 1 dB and noise occasions,
-                                      each with a random T from 0 to 8
+                                      each with a random T from 0 to 8, ``_2`` in the release
+                                      regression
 tb_random_abort                       six random noise occasions, each aborted with a probability of
                                       one half at a random point from 4 to 3,000 cycles after its start
 tb_n128_random_start                  the stimulus of ``tb_n128`` from a random initial state
 tb_reset_stream_random_start          the stimulus of ``tb_dr_reset_stream`` from a random initial state
 tb_random_random_start                four random noise occasions from a random initial state
-tb_random_retry_random_start          random T with generator occasions from a random initial state
+tb_random_retry_random_start          random T with generator occasions from a random initial state,
+                                      in the release regression
 tb_reset_prep, _attempt               reset during a prep or an attempt, then an access and a first beat
                                       in the first cycle after a second reset
 tb2_reset_attempt                     the same during an attempt in ``ff_scf_ue2``
@@ -757,7 +765,12 @@ sc_core_t3_modes, _list_modes         without a reset, with every decision, sele
                                       follows on the same set in the second cycle after ta, is aborted
                                       in turn, and every SC-flip attempt follows it in the same way. The
                                       monitor checks the start cycle of every attempt that directly
-                                      follows another, and each kind of mode change must be seen
+                                      follows another, and each kind of mode change must be seen.
+                                      ``sc_core_rand2_modes``, ``_rand3_modes`` and ``_list_modes`` run
+                                      in the release regression. None of these replaces its
+                                      single-mode test, which alone loads a set while the other
+                                      decodes, aborts with a retry pending on the other set, aborts a
+                                      prep and resets the core mid-attempt
 ====================================  ==================================================================
 
 ``make test`` also runs the list checks of ``test_lengths.py``. For every valid code they check that
@@ -947,9 +960,10 @@ in ``ff_list`` against the testbench's reference and ``model_selftest_s1`` check
 and each test fails unless it reaches tied selections, all-flagged stops and PMs on the bound and one
 above it.
 
-``regs_map_s1`` and ``_s2`` read the reset value of MODE with LIST_STOP. ``tb_spec_mode_values`` writes
-every value of LIST_STOP with both values of bit 0 and checks that bits 15:1 read zero whatever else is
-written. ``tb_spec_regs`` and ``tb2_spec_regs`` check the ID, the edges of LIST_STOP, each reserved bit
+``regs_map_s1`` and ``_s2`` read the reset value of MODE with LIST_STOP. ``tb_spec_mode_values``, in
+the release regression, writes every value of LIST_STOP with both values of bit 0 and checks that bits
+15:1 read zero whatever else is written.
+``tb_spec_regs`` and ``tb2_spec_regs`` check the ID, the edges of LIST_STOP, each reserved bit
 and the refused partial strobes in both builds, then run occasions with those values.
 ``tb_spec_to_list`` and ``tb_spec_to_flip``, with their ``tb2_`` twins, write MODE in the occasion start
 cycle, in the next cycle and during attempts, and check that the running occasion keeps the mode it
@@ -1057,6 +1071,7 @@ Target                        What it does
                               default), each on jobs of its own (see Formal proofs)
 ``make coverage``             the same tests under Verilator, then the line and branch coverage gate
                               (see Coverage)
+``make release-regression``   the tests of ``dv/release.list``, which run for a release and not in CI
 ``make mutants``              the mutants of ``UNITS`` from ``dv/mutants.tsv`` against their catching tests
 ``make mutant-proofs``        the equivalence proofs of the surviving mutants and the port-rule proofs,
                               each pass recorded in ``dv/proof_record.tsv`` (see Proof record)

@@ -24,6 +24,7 @@ FILES_ue2 := rtl/ff_scf_ue2.f
 MACRO_MODELS := $(foreach macro,$(SYNTH_MACROS),dv/models/$(macro).sv)
 
 TEST_LIST := dv/tests.list
+RELEASE_LIST := dv/release.list
 TEST_TIMEOUT ?= 900
 
 # units whose tests pass; their mutants run in CI
@@ -33,13 +34,14 @@ UNITS ?= $(MUTANT_UNITS)
 RTL_SOURCES := $(wildcard rtl/*.sv rtl/*/*.sv)
 DV_SOURCES := $(shell find dv formal -name '*.sv' -o -name '*.svh' | sort)
 
-.PHONY: help venv lint lint-verilator lint-slang elab test py-check bler noise-stats mutant-proofs regs-check coverage synth \
+.PHONY: help venv lint lint-verilator lint-slang elab test release-regression py-check bler noise-stats mutant-proofs regs-check coverage synth \
   gls pnr lec mutants mutants-draw format-check tables tool-versions clean
 
 help:
 	@echo "make lint          Verilator -Wall and slang on each shipped build"
 	@echo "make elab          synthesis lint: latches, loops, undriven and multiply driven nets"
 	@echo "make test          every test of $(TEST_LIST)"
+	@echo "make release-regression  the tests of $(RELEASE_LIST), which run for a release and not in CI"
 	@echo "make bler          full BLER sweep of the fixed-point against the double-precision model"
 	@echo "make noise-stats   noise-only mean attempt length over L_full at the four points, with the Python decoder"
 	@echo "make noise-stats-list  the same figure and the false finds of the list mode at its reset early-stop offset,"
@@ -107,6 +109,13 @@ test: venv
 	  $(MAKE) -s regs-check py-check PY_JOBS=1 || failed=1; \
 	fi; \
 	[[ $$failed -eq 0 ]]
+
+# tests of a release beyond the CI suite, under the runner and limits of make test
+release-regression: venv
+	@mkdir -p $(BUILD)/release
+	TEST_SIM='$(TEST_SIM)' TEST_RANDOM_START='$(TEST_RANDOM_START)' JOBS=$(JOBS) \
+	  TEST_TIMEOUT=$(TEST_TIMEOUT) PYTHON=$(PYTHON) \
+	  scripts/run_tests.sh $(RELEASE_LIST) $(BUILD)/release
 
 # worker processes of the Python checks, which run NumPy on one BLAS thread each; OMP_NUM_THREADS is
 # not exported here because nproc obeys it, and JOBS would then be 1
@@ -367,12 +376,3 @@ clean:
 
 print-%:
 	@printf '%s\n' '$($*)'
-
-# tests of a release beyond the CI suite, under the runner and limits of make test
-RELEASE_LIST := dv/release.list
-.PHONY: release-regression
-release-regression: venv
-	@mkdir -p $(BUILD)/release
-	TEST_SIM='$(TEST_SIM)' TEST_RANDOM_START='$(TEST_RANDOM_START)' JOBS=$(JOBS) \
-	  TEST_TIMEOUT=$(TEST_TIMEOUT) PYTHON=$(PYTHON) \
-	  scripts/run_tests.sh $(RELEASE_LIST) $(BUILD)/release

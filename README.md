@@ -164,25 +164,34 @@ extraction.
 
 The test command is `make lint test elab`. `.ci/run` installs what the flow needs, runs `make formal`
 alone, then that command, `make coverage`, `make noise-stats`, `make noise-stats-list` and every
-mutant, and last the mutant proofs, alone.
+mutant, and last the mutant proofs, alone. The table marks these targets.
 
-| Target | What it does |
-|---|---|
-| `make lint` | Verilator `-Wall` and slang on both builds |
-| `make test` | every unit and top-level test of `dv/tests.list` on the simulator, both builds |
-| `make elab` | synthesis front end on both builds: no latch, loop, undriven or multiply driven net |
-| `make synth` | synthesis and timing at the ASAP7 slow corner, 480 MHz, of both tops and one core |
-| `make coverage` | line and branch coverage with the same testbenches under Verilator, with a 90% gate, and the test plan's cover points |
-| `make formal` | SymbiYosys proofs of the LLR banks, hypothesis iterator, scheduler in both configurations with the deadline rule, dispatch, ring writer, reorder buffer, flip list, duplicate check, list selection (`ff_list`) and the stage-pointer rule of the shared datapath (`ff_sc_dp`) |
-| `make gls` | top-level tests of both builds on the netlists of `make synth`, started from X |
-| `make pnr` | synthesis, layout of both tops whole at both corners, the check of the layout reports, then `make lec` |
-| `make lec` | equivalence of each routed netlist against its RTL |
-| `make mutants` | planted one-line faults against their catching tests |
-| `make mutant-proofs` | equivalence proofs of the surviving mutants that are equal to the design |
-| `make bler` | full BLER sweep of the fixed-point against the double-precision decoder, in SC-flip and in list mode |
-| `make noise-stats` | noise-only mean attempt length over L_full at the four points, with its standard error |
-| `make noise-stats-list` | the same for list mode at the reset value of LIST_STOP, and the false FOUND count over 80,000 noise-only list draws |
-| `make format-check` | Verible format check of the RTL and testbench |
+| Target | What it does | CI |
+|---|---|---|
+| `make lint` | Verilator `-Wall` and slang on both builds | yes |
+| `make test` | every unit and top-level test of `dv/tests.list` on the simulator, both builds | yes |
+| `make release-regression` | the tests of `dv/release.list` on the simulator, for a release | no |
+| `make elab` | synthesis front end on both builds: no latch, loop, undriven or multiply driven net | yes |
+| `make synth` | synthesis and timing at the ASAP7 slow corner, 480 MHz, of both tops and one core | no |
+| `make coverage` | line and branch coverage with the same testbenches under Verilator, with a 90% gate, and the test plan's cover points | yes |
+| `make formal` | SymbiYosys proofs of the LLR banks, hypothesis iterator, scheduler in both configurations with the deadline rule, dispatch, ring writer, reorder buffer, flip list, duplicate check, list selection (`ff_list`) and the stage-pointer rule of the shared datapath (`ff_sc_dp`) | yes |
+| `make gls` | top-level tests of both builds on the netlists of `make synth`, started from X | no |
+| `make pnr` | synthesis, layout of both tops whole at both corners, the check of the layout reports, then `make lec` | no |
+| `make lec` | equivalence of each routed netlist against its RTL | no |
+| `make mutants` | planted one-line faults against their catching tests | yes |
+| `make mutant-proofs` | equivalence proofs of the surviving mutants that are equal to the design | yes |
+| `make bler` | full BLER sweep of the fixed-point against the double-precision decoder, in SC-flip and in list mode | no |
+| `make noise-stats` | noise-only mean attempt length over L_full at the four points, with its standard error | yes |
+| `make noise-stats-list` | the same for list mode at the reset value of LIST_STOP, and the false FOUND count over 80,000 noise-only list draws | yes |
+| `make format-check` | Verible format check of the RTL and testbench | no |
+
+`make release-regression` holds the tests that add stimulus to a purpose that `make test` already
+checks. They are further seeds of the random top-level tests of `ff_scf_ue` (`tb_random_2`,
+`tb_random_vec_2`, `tb_random_retry_2` and `tb_random_retry_random_start`), the core unit tests that
+decode the random and list cases in both modes (`sc_core_rand2_modes`, `_rand3_modes` and
+`_list_modes`) and the write of every LIST_STOP value (`tb_spec_mode_values`). They are kept out of CI
+because they take a large share of its time, above all under coverage. Every cover point of the test
+plan names a test that stays in CI. A release runs this target beside the CI targets.
 
 Test vectors are generated at test time by `dv/py/gen_vectors.py` from py3gpp 0.6.0 and NumPy.
 py3gpp's polar encoder ignores the pre-frozen bits of puncturing and shortening, so the generator

@@ -767,10 +767,11 @@ sc_core_t3_modes, _list_modes         without a reset, with every decision, sele
                                       monitor checks the start cycle of every attempt that directly
                                       follows another, and each kind of mode change must be seen.
                                       ``sc_core_rand2_modes``, ``_rand3_modes`` and ``_list_modes`` run
-                                      in the release regression. None of these replaces its
-                                      single-mode test, which alone loads a set while the other
-                                      decodes, aborts with a retry pending on the other set, aborts a
-                                      prep and resets the core mid-attempt
+                                      in the release regression, and their single-mode tests stay in
+                                      CI. A single-mode test decodes the same inputs with the same
+                                      attempts in a fraction of the time, and it alone loads a set
+                                      while the other decodes, aborts with a retry pending on the
+                                      other set, aborts a prep and resets the core mid-attempt
 ====================================  ==================================================================
 
 ``make test`` also runs the list checks of ``test_lengths.py``. For every valid code they check that

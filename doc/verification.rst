@@ -1068,8 +1068,8 @@ Target                        What it does
                               the ASAP7 slow corner and 480 MHz
 ``make gls``                  the tests of ``dv/tb/tests_gate.list`` on the netlists of ``make synth``
                               (see Gate-level runs)
-``make formal``               the SymbiYosys proofs, longest first in ``FORMAL_LANES`` lanes (two by
-                              default), each on jobs of its own (see Formal proofs)
+``make formal``               the SymbiYosys proofs, each task a run of its own on ``FORMAL_JOBS``
+                              jobs (one per core by default), longest first (see Formal proofs)
 ``make coverage``             the same tests under Verilator, then the line and branch coverage gate
                               (see Coverage)
 ``make release-regression``   the tests of ``dv/release.list``, which run for a release and not in CI
@@ -2074,23 +2074,36 @@ eight, a pass whose winner ties with another unflagged slot, a winner other than
 inherited and a flag raised at a split, slot 0 taking the child of another slot, and a frozen leaf with
 eight live slots.
 
-A task that ends in FAIL, UNKNOWN, TIMEOUT or ERROR fails the target, and each task stops after 150
-seconds (300 for ``ff_hyp_iter``, 600 for ``ff_hyp_sched`` and ``ff_sc_dp``). The limit counts from the
-start of a proof's run, so the 18 tasks of ``ff_list`` share one limit of 1,500 seconds. The logs are in
-``build/formal``, with any counterexample under ``build/formal/UNIT_TASK/engine_0``. In the last run,
-on two jobs of a shared machine with a load average near 15, the whole target took 5 minutes 49
-seconds, of which the three tasks of ``ff_hyp_sched`` took 3 minutes 41 seconds together and the two of
-``ff_hyp_iter`` 35 seconds. These runs were made on the RTL before the datapath was shared, when the
-stage-pointer proof read the list datapath. Run as a pair without the cover task, at a load average
-near 60, the two-core proof of ``ff_hyp_sched`` took 4 minutes 22 seconds and the one-core proof 2 minutes 31
-seconds. The proof of the list datapath alone (``FORMAL_PROOFS=list_ptr``) took 1 minute on two jobs at
-a load average near 14, 60 seconds for the prove task and 35 for the cover task.
-On ``ff_sc_dp`` the same proof passed in 1 minute 18 seconds on two jobs at a load average near 31,
-77 seconds for the prove task and 72 for the cover task, which ran side by side. The proof of ``ff_list``
-alone (``FORMAL_PROOFS=list``) took 15 minutes 5 seconds on two jobs at a load average near 10. Run one
-or two at a time at load averages between 4 and 35, ``prove_step`` took 4 minutes 1 second,
-``prove_rise`` 3 minutes 16 seconds, ``prove`` 1 minute 51 seconds and the cover task 5 minutes 17
-seconds, and every other task less than a minute.
+Every task is a SymbiYosys run of its own, with one engine process and one Yosys thread, so it keeps
+to one core. ``make formal`` starts the tasks on ``FORMAL_JOBS`` jobs, as many as ``nproc`` reports
+unless set. The tasks of ``FORMAL_LONGEST`` go first, in the order of their measured CPU time, and the
+rest follow in the order of their files. Each task stops after 150 seconds (300 for ``ff_hyp_iter``,
+600 for ``ff_hyp_sched`` and ``ff_sc_dp``, 1,500 for ``ff_list``), counted from its own start, so a task
+that waits for a job loses none of its limit. A task that ends in FAIL, UNKNOWN, TIMEOUT or ERROR fails
+the target, and so does a task that leaves no status. The target prints the status, wall time, limit
+and CPU time of every task. The logs are in ``build/formal``, one per task, with any counterexample
+under ``build/formal/UNIT_TASK/engine_0``.
+
+The table gives the tasks that took more than a minute of CPU time in one run of
+``make formal FORMAL_JOBS=2`` on two cores of a shared machine, at a load average near 22. The other
+30 tasks took 519 seconds together, none more than 49. The whole target took 14 minutes 27 seconds
+for 1,511 seconds of CPU time, and no task used more than 19% of its limit. Because the tasks
+are started longest first, the wall time of the target is close to the larger of the longest task and
+the total CPU time divided by the number of jobs. On eight jobs the cover task of ``ff_list`` alone
+would set it, but no run on eight jobs was made.
+
+=====================  ==========  ==========  ==========
+Task                   Limit (s)   Wall (s)    CPU (s)
+=====================  ==========  ==========  ==========
+``list_cover``         1,500       280         244
+``list_prove_step``    1,500       230         186
+``list_prove_rise``    1,500       188         160
+``list_prove``         1,500       109         95
+``hyp_sched_prove``    600         110         94
+``list_ptr_prove``     600         93          83
+``list_ptr_cover``     600         81          68
+``hyp_sched_cover``    600         74          62
+=====================  ==========  ==========  ==========
 
 Every property of the table for ``ff_llr_buf``, ``ff_hyp_sched`` and ``ff_dispatch`` was seen to fail on
 a one-line fault planted in a copy of its unit, in a bounded run of 10 to 20 steps from reset. Where

@@ -34,10 +34,11 @@ UNITS ?= $(MUTANT_UNITS)
 RTL_SOURCES := $(wildcard rtl/*.sv rtl/*/*.sv)
 DV_SOURCES := $(shell find dv formal -name '*.sv' -o -name '*.svh' | sort)
 
-.PHONY: help venv lint lint-verilator lint-slang elab test release-regression py-check bler noise-stats mutant-proofs regs-check coverage synth \
+.PHONY: help venv check lint lint-verilator lint-slang elab test release-regression py-check bler noise-stats mutant-proofs regs-check coverage synth \
   gls pnr lec mutants mutants-draw format-check tables tool-versions clean
 
 help:
+	@echo "make check         lint and elab side by side, then make test: the test command of CI"
 	@echo "make lint          Verilator -Wall and slang on each shipped build"
 	@echo "make elab          synthesis lint: latches, loops, undriven and multiply driven nets"
 	@echo "make test          every test of $(TEST_LIST)"
@@ -84,6 +85,13 @@ elab:
 	$(foreach b,$(BUILDS),$(call ELAB,$(TOP_$(b)),$(FILES_$(b)),$(MACRO_MODELS)) > $(BUILD)/elab/$(b).log 2>&1 \
 	  || { cat $(BUILD)/elab/$(b).log; exit 1; }; \
 	  if grep -E '^(Warning|ERROR)' $(BUILD)/elab/$(b).log; then exit 1; fi;)
+
+# the test command: lint and elab side by side on up to JOBS jobs, then the tests on JOBS
+check: venv
+	@failed=0; \
+	$(MAKE) -k -j $(JOBS) lint-verilator lint-slang elab || failed=1; \
+	$(MAKE) test || failed=1; \
+	[[ $$failed -eq 0 ]]
 
 # tests
 # the register header and Python checks run beside the tests in one of the JOBS slots, which the

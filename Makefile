@@ -267,7 +267,8 @@ coverage: venv
 	@rm -rf $(COVERAGE_DIR) && mkdir -p $(COVERAGE_DIR)
 	@runs=0; \
 	TEST_BUILD='$(VERILATOR_COVERAGE_BUILD)' TEST_SIM='$(VERILATOR_COVERAGE_RUN)' \
-	  JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) PYTHON=$(PYTHON) TEST_SECONDS=$(abspath $(BUILD))/test \
+	  JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) PYTHON=$(PYTHON) \
+	  TEST_SECONDS=$(abspath $(BUILD))/test TEST_INPUTS=$(abspath $(BUILD))/test \
 	  scripts/run_tests.sh $(TEST_LIST) $(COVERAGE_DIR) || runs=1; \
 	COVERAGE_GATE=$(COVERAGE_GATE) \
 	  scripts/coverage_summary.sh $(COVERAGE_DIR) $(COVERAGE_SOURCES) $(COVERAGE_EXCLUSIONS) $(COVER_POINTS) \

@@ -246,14 +246,19 @@ regs-check:
 # coverage: the same testbench under Verilator
 COVERAGE_DIR := $(BUILD)/coverage
 COVERAGE_SOURCES := rtl
-# most tests are short, so a build without optimisation saves more time than the runs lose; the core
-# unit tests run for minutes, and their model's per-cycle code at -O1 runs three times as fast with the
-# same coverage data (sc_core_list), so that list alone is built so
-VERILATOR_COVERAGE_OPT := $$(case @MODEL@ in */dv_unit_sc_core_files-*) echo -O1 ;; *) echo -O0 ;; esac)
-# no expression coverage: Verilator 5.052 evaluates its probes after an early return of a
-# function, so a testbench function that returns on an empty queue dereferences a null handle
-VERILATOR_COVERAGE_BUILD := verilator --binary --coverage-line --coverage-toggle --coverage-user \
-  --timing --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style -j 2 \
+# the per-cycle code of the core unit and register testbenches is built at -O1, which runs their
+# tests three times as fast with the same coverage data; the top-level testbenches stay at -O0, because
+# their main initial block becomes one coroutine of some 360,000 lines, which took more than 23 CPU
+# minutes and 2.5 GB to compile at -O1
+VERILATOR_COVERAGE_OPT := $$(case @MODEL@ in */dv_unit_sc_core_files-* | */dv_tb_regs_files-*) echo -O1 ;; *) echo -O0 ;; esac)
+# the models are built side by side, JOBS at a time, so each build gets its share of the cores
+VERILATOR_COVERAGE_JOBS := $(shell jobs=$$(( $$(nproc) / $(JOBS) )); echo $$(( jobs > 0 ? jobs : 1 )))
+# no toggle coverage, which the gate does not read; no expression coverage either: Verilator 5.052
+# evaluates its probes after an early return of a function, so a testbench function that returns on an
+# empty queue dereferences a null handle
+VERILATOR_COVERAGE_BUILD := verilator --binary --coverage-line --coverage-user \
+  --timing --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+  -j $(VERILATOR_COVERAGE_JOBS) \
   -MAKEFLAGS "OPT_FAST=$(VERILATOR_COVERAGE_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(VERILATOR_COVERAGE_OPT)" \
   --top-module @TOP@ -f @FILES@ --Mdir @MODEL@/obj -o sim
 VERILATOR_COVERAGE_RUN := @MODEL@/obj/sim +verilator+rand+reset+2 +verilator+seed+@SEED@ @PLUSARGS@

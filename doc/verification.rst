@@ -1114,29 +1114,60 @@ one BLAS thread.
 
 ``make test`` runs the register header and Python checks beside the tests, which start longest first
 by the seconds of the last run in the test folder, and ``make coverage`` takes the same order from
-that run. The coverage models are built without optimisation, since most tests are short, except
-that of the core unit testbench, whose per-cycle code is built at ``-O1``: its tests of both modes
-ran for up to 1,461 seconds unoptimised on a loaded machine, and at ``-O1`` ``sc_core_fixed_modes``
-and ``sc_core_t3_modes`` ran three times as fast with the same coverage data. The simulator ends a run at its tenth error, so
-that a hung attempt whose assertions fire in every cycle fails in seconds. ``make mutants`` runs no
-more simulations at once than the cores that it may use, however large ``JOBS`` is. The baselines
-of the catching tests start first, longest first, and the rows of a test start as soon as its
-baseline has passed, those of the longest tests first. Each mutant run may use four times the
-seconds of its baseline in CPU time, at least 180 seconds and at most ``TEST_TIMEOUT``.
+that run, from which it also copies each test's generated inputs. The options of the coverage models
+are given under Coverage. The simulator ends a run at its tenth error, so that a hung attempt whose
+assertions fire in every cycle fails in seconds. ``make mutants`` runs no more simulations at once
+than the cores that it may use, however large ``JOBS`` is. The baselines of the catching tests start
+first, longest first, and the rows of a test start as soon as its baseline has passed, those of the
+longest tests first. Each mutant run may use four times the seconds of its baseline in CPU time, at
+least 180 seconds and at most ``TEST_TIMEOUT``.
 
 Coverage
 --------
 
-``make coverage`` builds every testbench of ``TEST_LIST`` with Verilator, with line, branch, toggle and
-user coverage and with assertions on, and runs the same tests as ``make test`` on the same seeds. Every
+``make coverage`` builds every testbench of ``TEST_LIST`` with Verilator, with line, branch and user
+coverage and with assertions on, and runs the same tests as ``make test`` on the same seeds. Every
 variable starts from a random value drawn from the test's seed. Expression coverage is not collected,
 because Verilator 5.052 evaluates its probes after an early return of a function and so dereferences
 handles that the return guards. ``scripts/coverage_summary.sh`` then merges the data of all tests and
 prints the line and branch points of every file of ``rtl/`` and their totals. A point is one place in
-the source, and it counts as hit when any instance in any test reaches it. Toggle points are kept in
-the merged data but are not gated, and the testbench's covergroups and cover properties are the cover
-points of the test plan (see Cover points). The merged data, the sources annotated with their points
-and ``summary.txt`` are written to ``build/coverage``.
+the source, and it counts as hit when any instance in any test reaches it. The testbench's
+covergroups and cover properties are the cover points of the test plan (see Cover points). The
+merged data, the sources annotated with their points and ``summary.txt`` are written to
+``build/coverage``.
+
+One model is built for each pair of file list and top in ``TEST_LIST``, before the first test
+starts, and every test of that pair runs on it. ``JOBS`` models are built at a time, each with
+``nproc / JOBS`` build jobs and at least one. Note that with one build job Verilator compiles all the
+per-cycle code of a model in one compiler run. The per-cycle code and the Verilator runtime of the
+core unit and register testbenches are compiled at ``-O1``, and everything else at ``-O0``. At
+``-O1`` ``sc_core_fixed_modes`` and ``sc_core_t3_modes`` ran three times as fast with the same
+coverage data, and so did ``regs_map_s1``. The top-level testbenches stay at ``-O0`` because their
+main initial block becomes one coroutine of about 360,000 lines of C++. At ``-O1`` the compiler spent
+more than 23 CPU minutes and 2.5 GB on the per-cycle code of the ``ff_scf_ue`` model, which holds that
+coroutine, before the build was stopped, against 292 CPU seconds for the whole model at ``-O0``.
+
+Toggle coverage is not collected, because the gate does not read it. It made up most of the points of
+every model (91,758 toggle points against 5,744 line and branch points in the data of ``tb_smoke``).
+Without it the two macro wrappers and the two build tops carry no point at all, so they are excluded
+as whole files.
+
+These options were compared with those of the previous release, which collected toggle coverage and
+compiled only the core unit testbench at ``-O1``, on one test of each of four testbenches. Both sets
+used the build and run commands of ``make coverage`` with one build job on two cores. For every test
+the line and branch points of ``rtl/`` in ``coverage.dat``, with their counts in every instance, and
+the counts of the cover points were identical. ``regs_map_s1`` was also compared with its model at
+``-O0``, with the same result. The ``ff_scf_ue2`` testbench was not compared.
+
+=================  ================  ======================  ======================
+Test               Testbench         Build CPU s, previous   Run CPU s, previous
+                                     and now                 and now
+=================  ================  ======================  ======================
+``tb_smoke``       ``ff_scf_ue_tb``  325 and 292             4.2 and 1.6
+``regs_map_s1``    ``tb_regs``       146 and 261             12.3 and 2.7
+``sc_core_fixed``  ``tb_sc_core``    172 and 165             34.8 and 34.1
+``ring_wr_basic``  ``tb_ring_wr``    25 and 21               0.07 and 0.02
+=================  ================  ======================  ======================
 
 The gate is 90% of the line points and, separately, 90% of the branch points of ``rtl/``, both counted
 after the exclusions. The figures are always printed, and the target then fails if any of the following
@@ -1163,6 +1194,10 @@ File                   Lines         Reason
                                      continuous assignments, which carry no points
 ``ff_tables_pkg.sv``   whole file    generated constant tables
 ``ff_core_pkg.sv``     whole file    offset and index functions evaluated at elaboration only
+``ff_ram_256x32.sv``   whole file    a macro wrapper of one instance and its assertions
+``ff_ram_2048x39.sv``  whole file    the same
+``ff_scf_ue.sv``       whole file    a build top of one instance and one assignment
+``ff_scf_ue2.sv``      whole file    the same
 ``ff_list_ctrl.sv``    246           first step of a list attempt into the root's right child,
                                      which needs a Rate-0 left child of the root, and no code
                                      of the specification has one

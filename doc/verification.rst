@@ -1153,17 +1153,18 @@ Without it the two macro wrappers and the two build tops carry no point at all, 
 as whole files.
 
 These options were compared with those of the previous release, which collected toggle coverage and
-compiled only the core unit testbench at ``-O1``, on one test of each of four testbenches. Both sets
+compiled only the core unit testbench at ``-O1``, on one test of each of five testbenches. Both sets
 used the build and run commands of ``make coverage`` with one build job on two cores. For every test
 the line and branch points of ``rtl/`` in ``coverage.dat``, with their counts in every instance, and
 the counts of the cover points were identical. ``regs_map_s1`` was also compared with its model at
-``-O0``, with the same result. The ``ff_scf_ue2`` testbench was not compared.
+``-O0``, with the same result.
 
 =================  ================  ======================  ======================
 Test               Testbench         Build CPU s, previous   Run CPU s, previous
                                      and now                 and now
 =================  ================  ======================  ======================
-``tb_smoke``       ``ff_scf_ue_tb``  325 and 292             4.2 and 1.6
+``tb_smoke``       ue top            325 and 292             4.2 and 1.6
+``tb2_smoke``      ue2 top           461 and 492             7.1 and 3.2
 ``regs_map_s1``    ``tb_regs``       146 and 261             12.3 and 2.7
 ``sc_core_fixed``  ``tb_sc_core``    172 and 165             34.8 and 34.1
 ``ring_wr_basic``  ``tb_ring_wr``    25 and 21               0.07 and 0.02

@@ -962,8 +962,9 @@ and each test fails unless it reaches tied selections, all-flagged stops and PMs
 above it.
 
 ``regs_map_s1`` and ``_s2`` read the reset value of MODE with LIST_STOP. ``tb_spec_mode_values``, in
-the release regression, writes every value of LIST_STOP with both values of bit 0 and checks that bits
-15:1 read zero whatever else is written.
+the release regression, writes every value of LIST_STOP once, with random bits 15:1 and bit 0 equal to
+bit 0 of the value XOR its bit 8, so that each mode is written with half of the values, and checks that
+bits 15:1 read zero whatever else is written.
 ``tb_spec_regs`` and ``tb2_spec_regs`` check the ID, the edges of LIST_STOP, each reserved bit
 and the refused partial strobes in both builds, then run occasions with those values.
 ``tb_spec_to_list`` and ``tb_spec_to_flip``, with their ``tb2_`` twins, write MODE in the occasion start
@@ -1093,18 +1094,19 @@ marked ``xfail`` is reported as an expected failure. Test folders are under ``bu
 ``make test`` builds ``build/venv`` with py3gpp and NumPy for the generators.
 
 ``.ci/run`` installs the packages that the flow needs and checks that the open tools are present.
-It first runs ``make formal`` alone, one proof at a time with every core for the tasks of the list
-selection, because a proof's limit counts from its start for every task and those 18 tasks took 24
-minutes 55 seconds of their 25 when they ran beside the tests, against 5 minutes 33 seconds alone on
-eight cores (``make formal FORMAL_LANES=1 FORMAL_JOBS_list=8 FORMAL_PROOFS=list``). It then runs ``make lint``,
-``make test`` and ``make elab`` side by side (``-k -j 3``) into ``build/ci.log``, then
-``make coverage`` on every core with ``TEST_TIMEOUT=3000``, so each test may run for 3,000 seconds
-under Verilator against the 900 seconds of the default, then ``make noise-stats``,
-``make noise-stats-list`` and ``make mutants`` for every unit of ``MUTANT_UNITS``, and last
-``make mutant-proofs`` alone. Beside the coverage runs the proof of ``m067`` spent 9 of its 10 minutes
-in reading ``ff_sc_dp`` twice and ran out of time. The run fails when any target fails or when the
-log holds no test summary line. ``make synth``, ``make gls``, ``make bler`` and
-``make format-check`` are not run in CI.
+Every stage takes its jobs from ``nproc``, one a core, so that no stage shares a core with another
+job and a time limit is never reached because of the machine's load. It first runs ``make formal``
+alone on every core, because each task's limit is wall time from its own start. It then runs the test
+command ``make check`` into ``build/ci.log``, which runs ``make lint`` and ``make elab`` side by side
+and then ``make test``. Then come ``make coverage``, ``make noise-stats``, ``make noise-stats-list``,
+``make mutants`` for every unit of ``MUTANT_UNITS`` and ``make proof-record-check`` (see Proof
+record). Each stage prints its wall time, and the run ends with its total. The run fails when any
+target fails or when the log holds no test summary line. ``make synth``, ``make gls``, ``make pnr``,
+``make lec``, ``make bler``, ``make format-check``, ``make mutant-proofs`` and
+``make release-regression`` are not run in CI; a release runs them.
+
+A test's limit (``TEST_TIMEOUT``, 900 seconds by default) is CPU time of its simulation, with ten
+times as much wall time behind it, and the reason of a failed test says which of the two ran out.
 
 The register header and Python checks of ``make test`` hold one of the ``JOBS`` slots, in which the
 BLER run also keeps its pool, and the tests take that slot over when the checks end. With a single

@@ -162,12 +162,15 @@ extraction.
 
 ## Build and test
 
-The test command is `make lint test elab`. `.ci/run` installs what the flow needs, runs `make formal`
-alone, then that command, `make coverage`, `make noise-stats`, `make noise-stats-list` and every
-mutant, and last the mutant proofs, alone. The table marks these targets.
+The test command is `make check`, which runs `make lint` and `make elab` side by side and then
+`make test`. `.ci/run` installs what the flow needs and runs `make formal` alone, then the test
+command, `make coverage`, `make noise-stats`, `make noise-stats-list`, every mutant and
+`make proof-record-check`. Each stage takes one job a core from `nproc`. The table marks the targets
+of CI; the others run for a release.
 
 | Target | What it does | CI |
 |---|---|---|
+| `make check` | `make lint` and `make elab` side by side, then `make test` | yes |
 | `make lint` | Verilator `-Wall` and slang on both builds | yes |
 | `make test` | every unit and top-level test of `dv/tests.list` on the simulator, both builds | yes |
 | `make release-regression` | the tests of `dv/release.list` on the simulator, for a release | no |
@@ -179,7 +182,8 @@ mutant, and last the mutant proofs, alone. The table marks these targets.
 | `make pnr` | synthesis, layout of both tops whole at both corners, the check of the layout reports, then `make lec` | no |
 | `make lec` | equivalence of each routed netlist against its RTL | no |
 | `make mutants` | planted one-line faults against their catching tests | yes |
-| `make mutant-proofs` | equivalence proofs of the surviving mutants that are equal to the design | yes |
+| `make mutant-proofs` | equivalence proofs of the surviving mutants that are equal to the design, and the port-rule proofs, each pass recorded in `dv/proof_record.tsv` | no |
+| `make proof-record-check` | each recorded pass of `make mutant-proofs` against the files that the proof reads now; fails on a changed or missing one | yes |
 | `make bler` | full BLER sweep of the fixed-point against the double-precision decoder, in SC-flip and in list mode | no |
 | `make noise-stats` | noise-only mean attempt length over L_full at the four points, with its standard error | yes |
 | `make noise-stats-list` | the same for list mode at the reset value of LIST_STOP, and the false FOUND count over 80,000 noise-only list draws | yes |
@@ -192,6 +196,12 @@ decode the random and list cases in both modes (`sc_core_rand2_modes`, `_rand3_m
 `_list_modes`) and the write of every LIST_STOP value (`tb_spec_mode_values`). They are kept out of CI
 because they take a large share of its time, above all under coverage. Every cover point of the test
 plan names a test that stays in CI. A release runs this target beside the CI targets.
+
+The mutant and port-rule proofs take about 18 minutes of CPU time, and each must finish within its
+600-second limit of wall time, so they run for a release and whenever a file that one of them reads
+changes. CI checks their record instead: `make proof-record-check` fails when a proof has no recorded
+pass or when any file that it reads, the mutant's row and the proof script included, differs from the
+one that it passed on.
 
 Test vectors are generated at test time by `dv/py/gen_vectors.py` from py3gpp 0.6.0 and NumPy.
 py3gpp's polar encoder ignores the pre-frozen bits of puncturing and shortening, so the generator

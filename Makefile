@@ -34,7 +34,7 @@ UNITS ?= $(MUTANT_UNITS)
 RTL_SOURCES := $(wildcard rtl/*.sv rtl/*/*.sv)
 DV_SOURCES := $(shell find dv formal -name '*.sv' -o -name '*.svh' | sort)
 
-.PHONY: help venv check lint lint-verilator lint-slang elab test release-regression py-check bler noise-stats mutant-proofs regs-check coverage synth \
+.PHONY: help venv check lint lint-verilator lint-slang elab test release-regression py-check bler noise-stats mutant-proofs regs-check coverage coverage-full coverage-pick synth \
   gls pnr lec mutants mutants-draw format-check tables tool-versions clean
 
 help:
@@ -51,7 +51,10 @@ help:
 	@echo "make gls           top-level tests of the netlists of make synth"
 	@echo "make pnr           layout of both tops at both corners, then the equivalence check"
 	@echo "make lec           equivalence of each routed netlist against its RTL"
-	@echo "make coverage      line, branch and cover-point coverage under Verilator"
+	@echo "make coverage      line, branch and cover-point coverage under Verilator, of the tests of $(TEST_LIST)"
+	@echo "                   but those of $(COVERAGE_OMIT)"
+	@echo "make coverage-full the same of every test of $(TEST_LIST)"
+	@echo "make coverage-pick make coverage-full, then choose the tests of $(COVERAGE_OMIT) again"
 	@echo "make formal        SymbiYosys proofs of the LLR banks, scheduler, hypothesis iterator, dispatch, ring writer,"
 	@echo "                   reorder buffer, flip list, duplicate check, list stage pointers and list selection"
 	@echo "make mutants       mutants of UNITS (or the rows of MUTANT_ROWS) against their catching tests"
@@ -251,18 +254,19 @@ COVERAGE_SOURCES := rtl
 # their main initial block becomes one coroutine of some 360,000 lines, which took more than 23 CPU
 # minutes and 2.5 GB to compile at -O1
 VERILATOR_COVERAGE_OPT := $$(case @MODEL@ in */dv_unit_sc_core_files-* | */dv_tb_regs_files-*) echo -O1 ;; *) echo -O0 ;; esac)
-# the models are built side by side, JOBS at a time, so each build gets its share of the cores
-VERILATOR_COVERAGE_JOBS := $(shell jobs=$$(( $$(nproc) / $(JOBS) )); echo $$(( jobs > 0 ? jobs : 1 )))
 # no toggle coverage, which the gate does not read; no expression coverage either: Verilator 5.052
 # evaluates its probes after an early return of a function, so a testbench function that returns on an
 # empty queue dereferences a null handle
 VERILATOR_COVERAGE_BUILD := verilator --binary --coverage-line --coverage-user \
   --timing --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-  -j $(VERILATOR_COVERAGE_JOBS) \
+  -j @BUILD_JOBS@ \
   -MAKEFLAGS "OPT_FAST=$(VERILATOR_COVERAGE_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(VERILATOR_COVERAGE_OPT)" \
   --top-module @TOP@ -f @FILES@ --Mdir @MODEL@/obj -o sim
 VERILATOR_COVERAGE_RUN := @MODEL@/obj/sim +verilator+rand+reset+2 +verilator+seed+@SEED@ @PLUSARGS@
 
+# tests left out of the coverage run, since the others hit every point that they hit; make coverage-full
+# runs every test, and make coverage-pick chooses them again from that run
+COVERAGE_OMIT ?= dv/coverage_omit.txt
 COVERAGE_EXCLUSIONS := dv/coverage_exclusions.txt
 COVER_POINTS := dv/cover_points.txt
 COVERAGE_GATE := 90
@@ -272,12 +276,18 @@ coverage: venv
 	@rm -rf $(COVERAGE_DIR) && mkdir -p $(COVERAGE_DIR)
 	@runs=0; \
 	TEST_BUILD='$(VERILATOR_COVERAGE_BUILD)' TEST_SIM='$(VERILATOR_COVERAGE_RUN)' \
-	  JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) PYTHON=$(PYTHON) \
+	  JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) PYTHON=$(PYTHON) TEST_OMIT=$(COVERAGE_OMIT) \
 	  TEST_SECONDS=$(abspath $(BUILD))/test TEST_INPUTS=$(abspath $(BUILD))/test \
 	  scripts/run_tests.sh $(TEST_LIST) $(COVERAGE_DIR) || runs=1; \
 	COVERAGE_GATE=$(COVERAGE_GATE) \
 	  scripts/coverage_summary.sh $(COVERAGE_DIR) $(COVERAGE_SOURCES) $(COVERAGE_EXCLUSIONS) $(COVER_POINTS) \
 	  && [[ $$runs -eq 0 ]]
+
+coverage-full:
+	$(MAKE) coverage COVERAGE_OMIT=
+
+coverage-pick: coverage-full
+	python3 scripts/coverage_pick.py $(COVERAGE_DIR) $(COVER_POINTS) dv/coverage_omit.txt
 
 # synthesis
 synth: $(foreach top,$(SYNTH_TOPS),$(BUILD)/synth/$(top)/report.txt)

@@ -1127,8 +1127,9 @@ least 180 seconds and at most ``TEST_TIMEOUT``.
 Coverage
 --------
 
-``make coverage`` builds every testbench of ``TEST_LIST`` with Verilator, with line, branch and user
-coverage and with assertions on, and runs the same tests as ``make test`` on the same seeds. Every
+``make coverage`` builds the testbenches with Verilator, with line, branch and user coverage and
+with assertions on, and runs the tests of ``make test`` on the same seeds, apart from those listed in
+``dv/coverage_omit.txt``. Every
 variable starts from a random value drawn from the test's seed. Expression coverage is not collected,
 because Verilator 5.052 evaluates its probes after an early return of a function and so dereferences
 handles that the return guards. ``scripts/coverage_summary.sh`` then merges the data of all tests and
@@ -1138,9 +1139,21 @@ covergroups and cover properties are the cover points of the test plan (see Cove
 merged data, the sources annotated with their points and ``summary.txt`` are written to
 ``build/coverage``.
 
-One model is built for each pair of file list and top in ``TEST_LIST``, before the first test
-starts, and every test of that pair runs on it. ``JOBS`` models are built at a time, each with
-``nproc / JOBS`` build jobs and at least one. Note that with one build job Verilator compiles all the
+``dv/coverage_omit.txt`` is written by ``scripts/coverage_pick.py`` (``make coverage-pick``) from a
+run of every test (``make coverage-full``). The script keeps every test that the cover point list
+names, then adds the test with the most points not yet hit per CPU second until the kept tests hit
+every line and branch point of ``rtl/`` and every cover point that the whole run hits, and lists the
+others. The figures of ``make coverage`` can therefore never be higher than those of
+``make coverage-full``, and they are equal on the RTL that the list was chosen on. A test that is new
+since the last choice runs under coverage until the next one. A name in the list that the test list
+lacks fails the target. On the release 1.1 RTL, 80 of the 337 tests stay, with 1,635 of the 6,132
+CPU seconds of the coverage runs, and ``make coverage`` gave the same line and branch figures for every
+file of ``rtl/`` and hit the same 128 cover points as ``make coverage-full``.
+``make coverage-full`` runs in the release regression.
+
+One model is built for each pair of file list and top among the tests, before the first test starts,
+and every test of that pair runs on it. The models are built side by side, ``JOBS`` at a time, each
+with an equal share of the ``JOBS`` as build jobs and at least one. Note that with one build job Verilator compiles all the
 per-cycle code of a model in one compiler run. The per-cycle code and the Verilator runtime of the
 core unit and register testbenches are compiled at ``-O1``, and everything else at ``-O0``. At
 ``-O1`` ``sc_core_fixed_modes`` and ``sc_core_t3_modes`` ran three times as fast with the same

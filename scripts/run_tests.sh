@@ -3,8 +3,11 @@
 #
 # TEST_SIM is the command that runs one test, with @FILES@, @TOP@, @SEED@,
 # @PLUSARGS@, @DIR@ and @MODEL@ filled in. TEST_BUILD, if set, runs once for
-# each file list and top before the tests. JOBS, TEST_TIMEOUT (CPU seconds), TEST_FILTER,
-# PYTHON (of the pre-commands) and ROOT (the tree the lists name) are optional.
+# each file list and top before the tests, with @BUILD_JOBS@ set to its share of
+# the JOBS. JOBS, TEST_TIMEOUT (CPU seconds), TEST_FILTER, PYTHON (of the
+# pre-commands) and ROOT (the tree the lists name) are optional. TEST_OMIT names
+# a file of test names, one a line, that the run leaves out; a name that the list
+# lacks fails the run.
 # The tests start longest first by the seconds of the last run in OUT_DIR, or
 # of the run in TEST_SECONDS. TEST_INPUTS names an earlier run whose generated inputs are copied
 # rather than made again.
@@ -184,6 +187,7 @@ build_model() {
   local model="${MODEL_DIR:-$out/models}/$(model_name "$files" "$top")"
   local command
   command=$(fill "$TEST_BUILD" "$model/files.f" "$top" "" "" "" "$model")
+  command=${command//@BUILD_JOBS@/${BUILD_JOBS:-1}}
   if (cd "$model" && bash -c "$command") >"$model/build.log" 2>&1; then
     echo "built $top from $files"
   else
@@ -232,6 +236,16 @@ mapfile -t lines < <(list_lines "$list")
 if [[ -n ${TEST_FILTER:-} ]]; then
   mapfile -t lines < <(printf '%s\n' "${lines[@]}" | awk -v re="$TEST_FILTER" '$1 ~ re')
 fi
+if [[ -n ${TEST_OMIT:-} ]]; then
+  [[ -f $TEST_OMIT ]] || { echo "missing test name file $TEST_OMIT"; exit 1; }
+  names=$(sed -e 's/[[:space:]]*#.*//' -e '/^[[:space:]]*$/d' "$TEST_OMIT")
+  unknown=$(printf '%s\n' "${lines[@]}" | awk 'NR == FNR { known[$1] = 1; next } !($1 in known)' - <(echo "$names"))
+  if [[ -n $unknown ]]; then
+    echo "tests of $TEST_OMIT not in $list: $unknown"
+    exit 1
+  fi
+  mapfile -t lines < <(printf '%s\n' "${lines[@]}" | awk 'NR == FNR { omit[$1] = 1; next } !($1 in omit)' <(echo "$names") -)
+fi
 if [[ ${#lines[@]} -eq 0 || -z ${lines[0]} ]]; then
   echo "no tests in $list"
   echo "0 passed, 0 failed"
@@ -254,7 +268,11 @@ while read -r files top; do
   expand_list "$files" "$top" "$out"
 done < <(printf '%s\n' "${lines[@]}" | awk '{print $2, $3}' | sort -u)
 
+# the models build side by side, each with an equal share of the jobs
 if [[ -n ${TEST_BUILD:-} ]]; then
+  models=$(printf '%s\n' "${lines[@]}" | awk '{print $2, $3}' | sort -u | wc -l)
+  BUILD_JOBS=$((jobs / models > 0 ? jobs / models : 1))
+  export BUILD_JOBS
   printf '%s\n' "${lines[@]}" | awk '{print $2, $3}' | sort -u |
     xargs -P "$jobs" -L 1 "$self" --build "$out" 2>&1 | sed 's/^/  /' || true
 fi

@@ -88,8 +88,8 @@ RTL.
 | routed nets and router DRC violations | every net routed, no violation | ue: 574,012 of 574,012, 0; ue2: 1,057,803 of 1,057,803, 0 | `make pnr` |
 | routed netlist against RTL | proved equal | both builds proved equal, macros compared at their pins | `make pnr` (`make lec`) |
 | synthesized netlists in top-level tests, started from X | pass, control outputs known after reset | 9 tests of each build pass, one of them in each build a list occasion and two with the reorder buffer full; TREADY, PREADY, PSLVERR, the interrupt, AWVALID, WVALID and BREADY known from the first edge | `make gls` |
-| line and branch coverage of `rtl/` over every test under Verilator | at least 90% each | 97.5% of line points (776 of 796), 98.1% of branch points (877 of 894) | `make coverage` |
-| cover points of the test plan over every test under Verilator | every point hit that is not excluded | 128 of 128 hit, 7 excluded: three rate-matching cases that the code parameters never produce, and live counts 3, 5, 6 and 7, which a list that doubles at each split up to eight never holds | `make coverage` |
+| line and branch coverage of `rtl/` under Verilator | at least 90% each | 97.5% of line points (776 of 796), 98.1% of branch points (877 of 894), over every test and over the tests that `make coverage` keeps | `make coverage-full`, `make coverage` |
+| cover points of the test plan under Verilator | every point hit that is not excluded | 128 of 128 hit in both runs, 7 excluded: three rate-matching cases that the code parameters never produce, and live counts 3, 5, 6 and 7, which a list that doubles at each split up to eight never holds | `make coverage-full`, `make coverage` |
 
 The figures in parentheses, from the RTL with a datapath per mode and from release 1.0, are given
 for comparison. The core synthesized alone no longer
@@ -176,7 +176,9 @@ of CI; the others run for a release.
 | `make release-regression` | the tests of `dv/release.list` on the simulator, for a release | no |
 | `make elab` | synthesis front end on both builds: no latch, loop, undriven or multiply driven net | yes |
 | `make synth` | synthesis and timing at the ASAP7 slow corner, 480 MHz, of both tops and one core | no |
-| `make coverage` | line and branch coverage with the same testbenches under Verilator, with a 90% gate, and the test plan's cover points | yes |
+| `make coverage` | line and branch coverage with the same testbenches under Verilator, with a 90% gate, and the test plan's cover points, over the tests of `make test` but those of `dv/coverage_omit.txt`, which add no point | yes |
+| `make coverage-full` | the same over every test of `make test` | no |
+| `make coverage-pick` | `make coverage-full`, then the choice of the tests that `make coverage` leaves out | no |
 | `make formal` | SymbiYosys proofs of the LLR banks, hypothesis iterator, scheduler in both configurations with the deadline rule, dispatch, ring writer, reorder buffer, flip list, duplicate check, list selection (`ff_list`) and the stage-pointer rule of the shared datapath (`ff_sc_dp`) | yes |
 | `make gls` | top-level tests of both builds on the netlists of `make synth`, started from X | no |
 | `make pnr` | synthesis, layout of both tops whole at both corners, the check of the layout reports, then `make lec` | no |
@@ -195,7 +197,13 @@ checks. They are further seeds of the random top-level tests of `ff_scf_ue` (`tb
 decode the random and list cases in both modes (`sc_core_rand2_modes`, `_rand3_modes` and
 `_list_modes`) and the write of every LIST_STOP value (`tb_spec_mode_values`). They are kept out of CI
 because they take a large share of its time, above all under coverage. Every cover point of the test
-plan names a test that stays in CI. A release runs this target beside the CI targets.
+plan names a test that stays in CI. A release runs this target and `make coverage-full` beside the CI
+targets.
+
+`make coverage` leaves out the tests of `dv/coverage_omit.txt`, which `make coverage-pick` chose from
+a run of every test because the tests that stay hit every line, branch and cover point that the whole
+suite hits. On the release 1.1 RTL, 80 of the 337 tests stay, and the figures are the same as those
+of `make coverage-full`. Every test still runs on the simulator in `make test`.
 
 The mutant and port-rule proofs take about 18 minutes of CPU time, and each must finish within its
 600-second limit of wall time, so they run for a release and whenever a file that one of them reads

@@ -1102,7 +1102,7 @@ and then ``make test``. Then come ``make coverage``, ``make noise-stats``, ``mak
 ``make mutants`` for every unit of ``MUTANT_UNITS`` and ``make proof-record-check`` (see Proof
 record). Each stage prints its wall time, and the run ends with its total. The run fails when any
 target fails or when the log holds no test summary line. ``make synth``, ``make gls``, ``make pnr``,
-``make lec``, ``make bler``, ``make format-check``, ``make mutant-proofs`` and
+``make lec``, ``make bler``, ``make format-check``, ``make mutant-proofs``, ``make coverage-full`` and
 ``make release-regression`` are not run in CI; a release runs them.
 
 A test's limit (``TEST_TIMEOUT``, 900 seconds by default) is CPU time of its simulation, with ten

@@ -90,6 +90,8 @@ RTL.
 | synthesized netlists in top-level tests, started from X | pass, control outputs known after reset | 9 tests of each build pass, one of them in each build a list occasion and two with the reorder buffer full; TREADY, PREADY, PSLVERR, the interrupt, AWVALID, WVALID and BREADY known from the first edge | `make gls` |
 | line and branch coverage of `rtl/` under Verilator | at least 90% each | 97.5% of line points (776 of 796), 98.1% of branch points (877 of 894), over every test and over the tests that `make coverage` keeps | `make coverage-full`, `make coverage` |
 | cover points of the test plan under Verilator | every point hit that is not excluded | 128 of 128 hit in both runs, 7 excluded: three rate-matching cases that the code parameters never produce, and live counts 3, 5, 6 and 7, which a list that doubles at each split up to eight never holds | `make coverage-full`, `make coverage` |
+| `.ci/run` on a clean clone with an empty HOME, eight cores with nothing else running | at most 30 minutes | passed in 23 min 25 s on 2026-12-22, 119 min of user CPU time: `make formal` 204 s, `make check` 430 s, `make coverage` 692 s, `make mutants` 59 s, the rest 28 s | `.ci/run` |
+| same, confined to two cores (`taskset -c 0,1`), with other work on the other six | at most 100 minutes | passed in 62 min 1 s on 2026-12-22, 117 min of user CPU time: `make formal` 736 s, `make check` 1,444 s, `make coverage` 1,300 s, `make mutants` 207 s, the rest 31 s | `.ci/run` |
 
 The figures in parentheses, from the RTL with a datapath per mode and from release 1.0, are given
 for comparison. The core synthesized alone no longer
@@ -131,7 +133,6 @@ extraction.
 
 | Issue | Reason |
 |---|---|
-| `.ci/run` misses both of its time targets, at most 30 minutes on eight cores and at most 100 on two. On 2026-12-22, on clean clones with an empty HOME, one run confined to six cores (`taskset -c 2-7`) and one confined to the other two (`taskset -c 0,1`) ran side by side. The six-core run passed in 76 minutes 34 seconds with 398 minutes of user CPU time: `make formal` 417 s, `make check` 966 s (337 passed, 0 failed), `make coverage` 2,983 s, `make noise-stats` 11 s, `make noise-stats-list` 15 s, `make mutants` 176 s, `make proof-record-check` 4 s. The two-core run took 1,247 s in `make formal` and 3,438 s in `make check` (337 passed, 0 failed), and was stopped after 3,216 s in `make coverage`, in which it had built the models and run 14 of the 337 tests; by the CPU time of the six-core run's coverage tests it needed about 100 minutes more, about four hours in all. No run on eight cores with nothing beside it has been made. | The coverage tests took 12,606 CPU seconds against 4,785 for the same 337 tests of `make test`, because the top-level testbenches are built for coverage without optimisation (their main initial block compiles to one very large coroutine, on which the optimiser took too long), and every test runs once on the simulator and again for coverage. |
 | The proof of the stage-pointer rule (`make formal`, `list_ptr`) holds the shared datapath in list mode with no paired steps, so SC-flip's paired steps are checked only by the simulation assertions of the datapath. | The proof's properties describe list attempts. |
 | The proofs of `m025` and `m062` cut `ff_psum`, `ff_crc` and `ff_sc_dp` under port rules that `make mutant-proofs` proves on two copies of each unit from reset (`scripts/port_rule_proof.sh`). The outputs of `ff_psum` other than `bit_o` depend on `flip_en_i` and `flip_index_i` only in cycles with `decide_i` high, and `bit_o` is compared only in those cycles. The outputs of `ff_crc` depend on `bit_i` only with `bit_valid_i` high, and those of `ff_sc_dp` on `next_merge_g_i` only with `next_merge_i` high. Each proof, and those of `m067` and `m068` over `ff_sc_dp`, reads an undefined mux input of the RTL as the other input of its mux, in both copies. | Those inputs sit on branches that cannot be taken. Left free in each copy, they kept the `ff_sc_dp` proof from deciding within 600 seconds, and the `ff_psum` and `ff_crc` proofs pass either way. Without the cuts the core's miter grows with the eight-slot stores. |
 | py3gpp 0.6.0's `nrPolarDecode` takes a list length but decodes by plain SC, so its "list of eight" figures in `make bler` are an SC curve, close to the double-precision SC-flip model with T = 0, and no floating-point list peer from outside the project is run. Those figures come from a run before the early stop was added, which does not affect them. | No package served here has a list decoder for NR polar codes. The project's own double-precision list model is the peer of the fixed-point list mode. |

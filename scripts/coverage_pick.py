@@ -54,8 +54,6 @@ def main():
     reached = set().union(*(hits[name] for name in chosen))
     while reached != universe:
         name = max(hits.keys() - chosen, key=lambda n: (len(hits[n] - reached) / cost[n], n))
-        if not hits[name] - reached:
-            sys.exit("no test adds a point")
         chosen.add(name)
         reached |= hits[name]
 

@@ -233,9 +233,6 @@ list_lines() {
 }
 
 mapfile -t lines < <(list_lines "$list")
-if [[ -n ${TEST_FILTER:-} ]]; then
-  mapfile -t lines < <(printf '%s\n' "${lines[@]}" | awk -v re="$TEST_FILTER" '$1 ~ re')
-fi
 if [[ -n ${TEST_OMIT:-} ]]; then
   [[ -f $TEST_OMIT ]] || { echo "missing test name file $TEST_OMIT"; exit 1; }
   names=$(sed -e 's/[[:space:]]*#.*//' -e '/^[[:space:]]*$/d' "$TEST_OMIT")
@@ -245,6 +242,9 @@ if [[ -n ${TEST_OMIT:-} ]]; then
     exit 1
   fi
   mapfile -t lines < <(printf '%s\n' "${lines[@]}" | awk 'NR == FNR { omit[$1] = 1; next } !($1 in omit)' <(echo "$names") -)
+fi
+if [[ -n ${TEST_FILTER:-} ]]; then
+  mapfile -t lines < <(printf '%s\n' "${lines[@]}" | awk -v re="$TEST_FILTER" '$1 ~ re')
 fi
 if [[ ${#lines[@]} -eq 0 || -z ${lines[0]} ]]; then
   echo "no tests in $list"
@@ -264,16 +264,18 @@ if [[ -n $duplicates ]]; then
   exit 1
 fi
 
-while read -r files top; do
+# one model for each pair of file list and top
+mapfile -t pairs < <(printf '%s\n' "${lines[@]}" | awk '{print $2, $3}' | sort -u)
+for pair in "${pairs[@]}"; do
+  read -r files top <<<"$pair"
   expand_list "$files" "$top" "$out"
-done < <(printf '%s\n' "${lines[@]}" | awk '{print $2, $3}' | sort -u)
+done
 
 # the models build side by side, each with an equal share of the jobs
 if [[ -n ${TEST_BUILD:-} ]]; then
-  models=$(printf '%s\n' "${lines[@]}" | awk '{print $2, $3}' | sort -u | wc -l)
-  BUILD_JOBS=$((jobs / models > 0 ? jobs / models : 1))
+  BUILD_JOBS=$((jobs / ${#pairs[@]} > 0 ? jobs / ${#pairs[@]} : 1))
   export BUILD_JOBS
-  printf '%s\n' "${lines[@]}" | awk '{print $2, $3}' | sort -u |
+  printf '%s\n' "${pairs[@]}" |
     xargs -P "$jobs" -L 1 "$self" --build "$out" 2>&1 | sed 's/^/  /' || true
 fi
 

@@ -84,7 +84,9 @@ Occasions and banks
 ~~~~~~~~~~~~~~~~~~~
 
 The intake numbers occasions in the order their first beats are accepted, from 0 after reset, modulo
-256. Occasion ``k`` is written to bank ``k mod 2``. A bank is in one of four states.
+256. Occasion ``k`` is written to bank ``k mod 2``. STATUS.NEXT_OCCASION is the number that the next
+accepted first beat gets. It advances when a first beat is accepted, also into the holding register.
+A bank is in one of four states.
 
 =======  =====  =========================================================================
 State    Code   Meaning
@@ -115,8 +117,8 @@ The intake is either outside an occasion, filling a bank, or holding a first bea
 - A beat with TUSER that arrives while filling is accepted into a one-beat holding register. The
   current occasion closes as if its previous beat had carried TLAST, and ERR.STREAM_MARKER is set.
   TREADY then stays low until the bank of the new occasion is free. The held beat becomes the first
-  beat of that occasion in the cycle after the bank is released, and TREADY rises in the cycle after
-  that. Nothing is lost and the pairing of arms and occasions is kept.
+  beat of that occasion in the cycle after the bank is released, or in the cycle after the beat was
+  held when the bank is already free, and TREADY rises in the cycle after that. Nothing is lost and the pairing of arms and occasions is kept.
 - After reset the intake is outside an occasion, so beats of an occasion that was cut by the reset are
   dropped until the next first beat.
 
@@ -144,9 +146,9 @@ read of the record window is the exception, with the timing of Record window and
 
 PSLVERR is returned for a write with another PSTRB, a write to a read-only register, an access to an
 unmapped address, a write to the working set while ARMED is set, a refused ARM, a write of RETRIES
-above 8, a write of a SIZE entry with VALID set and A outside 12 to 140, a read of the record
-window while the FIFO is empty, and the refused ring register writes of Ring writer. The record window
-is unmapped in ``ff_scf_ue2``, and the ring registers are unmapped in ``ff_scf_ue``.
+with T (bits 3:0) above 8, a write of a SIZE entry with VALID set and A outside 12 to 140, a read of
+the record window while the FIFO is empty, and the refused ring register writes of Ring writer. The
+record window is unmapped in ``ff_scf_ue2``, and the ring registers are unmapped in ``ff_scf_ue``.
 
 The working set is RETRIES, DEADLINE, MODE, SIZE, RNTI and CAND. Reads always return the working set.
 
@@ -159,7 +161,7 @@ Offset    Name            Access  Fields                                        
 0x008     CTRL            RW      0 ARM (write 1 arms, reads ARMED), 1 QUIESCE                   0
 0x00C     STATUS          RO      0 ARMED, 1 RUNNING, 2 IDLE, 5:4 bank 0 state,                  0
                                   7:6 bank 1 state, 15:8 last started occasion,
-                                  21:16 FIFO level, 31:24 next stream occasion
+                                  21:16 FIFO level, 31:24 number of the next first beat
 0x010     ABORT           WO      7:0 occasion number                                            0
 0x014     ERR             W1C     see below                                                      0
 0x018     IRQ_STATUS      W1C     0 RECORD, 1 OCC_DONE, 2 ERROR                                  0
@@ -198,7 +200,8 @@ scales its LLRs differently needs another value.
 
 ERR bits are set by events and cleared by writing one. An event in the cycle of a clearing write keeps
 the bit set. A stream error is an event in the cycle after the beat that causes it (for a partial CCE,
-the beat with TLAST or the held first beat), so its bit reads as set from the second cycle after that
+the beat with TLAST or the held first beat, and a held first beat that itself carries TLAST counts
+from the cycle in which it is written into its bank), so its bit reads as set from the second cycle after that
 beat. An ARM refusal and an ABORT write are events in the cycle of their access, and an empty window
 read is an event in its second access cycle.
 
@@ -222,7 +225,8 @@ occasion cycle 1 of an occasion with no hypotheses. ERROR is set in
 every cycle in which any ERR event occurs. ``irq_o`` is registered and equals the OR of IRQ_STATUS AND
 IRQ_ENABLE of the previous cycle.
 
-STATUS.RUNNING is high from the start of an occasion until it has finished (see Scheduling).
+STATUS.RUNNING is high from the start cycle of an occasion, which a read set up in that cycle already
+sees, until it has finished (see Scheduling).
 STATUS.IDLE is high while QUIESCE is set, no occasion runs, the reorder buffer is empty, the duplicate
 check holds no record and the sink holds none (in ``ff_scf_ue``, no record is being written into the
 FIFO; in ``ff_scf_ue2``, no record is staged and no burst is outstanding). STATUS.FIFO_LEVEL reads zero

@@ -429,7 +429,8 @@ List mode
 When bit 0 of MODE in the shadow set is 1, every hypothesis of the occasion is decoded by one list
 attempt. The code parameters, the channel LLRs, the schedule mask, the f and g arithmetic and the
 rules of the distributed CRC are those of the sections above. The attempt follows up to eight decoding
-paths in slots 0 to 7 and keeps the eight best candidates at every information or CRC bit.
+paths in slots 0 to 7, keeps the eight best candidates at every payload bit and at CRC bits 0 to 7, and
+checks CRC bits 8 to 23 in every path.
 
 A list leaf is a leaf outside the schedule mask, and b0 is the first list leaf in bit order, which is
 the first leaf that the attempt decides. Only slot 0 is live until b0 has been decided, and the live
@@ -453,7 +454,8 @@ is decided                                  ``2^s`` LLRs ``alpha``. It is not vi
                                             the sum of ``max(0, -alpha_i)`` over its LLRs
 list leaf in the frozen set (N = 512 only)  decided 0 in every live slot with its penalty. Every slot
                                             stays where it is, with its flag unchanged
-list leaf outside the frozen set            a split (below)
+payload bit or CRC bit i < 8                a split (below)
+CRC bit i >= 8                              a check (below)
 ==========================================  ==========================================================
 
 At a split every live slot p gives two candidates ``c = 2p + d``, for d = 0 and 1. Candidate c has
@@ -463,39 +465,47 @@ is set when the flag of slot p is set or when bit d fails on slot p:
 
 - CRC bit i with i < 8 fails when its parity (the coefficient of slot p's syndrome for CRC bit i, xor
   d) is 1;
-- CRC bit i with i >= 8 fails when the candidate's RNTI mask is empty, which is the mask of slot p less
-  every RNTI whose bit ``15 - (i - 8)`` differs from the parity;
 - a payload bit never fails.
 
 The rank of candidate c is the number of candidates c' of live slots with ``PM_c' < PM_c``, or with
 ``PM_c' = PM_c`` and ``c' < c``. The flags play no part in it. The candidates of rank 0 to 7 are kept,
 the candidate of rank r becomes slot r, and the live count becomes ``min(8, 2n)``. A flagged path
-therefore stays in the list and keeps splitting, and the list evolves as that of a list decoder which
-checks its CRC only at the end.
+therefore stays in the list and keeps splitting, and the splits evolve as those of a list decoder
+which checks its CRC only at the end.
 
-After the selection of a split at bit index b (the index of its leaf, 0 to N - 1), the attempt stops
-as failed, with this leaf as its stop bit, when no live slot is both unflagged and has
+A check is a leaf that carries CRC bit i >= 8, which the RNTI scrambles. It is not split, so that the
+list checks the RNTI bits instead of choosing them. In every live slot p the leaf is decided as its
+hard decision d in that slot (1 when its LLR in slot p is negative), with a penalty of 0, so PM is
+unchanged. Slot p keeps candidate ``c = 2p + d``, whose partial sums, syndrome, RNTI mask and payload
+are those of slot p with bit d folded in. Its RNTI mask is that of slot p less every RNTI whose bit
+``15 - (i - 8)`` differs from the parity, and its flag is set when the flag of slot p is set or when
+that mask is empty. Every slot stays where it is and the live count is unchanged.
+
+After the selection of a split or a check at bit index b (the index of its leaf, 0 to N - 1), the
+attempt stops as failed, with this leaf as its stop bit, when no live slot is both unflagged and has
 ``PM <= b + LIST_STOP``, where the bound is a 17-bit sum that cannot overflow. This early stop
 includes the case in which every live slot is flagged, which stops the attempt whatever the value of
-LIST_STOP. The check is made after the selection of every split, the last one included, and never at
-a list leaf in the frozen set or at a Rate-0 node, so the stop bit is always a split.
+LIST_STOP. The rule is applied after the selection of every split and every check, the last one
+included, and never at a list leaf in the frozen set or at a Rate-0 node, so the stop bit is always a
+split or a check.
 
-When the split is the last information or CRC bit in bit order the attempt stops at it in any case.
-It fails when the check above stops it. Otherwise it passes, and the winner is the lowest unflagged
-slot, which is the unflagged path with the smallest PM, ties going to the earlier candidate. The
-winner's PM is then at most ``b + LIST_STOP``. The matched RNTI is the lowest index left in the
-winner's mask, and the payload is the winner's ``a_0`` to ``a_(A-1)``. Leaves after the last
-information or CRC bit are never decided.
+The last information or CRC bit in bit order is always CRC bit 23, a check, and the attempt stops at it
+in any case. It fails when the rule above stops it. Otherwise it passes, and the winner is the unflagged
+slot with the smallest PM, ties going to the lowest slot. The winner's PM is then at most
+``b + LIST_STOP``. Leaves in the frozen set and Rate-0 nodes between the last split and the last check charge
+their penalties slot by slot, so the slots need not be in PM order there. The matched RNTI is the lowest
+index left in the winner's mask, and the payload is the winner's ``a_0`` to ``a_(A-1)``. Leaves after
+the last information or CRC bit are never decided.
 
 LIST_STOP = 0xFFFF turns the early stop off, because the bound is then at least 65,535 and no PM
 exceeds 65,024. The attempt then stops before the last information or CRC bit only when every live
 slot is flagged.
 
-The two examples below show two of the live slots only, to keep them short. In a real attempt eight
-slots are live at every CRC bit, because the first CRC bit comes after at least five splits, and the
-last information or CRC bit is always CRC bit 23. For example, let two slots be live at CRC bit i < 8,
-slot 0 with PM 5 and slot 1 with PM 7, both unflagged. In slot 0 the leaf's LLR is +3 and the syndrome
-coefficient of bit i is 0, and in slot 1 they are -1 and 1. The candidates rank as follows.
+The examples below show two of the live slots only, to keep them short. In a real attempt eight slots
+are live at every CRC bit, because the first CRC bit comes after at least five splits. For example, let
+two slots be live at CRC bit i < 8, slot 0 with PM 5 and slot 1 with PM 7, both unflagged. In slot 0 the
+leaf's LLR is +3 and the syndrome coefficient of bit i is 0, and in slot 1 they are -1 and 1. The
+candidates rank as follows.
 
 =========  ============  ====  ======================  ====  ========
 Candidate  Parent, bit   PM    Parity                  Rank  New slot
@@ -527,6 +537,14 @@ Slots 2 and 3 are unflagged, but their PMs of 237 and 240 exceed 232, so the att
 with bit 200 as its stop bit. With LIST_STOP at 37 or more, slot 2 is within the bound and the attempt
 goes on.
 
+In a third example the leaf is a check, CRC bit 23 at bit index b = 480, and one RNTI X is enabled and
+left in the mask of both slots. Slot 0 has PM 40 and a leaf LLR of -5, so it decides 1, and its
+parity for d = 1 differs from bit 0 of X. Slot 1 has PM 45 and a leaf LLR of +2, so it decides 0, and
+its parity agrees with bit 0 of X. Slot 0 keeps candidate 1 with PM 40, flagged because its mask is
+now empty, and slot 1 keeps candidate 2 with PM 45, unflagged. With LIST_STOP at 32 the bound is
+512, so the attempt passes with slot 1 as the winner, under X. A path that agrees with X up to its
+last RNTI bits only fails there, instead of winning with those bits inverted.
+
 List attempt timing
 ~~~~~~~~~~~~~~~~~~~
 
@@ -555,7 +573,7 @@ Stage s    Up to and including b0        After b0
 
 A list leaf whose step takes cycle c is decided at the end of c. Cycles c + 1 and c + 2 are its two
 selection cycles, in which no step runs, and the next step runs from c + 3. This holds for every list
-leaf, a split or a leaf in the frozen set, b0 included.
+leaf, a split, a check or a leaf in the frozen set, b0 included.
 
 An attempt that starts in cycle t has its setup cycle in t (S = 1), as in Attempt timing, and its
 steps follow from t + 1 with no gap other than the selection cycles. The first step is the f step into
@@ -567,9 +585,9 @@ is ``t + q + 1`` (D = 1) and its length is ``L_list(N, K, stop) = q + 2``. No le
 is selected. The full length L_full(list) is L_list with the last information or CRC bit as the stop
 bit.
 
-The early stop adds no cycle and changes no length. Its stop bit is the split at which it is checked,
-and its verdict is taken at the end of that split's second selection cycle, as for an attempt that
-stops with every live slot flagged, so its length is L_list with that split as the stop bit.
+The early stop adds no cycle and changes no length. Its stop bit is the split or check at which it is
+applied, and its verdict is taken at the end of that leaf's second selection cycle, as for an attempt
+that stops with every live slot flagged, so its length is L_list with that leaf as the stop bit.
 
 Every rule of list timing refers to the schedule mask and never to the frozen set of the hypothesis,
 so L_list depends on N, K and the stop bit only. At N = 512 it is the same for L = 4, 8 and 16, and
@@ -951,7 +969,7 @@ core[c].list_select      high in the second selection cycle of a list leaf, with
                          to the leaf and the slot fields below
 core[c].slot_live        bit r high when slot r is live after the selection
 core[c].slot_parent      per slot, the slot p of the candidate that it took (its own slot for
-                         a leaf in the frozen set)
+                         a check or a leaf in the frozen set)
 core[c].slot_bit         per slot, the bit decided on the leaf
 core[c].slot_pm          per slot, the PM after the selection, including the leaf's penalty and
                          every Rate-0 penalty added before the leaf

@@ -18,6 +18,7 @@ module ff_crc
     output logic                                          pass_o,
     input  logic                                          split_i,
     output logic     [    NumSlots-1:0][             1:0] child_fail_o,
+    output logic                                          check_o,
     output logic                                          last_o,
     input  logic                                          select_i,
     input  logic     [    NumSlots-1:0][SlotIdxWidth-1:0] slot_parent_i,
@@ -183,7 +184,9 @@ module ff_crc
     end
   end
 
-  assign last_o = (state_q == CrcListRun) && info_q.last;
+  // rnti-scrambled crc bits are checked in every slot, not split
+  assign check_o = (state_q == CrcListRun) && !info_q.payload && !info_q.plain;
+  assign last_o  = (state_q == CrcListRun) && info_q.last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

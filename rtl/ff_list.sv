@@ -15,6 +15,7 @@ module ff_list
     input  logic [    NumSlots-1:0][PenaltyWidth-1:0] penalty_i,
     input  logic                                      leaf_valid_i,
     input  logic                                      leaf_split_i,
+    input  logic                                      leaf_check_i,
     input  logic                                      leaf_last_i,
     input  logic [  IndexWidth-1:0]                   leaf_index_i,
     input  logic [    NumSlots-1:0][LeafLlrWidth-1:0] leaf_llr_i,
@@ -77,6 +78,7 @@ module ff_list
   // leaf registers, cycle c + 1
   logic leaf_q;
   logic split_q;
+  logic check_q;
   logic last_q;
   leaf_llr_t [NumSlots-1:0] llr_q;
   logic [NumSlots-1:0][1:0] fail_q;
@@ -166,6 +168,7 @@ module ff_list
     if (!rst_ni) begin
       leaf_q  <= 1'b0;
       split_q <= 1'b0;
+      check_q <= 1'b0;
       last_q  <= 1'b0;
       llr_q   <= '0;
       fail_q  <= '0;
@@ -175,6 +178,7 @@ module ff_list
       leaf_q <= leaf_valid_i && !halt_i && !start_i;
       if (leaf_valid_i) begin
         split_q <= leaf_split_i;
+        check_q <= leaf_check_i;
         last_q  <= leaf_last_i;
         llr_q   <= leaf_llr_i;
         fail_q  <= child_fail_i;
@@ -185,6 +189,8 @@ module ff_list
   end
 
   // child penalties and metrics
+  // a check keeps the hard decision of every slot, which costs no penalty
+  logic [NumSlots-1:0] hard;
   penalty_t [NumSlots-1:0][1:0] penalty;
   metric_t [NumChildren-1:0] child_pm;
   logic [NumChildren-1:0] child_flag;
@@ -193,6 +199,7 @@ module ff_list
 
   always_comb begin
     for (int p = 0; p < NumSlots; p++) begin
+      hard[p] = llr_q[p][LeafLlrWidth-1];
       if (llr_q[p][LeafLlrWidth-1]) begin
         penalty[p][0] = penalty_t'(-llr_q[p]);
         penalty[p][1] = '0;
@@ -252,7 +259,9 @@ module ff_list
     end
     for (int r = 0; r < NumSlots; r++) begin
       for (int x = 0; x < NumChildren; x++) begin
-        if (split_q) begin
+        if (check_q) begin
+          place[r][x] = child_live[x] && (x == 2 * r + int'(hard[r]));
+        end else if (split_q) begin
           place[r][x] = child_live[x] && (rank[x] == rank_t'(r));
         end else begin
           place[r][x] = child_live[x] && (x == 2 * r);
@@ -267,6 +276,7 @@ module ff_list
   logic [NumSlots-1:0] live_d;
   logic [NumSlots-1:0][SlotIdxWidth-1:0] parent_d;
   logic [NumSlots-1:0] bit_d;
+  logic [NumChildren-1:0] kept;
   logic [NumChildren-1:0] kept_open;
 
   always_comb begin
@@ -280,7 +290,26 @@ module ff_list
       end
     end
     for (int x = 0; x < NumChildren; x++) begin
-      kept_open[x] = child_live[x] && (rank[x] < rank_t'(NumSlots)) && child_open[x];
+      kept[x] = child_live[x] && (check_q ? (x[0] == hard[x>>1]) : (rank[x] < rank_t'(NumSlots)));
+      kept_open[x] = kept[x] && child_open[x];
+    end
+  end
+
+  // winner of a check, the unflagged kept candidate that no other one precedes
+  // the slots of a check keep their order, which penalties since the last split may have broken
+  logic [NumChildren-1:0] kept_clear;
+  logic [NumSlots-1:0] check_win;
+
+  always_comb begin
+    for (int x = 0; x < NumChildren; x++) begin
+      kept_clear[x] = kept[x] && !child_flag[x];
+    end
+    for (int r = 0; r < NumSlots; r++) begin
+      logic [NumChildren-1:0] beaten;
+      for (int y = 0; y < NumChildren; y++) begin
+        beaten[y] = kept_clear[y] && precede[y][2*r+int'(hard[r])];
+      end
+      check_win[r] = kept_clear[2*r+int'(hard[r])] && (beaten == '0);
     end
   end
 
@@ -290,6 +319,7 @@ module ff_list
   metric_t [NumChildren-1:0] child_pm_q;
   logic [NumChildren-1:0] child_flag_q;
   logic [NumChildren-1:0] kept_open_q;
+  logic [NumSlots-1:0] check_win_q;
 
   assign commit = leaf_q && !halt_i && !start_i;
 
@@ -315,12 +345,14 @@ module ff_list
       child_pm_q <= '0;
       child_flag_q <= '0;
       kept_open_q <= '0;
+      check_win_q <= '0;
     end else begin
       select_q <= commit;
       if (commit) begin
         child_pm_q   <= child_pm;
         child_flag_q <= child_flag;
         kept_open_q  <= kept_open;
+        check_win_q  <= check_q ? check_win : '0;
       end
     end
   end
@@ -356,8 +388,9 @@ module ff_list
   end
 
   // stop and winner
-  // a slot above the bound counts as flagged for the stop only, and the winner is still the lowest
-  // unflagged slot, which has the smallest metric and so is within the bound whenever any slot is
+  // a slot above the bound counts as flagged for the stop only, and the winner is still the
+  // unflagged slot of smallest metric, so it is within the bound whenever any slot is; after a split
+  // that is the lowest unflagged slot
   logic [NumSlots-1:0] clear;
   logic any_open;
 
@@ -367,7 +400,7 @@ module ff_list
   always_comb begin
     winner_o = '0;
     for (int r = NumSlots - 1; r >= 0; r--) begin
-      if (clear[r]) winner_o = SlotIdxWidth'(r);
+      if (check_q ? check_win_q[r] : clear[r]) winner_o = SlotIdxWidth'(r);
     end
   end
 
@@ -389,10 +422,13 @@ module ff_list
 
 `ifndef SYNTHESIS
   logic [NumSlots-1:0] live_placed;
+  logic [NumSlots-1:0][NumChildren-1:0] place_check;
 
   always_comb begin
+    place_check = '0;
     for (int r = 0; r < NumSlots; r++) begin
       live_placed[r] = |place[r];
+      place_check[r][2*r+int'(hard[r])] = live_q[r];
     end
   end
 
@@ -450,17 +486,39 @@ module ff_list
       stop_o |-> pass_o == (split_q && last_q && (check_open != '0)));
   a_no_stop_at_frozen :
   assert property (@(posedge clk_i) disable iff (!rst_ni) select_o && !split_q |-> !stop_o);
+  a_check_is_split :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) leaf_valid_i && leaf_check_i |-> leaf_split_i);
+  a_check_keeps_slots :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      commit && check_q |-> live_d == live_q && place == place_check);
+  // no unflagged slot ranks ahead of the winner
+  logic [NumSlots-1:0] ahead_of_winner;
+
+  always_comb begin
+    for (int r = 0; r < NumSlots; r++) begin
+      ahead_of_winner[r] = clear[r] && ((slot_pm_o[r] < slot_pm_o[winner_o]) ||
+          ((slot_pm_o[r] == slot_pm_o[winner_o]) && (SlotIdxWidth'(r) < winner_o)));
+    end
+  end
+
+  a_winner_smallest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pass_o |-> ahead_of_winner == '0);
 
   // every slot takes at most one candidate and every candidate goes to at most one slot
   for (genvar r = 0; r < NumSlots; r++) begin : g_slot_checks
     logic [NumChildren-1:0] column;
     assign column = place[r];
+    a_check_keeps_metric :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        select_q && check_q && live_q[r] |-> pm_shown[r] == $past(
+        pm_charged[r], 2
+    ));
     a_slot_takes_one :
     assert property (@(posedge clk_i) disable iff (!rst_ni) leaf_q |-> $onehot0(column));
     if (r + 1 < NumSlots) begin : g_sorted
       a_kept_sorted :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-          select_q && split_q && live_q[r+1] |-> pm_shown[r] <= pm_shown[r+1]);
+          select_q && split_q && !check_q && live_q[r+1] |-> pm_shown[r] <= pm_shown[r+1]);
     end
   end
 

@@ -318,6 +318,7 @@ module ff_sc_core
   logic [AMax-1:0] crc_payload;
   logic list_split;
   logic [NumSlots-1:0][1:0] list_child_fail;
+  logic list_check;
   logic list_last;
   logic list_crc_select;
   logic [NumSlots-1:0][SlotIdxWidth-1:0] list_parent;
@@ -341,6 +342,7 @@ module ff_sc_core
       .pass_o       (crc_pass),
       .split_i      (list_split),
       .child_fail_o (list_child_fail),
+      .check_o      (list_check),
       .last_o       (list_last),
       .select_i     (list_crc_select),
       .slot_parent_i(list_parent),
@@ -428,6 +430,7 @@ module ff_sc_core
       .list_stop_i      (list_stop_i),
       .split_o          (list_split),
       .child_fail_i     (list_child_fail),
+      .leaf_check_i     (list_check),
       .leaf_last_i      (list_last),
       .crc_select_o     (list_crc_select),
       .winner_o         (list_winner),

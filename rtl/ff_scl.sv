@@ -15,6 +15,7 @@ module ff_scl
     input  pm_t                                                  list_stop_i,
     output logic                                                 split_o,
     input  logic            [    NumSlots-1:0][             1:0] child_fail_i,
+    input  logic                                                 leaf_check_i,
     input  logic                                                 leaf_last_i,
     output logic                                                 crc_select_o,
     output logic            [SlotIdxWidth-1:0]                   winner_o,
@@ -159,6 +160,11 @@ module ff_scl
 
   assign split_valid = leaf_valid && leaf_split_q;
 
+  // the crc role runs ahead of frozen leaves, so it counts at splits only
+  logic leaf_check;
+
+  assign leaf_check = leaf_split_q && leaf_check_i;
+
   ff_list u_list (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -168,6 +174,7 @@ module ff_scl
       .penalty_i      (penalty),
       .leaf_valid_i   (leaf_valid),
       .leaf_split_i   (leaf_split_q),
+      .leaf_check_i   (leaf_check),
       .leaf_last_i    (leaf_last_i),
       .leaf_index_i   (leaf_index),
       .leaf_llr_i     (leaf_llr),

@@ -96,3 +96,14 @@ puts $summary [read [open $out_dir/paths.txt]]
 puts $summary "cells"
 puts $summary [read [open $out_dir/cells.txt]]
 close $summary
+
+# figures for the checks of make synth, with the slack at the period of the constraints
+set figures [open $out_dir/figures.txt w]
+puts $figures "period [get_property [get_clocks clk] period]"
+puts $figures "worst_slack [worst_slack -max -as_given]"
+foreach name {registers cells area} {
+  if {[regexp -line "^$name (\[0-9.\]+)\$" $results -> value]} {
+    puts $figures "$name $value"
+  }
+}
+close $figures

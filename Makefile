@@ -290,11 +290,13 @@ coverage-pick: coverage-full
 	python3 scripts/coverage_pick.py $(COVERAGE_DIR) $(COVER_POINTS) dv/coverage_omit.txt
 
 # synthesis
+# every run is checked before the target fails: no negative slack at the clock of the constraints,
+# and no top over its register budget
 synth: $(foreach top,$(SYNTH_TOPS),$(BUILD)/synth/$(top)/report.txt)
-	@for top in $(SYNTH_TOPS); do \
-	  report=$(BUILD)/synth/$$top/report.txt; \
-	  echo "$$top: $$(grep -E '^(cells|registers|area|worst slack) [-0-9.]+$$' $$report | paste -sd ','), $$(grep -m1 '^Endpoint' $$report)"; \
-	done
+	@failed=0; \
+	$(foreach top,$(SYNTH_TOPS),python3 scripts/synth_report.py $(BUILD)/synth/$(top) $(top) \
+	  $(SYNTH_REGISTER_BUDGET_$(top)) || failed=1;) \
+	[[ $$failed -eq 0 ]]
 
 $(BUILD)/synth/%/report.txt: $(RTL_SOURCES) $(SYNTH_SDC) syn/synth.mk tools/synth.tcl
 	@[[ -d "$(PLATFORM_DIR)" ]] || { echo "no ASAP7 platform at $(PLATFORM_DIR); set FLOW_HOME"; exit 1; }

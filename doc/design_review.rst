@@ -86,7 +86,7 @@ First review
      - medium
      - f by parallel sign compares, g with both saturated sums and a late select, the step sequence
        computed ahead.
-     - ``make synth`` (``ff_sc_core``)
+     - ``make synth``, which fails on a negative worst slack of ``ff_sc_core`` at 2,083 ps
    * - DR-11
      - With a stopped reader, records wait for reorder slots and start cycles depend on the reader.
      - low
@@ -96,8 +96,9 @@ First review
    * - DR-12
      - About 18,000 flops per core and arrays near 4,096 bits were not budgeted.
      - low
-     - Each core array is at most 4,096 bits, and the synthesis report lists flops and cells.
-     - ``make synth``
+     - Each core array is at most 4,096 bits. The core is budgeted at 56,000 registers, the plan's
+       estimate of about 18,000 flops per core and the list mode plan's of about 38,000 more.
+     - ``make synth``, which fails when ``ff_sc_core`` synthesizes to more registers than its budget
 
 Second review
 -------------
@@ -125,7 +126,7 @@ Second review
      - high
      - Merges are limited to nodes at stage 5 or below, so a merged cycle uses at most 48 elements. The
        two-operation path is synthesized at the slow corner.
-     - ``make synth`` (``ff_sc_core``), ``model_stats``
+     - ``make synth`` (worst slack of ``ff_sc_core``), ``model_stats``
 
 Findings of the retry, abort and dual-core work
 -----------------------------------------------
@@ -290,7 +291,8 @@ dependence of the attempt length on N, K and the stop bit alone. One fault was r
      - Pair nodes are limited to stages 1 to 5, so a pair uses elements 0 to 31 for its first
        operation and 32 to 47 for its second, and the core keeps 64 elements in all.
      - ``tb_paired_steps``, ``tb2_paired_steps``, ``tb_abort_pair``, ``sc_core_fixed``,
-       ``sc_core_rand2``, ``sc_core_rand3``, ``sc_core_t3``, ``model_stats``, ``make synth``
+       ``sc_core_rand2``, ``sc_core_rand3``, ``sc_core_t3``, ``model_stats``, ``make synth`` (worst
+       slack of ``ff_sc_core``)
 
 Review of the setup and drain cycles
 ------------------------------------
@@ -523,22 +525,21 @@ functional fault. The rows below are what was found.
        mode select and the slice-0 read select into the operand registers was estimated at one or two
        cell levels more than the list path that had +92.6 ps after layout.
      - high
-     - None needed. The core alone closes at synthesis with +425.9 ps worst slack over every path,
-       and both tops close after layout at both corners (figures in the design description, section
-       Layout).
-     - ``make synth`` (``ff_sc_core``, ``ff_scf_ue``, ``ff_scf_ue2``), ``make pnr``
+     - None needed. The core and both tops close at synthesis, and both tops close after layout at
+       both corners (figures in the design description, section Layout).
+     - ``make synth`` (worst slack of ``ff_sc_core``, ``ff_scf_ue``, ``ff_scf_ue2``), ``make pnr``
    * - SD-2
      - The CRC's role pipeline now moves on at an SC-flip decision or a list selection, which puts a
        gate on the late decision enable, the worst path of the release 1.0 core.
      - medium
      - None needed at synthesis. The list advance and copy sit in the early branch of each register.
-     - ``make synth``
+     - ``make synth`` (worst slack of ``ff_sc_core``, ``ff_scf_ue``, ``ff_scf_ue2``)
    * - SD-3
      - The storage table of the list mode counted eight slices and eight partial-sum slots on top of
        the SC-flip arrays, about 4,600 bits too many once slice 0 and slot 0 are shared.
      - low
      - The table was recounted from the shared units.
-     - ``make synth`` (register count of ``ff_sc_core``)
+     - ``make synth`` (register budget of ``ff_sc_core``, see DR-12)
    * - SD-4
      - The design description still said that the SC-flip units keep their code, that the partial
        sums and the CRC start only in SC-flip mode, and listed the removed list units.

@@ -23,6 +23,9 @@ SYNTH_FILES_ff_scf_ue := rtl/ff_scf_ue.f
 SYNTH_FILES_ff_scf_ue2 := rtl/ff_scf_ue2.f
 SYNTH_FILES_ff_sc_core := rtl/ff_sc_core.f
 
+# register budgets of the design review, compared by make synth
+SYNTH_REGISTER_BUDGET_ff_sc_core := 56000
+
 SYNTH_LEFS := \
   $(PLATFORM_DIR)/lef/asap7_tech_1x_201209.lef \
   $(PLATFORM_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef \

@@ -437,6 +437,9 @@ class _ListTree:
         self.last_leaf = int(code.info[-1])
         self.position = np.full(code.n, -1)
         self.position[code.info] = np.arange(code.k)
+        # leaves of CRC bits 8 to 23, which the RNTI scrambles
+        self.check = np.zeros(code.n, dtype=bool)
+        self.check[code.info] = np.asarray(code.roles) - code.a >= nr_polar.CRC_PLAIN
         self.columns = np.asarray(nr_polar.crc_columns(), dtype=np.int64)
 
     def decode(self, alpha, rntis, enabled, trace=False, stop_offset=LIST_STOP_RESET, llr_scale=channel.LLR_SCALE):
@@ -548,6 +551,8 @@ class _ListTree:
         code = self.code
         position = self.position[leaf]
         role = int(code.roles[position])
+        if self.check[leaf]:
+            return self._check(leaf, llr, position, role - code.a)
         bit = np.array([0, 1], dtype=np.int64)
 
         # both children of every live slot, candidate 2p + d
@@ -558,14 +563,7 @@ class _ListTree:
             fail = np.zeros((batch, live, 2), dtype=bool)
             syndrome ^= bit * self.columns[code.a + 23 - role]
         else:
-            crc = role - code.a
-            parity = ((syndrome >> crc) & 1) ^ bit
-            if crc < nr_polar.CRC_PLAIN:
-                fail = parity == 1
-            else:
-                rnti_bit = self.rnti_bits[crc - nr_polar.CRC_PLAIN]
-                mask &= rnti_bit[:, None, None, :] == parity[:, :, :, None]
-                fail = ~mask.any(axis=3)
+            fail = (((syndrome >> (role - code.a)) & 1) ^ bit) == 1
         flag = self.flag[:, :, None] | fail
 
         # rank by path metric, ties in candidate order, and rank r to slot r
@@ -591,7 +589,25 @@ class _ListTree:
                 elif moves[stage].shape[1] == live:
                     moves[stage] = np.take_along_axis(moves[stage], parent, axis=1)
         self._record(leaf, llr, parent, child_bit)
+        self._verdict(leaf)
+        return child_bit[:, :, None]
 
+    def _check(self, leaf, llr, position, crc):
+        # an RNTI bit is checked in every slot at its hard decision, never chosen by a split, and the
+        # slots keep their places and metrics
+        batch, live = llr.shape
+        bit = (llr < 0).astype(np.uint8)
+        parity = ((self.syndrome >> crc) & 1) ^ bit
+        rnti_bit = self.rnti_bits[crc - nr_polar.CRC_PLAIN]
+        self.mask = self.mask & (rnti_bit[:, None, :] == parity[:, :, None])
+        self.flag = self.flag | ~self.mask.any(axis=2)
+        parent = np.broadcast_to(np.arange(live), (batch, live))
+        self.decisions.append((position, parent, bit))
+        self._record(leaf, llr, parent, bit)
+        self._verdict(leaf)
+        return bit[:, :, None]
+
+    def _verdict(self, leaf):
         # no unflagged path within the early-stop bound, or the last information or CRC bit
         live_rows = ~self.done
         beaten = self.flag
@@ -601,8 +617,10 @@ class _ListTree:
         self.stop_bit[failed] = leaf
         self.done |= failed
         if leaf == self.last_leaf:
+            # penalties after the last split leave the slots out of metric order, so the winner is
+            # searched for rather than taken as the lowest unflagged slot
             rows = np.flatnonzero(~self.done)
-            winner = np.argmin(self.flag[rows], axis=1)
+            winner = np.argmin(np.where(self.flag[rows], np.inf, self.pm[rows]), axis=1)
             self.passed[rows] = True
             self.stop_bit[rows] = leaf
             self.winner[rows] = winner
@@ -612,7 +630,6 @@ class _ListTree:
             self.done[:] = True
         if self.done.all():
             raise _ListStop
-        return child_bit[:, :, None]
 
     def _path_bits(self, rows, slot):
         # decisions of the path in slot, traced back through its parents
@@ -628,6 +645,7 @@ class _ListTree:
         self.trace.append({
             "bit": leaf,
             "split": not self.code.frozen[leaf],
+            "check": bool(self.check[leaf]),
             "live": ~self.done,
             "llr": llr.copy(),
             "parent": parent.copy(),
@@ -651,6 +669,7 @@ def _list_selections(trace, fixed, row):
         selections.append({
             "bit": entry["bit"],
             "split": entry["split"],
+            "check": entry["check"],
             "llr": (entry["llr"][row].astype(int) if fixed else entry["llr"][row]).tolist(),
             "parent": entry["parent"][row].tolist(),
             "bit_value": entry["bit_value"][row].tolist(),

@@ -2,6 +2,7 @@ import unittest
 
 import numpy as np
 
+import channel
 import decoder
 import nr_polar
 
@@ -171,6 +172,55 @@ class ListLengthTest(unittest.TestCase):
         double = decoder.scl(code, decoder.rate_recover(code, e_llr / 4.0, False), rntis, [True] * 8, False,
                              llr_scale=4.0)
         self.assertEqual(fixed["stop_bit"].tolist(), double["stop_bit"].tolist())
+
+    def test_list_checks_keep_slots(self):
+        # at CRC bits 8 to 23 every slot keeps its own hard decision and place, and the winner is the
+        # unflagged slot with the smallest metric after the last one
+        rng = np.random.default_rng(7)
+        checks = 0
+        unordered = 0
+        for a, level, esn0_db in ((40, 8, -7.0), (64, 2, 1.5), (12, 4, -3.0), (24, 1, 2.0)):
+            code = nr_polar.dci_code(a, level)
+            payload = rng.integers(0, 2, (60, a)).astype(np.uint8)
+            rntis = rng.integers(0, 1 << 16, size=(60, 8))
+            bits = np.array([code.encode(payload[b], rntis[b, b % 8]) for b in range(60)])
+            e_llr = channel.quantize(channel.transmit(bits, esn0_db, rng))
+            result = decoder.scl(code, decoder.rate_recover(code, e_llr, True), rntis, [True] * 8, True, trace=True)
+            check_bits = set(code.info[np.asarray(code.roles) - a >= nr_polar.CRC_PLAIN].tolist())
+            self.assertEqual(int(code.info[-1]), max(check_bits))
+            for row in range(60):
+                before = None
+                for sel in result["selections"][row]:
+                    self.assertEqual(sel["check"], sel["bit"] in check_bits)
+                    if sel["check"]:
+                        checks += 1
+                        live = len(sel["llr"])
+                        self.assertEqual(sel["parent"], list(range(live)))
+                        self.assertEqual(sel["bit_value"], [int(llr < 0) for llr in sel["llr"]])
+                        if before is not None and before["bit"] == sel["bit"] - 1:
+                            self.assertEqual(sel["pm"], before["pm"])
+                            self.assertTrue(all(new >= old for new, old in zip(sel["flag"], before["flag"])))
+                    before = sel
+                last = result["selections"][row][-1]
+                unordered += sorted(last["pm"]) != last["pm"]
+                if result["found"][row]:
+                    open_pms = [(pm, slot) for slot, (pm, flag) in enumerate(zip(last["pm"], last["flag"]))
+                                if not flag]
+                    self.assertEqual(result["winner"][row], min(open_pms)[1])
+        self.assertGreater(checks, 1000)
+        self.assertGreater(unordered, 0)
+
+    def test_list_neighbour_rnti_not_found(self):
+        # a DCI whose RNTI differs from the enabled one in its last bits only, over a clean channel
+        code = nr_polar.dci_code(40, 8)
+        rng = np.random.default_rng(8)
+        payload = rng.integers(0, 2, (64, 40)).astype(np.uint8)
+        enabled_rnti = rng.integers(0, 1 << 16, 64)
+        for offset in (0, 1, 5):
+            bits = np.array([code.encode(payload[b], int(enabled_rnti[b] ^ offset)) for b in range(64)])
+            e_llr = channel.quantize(channel.transmit(bits, 0.0, rng))
+            result = decoder.scl(code, decoder.rate_recover(code, e_llr, True), enabled_rnti[:, None], [True], True)
+            self.assertEqual(int(np.count_nonzero(result["found"])), 64 if offset == 0 else 0, f"offset {offset}")
 
 
 if __name__ == "__main__":

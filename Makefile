@@ -47,6 +47,7 @@ help:
 	@echo "make noise-stats   noise-only mean attempt length over L_full at the four points, with the Python decoder"
 	@echo "make noise-stats-list  the same figure and the false finds of the list mode at its reset early-stop offset,"
 	@echo "                   then the false finds alone with the early stop off"
+	@echo "make neighbour-stats  false finds of the list mode for DCIs sent to an RNTI next to the enabled one"
 	@echo "make synth         synthesis and timing at the slow corner"
 	@echo "make gls           top-level tests of the netlists of make synth"
 	@echo "make pnr           layout of both tops at both corners, then the equivalence check"
@@ -227,6 +228,15 @@ noise-stats-list: venv
 	$(PYTHON) dv/py/noise_stats.py --mode list --list-stop 65535 --found-only --draws $(NOISE_LIST_DRAWS) \
 	  --jobs $(PY_JOBS) || status=1; \
 	exit $$status
+
+# false FOUND of list mode for DCIs sent to an RNTI next to the only enabled one, 1,000 draws a point;
+# fails on any FOUND, or when the DCI sent to the enabled RNTI misses more than 1%
+.PHONY: neighbour-stats
+NEIGHBOUR_DRAWS ?= 1000
+neighbour-stats: export OPENBLAS_NUM_THREADS := 1
+neighbour-stats: export MKL_NUM_THREADS := 1
+neighbour-stats: venv
+	$(PYTHON) dv/py/neighbour_stats.py --draws $(NEIGHBOUR_DRAWS) --jobs $(PY_JOBS)
 
 regs-check:
 	printf '%s\n' '#include "ff_scf_regs.h"' \

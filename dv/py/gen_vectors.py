@@ -88,6 +88,17 @@ ALTERNATE_CCES = 20
 ALTERNATE_SIZES = (40, 64)
 ALTERNATE_CANDIDATES = ((8, 0, 0b01), (4, 8, 0b10), (2, 12, 0b01), (4, 16, 0b01))
 ALTERNATE_DCIS = 3
+# list neighbours: DCIs under RNTIs that differ from the one enabled entry in its last three bits,
+# and one under SI-RNTI with P-RNTI enabled, each occasion with a DCI under the enabled entry first
+NEIGHBOUR_LEVELS = (4, 8, 16)
+NEIGHBOUR_SIZES = (40, 64)
+NEIGHBOUR_XORS = range(1, 8)
+SI_RNTI = 0xFFFF
+P_RNTI = 0xFFFE
+SI_CODE = (40, 8)
+# a coded 0 is sent as +8 and a 1 as -8, with Gaussian noise of standard deviation 8 on every LLR
+HARD_MEAN = 8
+HARD_SPREAD = 8.0
 
 
 class Occasion:
@@ -1391,6 +1402,65 @@ def case_stop_off(rng):
     return occasion, f"{earlier} of {len(STOP_OFF_CODES)} attempts go on past the stop of the reset value"
 
 
+def hard_llrs(bits, rng):
+    soft = HARD_MEAN * (1 - 2 * bits.astype(np.int32)) + rng.normal(scale=HARD_SPREAD, size=bits.shape)
+    return np.clip(np.rint(soft), channel.LLR_IN_MIN, channel.LLR_IN_MAX).astype(np.int32)
+
+
+def neighbour_occasion(rnti, level, own_size, neighbours, rng):
+    # candidate 0 carries the DCI under rnti, every later candidate one neighbour (size index, RNTI sent)
+    entry = int(rng.integers(NUM_RNTI))
+    near = {rnti ^ xor for xor in range(1 << 3)}
+    others = [int(value) for value in rng.permutation(1 << 16) if int(value) not in near][:NUM_RNTI]
+    table = [(value, False) for value in others]
+    table[entry] = (rnti, True)
+
+    sent = [(own_size, rnti)] + list(neighbours)
+    occasion = Occasion(level * len(sent))
+    occasion.mode = MODE_LIST
+    occasion.rntis = table
+    occasion.sizes = [(a, True) for a in NEIGHBOUR_SIZES] + [(0, False)] * (NUM_SIZES - len(NEIGHBOUR_SIZES))
+    occasion.llrs = np.zeros(occasion.cces * nr_polar.CCE_LLRS, dtype=np.int32)
+    for index, (size_index, value) in enumerate(sent):
+        start = level * index
+        code = occasion.code(level, start, size_index)
+        payload = random_payloads(code, 1, rng)[0]
+        occasion.candidates.append((level, start, 1 << size_index))
+        occasion.place(start, hard_llrs(code.encode(payload, value), rng))
+        if value == rnti:
+            occasion.dcis.append((level, start, size_index, entry, payload))
+        else:
+            occasion.absent.append((level, start, size_index, value, payload))
+    return occasion
+
+
+def case_list_neighbour(rng):
+    # the neighbours of one level spread evenly over the fewest occasions that hold them in 96 CCEs
+    rnti = int(rng.integers(1 << 16))
+    occasions = []
+    for level in NEIGHBOUR_LEVELS:
+        neighbours = [(size_index, rnti ^ xor)
+                      for size_index in range(len(NEIGHBOUR_SIZES)) for xor in NEIGHBOUR_XORS]
+        parts = -(-len(neighbours) // (MAX_CCE // level - 1))
+        for part in range(parts):
+            occasions.append(neighbour_occasion(rnti, level, len(occasions) % 2, neighbours[part::parts], rng))
+    a, level = SI_CODE
+    size_index = NEIGHBOUR_SIZES.index(a)
+    occasions.append(neighbour_occasion(P_RNTI, level, size_index, [(size_index, SI_RNTI)], rng))
+
+    # by candidate 0 or not
+    counts = [0, 0]
+    found = [0, 0]
+    for occasion in occasions:
+        for (_, start, _), result in zip(occasion.hypotheses(), decode(occasion)):
+            counts[start == 0] += 1
+            found[start == 0] += int(result["found"])
+    return occasions, (
+        f"RNTI {rnti:04x} and P-RNTI in {len(occasions)} occasions: the list decoder finds {found[1]} of "
+        f"{counts[1]} DCIs under the enabled entry and {found[0]} of {counts[0]} under its neighbours"
+    )
+
+
 CASES = {
     "crc_flip": case_crc_flip,
     "last_bit_flip": case_last_bit_flip,
@@ -1411,6 +1481,7 @@ CASES = {
     "stop_flagged": case_stop_flagged,
     "stop_edge": case_stop_edge,
     "stop_off": case_stop_off,
+    "list_neighbour": case_list_neighbour,
 }
 
 

@@ -848,6 +848,17 @@ tb_alt_modes, tb2_alt_modes           four generator occasions at -2 dB in SC-fl
 tb_alt_modes_stall,                   the same on another seed with ta in the first selection cycle,
 tb2_alt_modes_stall                   stream stalls and a random reader, and in ``ff_scf_ue2`` slow
                                       AWREADY, WREADY and write responses
+tb_list_neighbour,                    seven occasions with one RNTI entry X enabled, T = 0 and LIST_STOP
+tb2_list_neighbour                    32, from the generator's ``list_neighbour`` case. The first
+                                      candidate of each carries a DCI under X, the others DCIs under X
+                                      xor d for d = 1 to 7 at L = 4, 8 and 16 and A = 40 and 64, and the
+                                      last occasion a DCI under SI-RNTI 0xFFFF with P-RNTI 0xFFFE
+                                      enabled. A coded 0 is sent as +8 and a 1 as -8, with Gaussian
+                                      noise of standard deviation 8. Apart from the model, the test
+                                      requires each DCI under the enabled entry FOUND with its entry and
+                                      payload and every other record FAILED. On the design from before
+                                      CRC bits 8 to 23 became checks, 37 and 36 of the 43 neighbours
+                                      were FOUND, with the model and the generator in agreement
 tb_measure_list                       the list figures below
 ====================================  ==================================================================
 

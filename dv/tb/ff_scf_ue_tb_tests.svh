@@ -1791,6 +1791,7 @@ task automatic run_test(input string name);
     "list_codes", "list_stop_range", "list_mode_rob", "list_abort_cut", "list_cores", "list_collide":
     run_stress_test(name, plan);
     "alt_modes": test_alt_modes();
+    "list_neighbour": test_list_neighbour();
 `ifdef FF_TB_UE2
     default: run_ue2_test(name);
 `else
@@ -3982,3 +3983,4 @@ endtask
 `include "ff_tb_spec_tests.svh"
 `include "ff_tb_list_stress.svh"
 `include "ff_tb_alt_modes.svh"
+`include "ff_tb_list_neighbour.svh"

@@ -17,6 +17,7 @@ package ff_model_pkg;
   typedef struct packed {
     logic [BitIdxWidth-1:0]                bit_index;
     logic                                  split;
+    logic                                  check;
     logic [NumSlots-1:0]                   slot_live;
     logic [NumSlots-1:0][SlotIdxWidth-1:0] slot_parent;
     logic [NumSlots-1:0]                   slot_bit;
@@ -580,19 +581,155 @@ package ff_model_pkg;
     return at;
   endfunction
 
-  // one list attempt of CA-SCL with eight slots, failing children flagged and kept
+  // slots of a list attempt, apart from their node LLRs and partial sums
+  typedef struct {
+    int live;
+    int pm[NumSlots];
+    bit flag[NumSlots];
+    bit [CrcLen-1:0] syndrome[NumSlots];
+    bit [NumRnti-1:0] mask[NumSlots];
+    bit [AMax-1:0] payload[NumSlots];
+  } ff_model_slots_t;
+
+  // slot 0 alone, as at the start of a list attempt
+  function automatic void ff_model_list_start(
+      input ff_model_code code, input ff_rnti_t [NumRnti-1:0] rnti, output ff_model_slots_t slots);
+    slots.live = 1;
+    for (int p = 0; p < NumSlots; p++) begin
+      slots.pm[p] = 0;
+      slots.flag[p] = 1'b0;
+      slots.syndrome[p] = code.crc_ones;
+      slots.mask[p] = '0;
+      for (int r = 0; r < NumRnti; r++) slots.mask[p][r] = rnti[r].enable;
+      slots.payload[p] = '0;
+    end
+  endfunction
+
+  // list leaf in the frozen set: 0 in every slot, with its penalty
+  function automatic void ff_model_list_frozen(
+      input int lambda[NumSlots], inout ff_model_slots_t slots, output bit value[NumSlots]);
+    for (int p = 0; p < NumSlots; p++) value[p] = 1'b0;
+    for (int p = 0; p < slots.live; p++) slots.pm[p] += ff_model_max(0, -lambda[p]);
+  endfunction
+
+  // split on payload bit a_role (role < a) or plain CRC bit role - a: both children of every slot,
+  // ranked by path metric and then candidate index, whatever the flags
+  function automatic void ff_model_list_split(
+      input int a, input int role, input int lambda[NumSlots], inout ff_model_slots_t slots,
+      output int parent[NumSlots], output bit value[NumSlots]);
+    int cand_pm[2*NumSlots];
+    bit cand_flag[2*NumSlots];
+    bit [CrcLen-1:0] cand_syndrome[2*NumSlots];
+    bit [AMax-1:0] cand_payload[2*NumSlots];
+    int live;
+
+    if (role >= a + int'(CrcPlainBits))
+      $fatal(1, "list split on CRC bit %0d, which is a check", role - a);
+    live = slots.live;
+    for (int p = 0; p < live; p++) begin
+      for (int d = 0; d < 2; d++) begin
+        int c;
+        bit fail;
+        c = 2 * p + d;
+        cand_pm[c] = slots.pm[p] + ((d != 0) != (lambda[p] < 0) ? ff_model_abs(lambda[p]) : 0);
+        cand_syndrome[c] = slots.syndrome[p];
+        cand_payload[c] = slots.payload[p];
+        fail = 1'b0;
+        if (role < a) begin
+          cand_payload[c][role] = d[0];
+          if (d != 0) cand_syndrome[c] ^= FF_CRC_COL[a+23-role];
+        end else fail = slots.syndrome[p][role-a] ^ d[0];
+        cand_flag[c] = slots.flag[p] | fail;
+      end
+    end
+
+    slots.live = ff_model_min(NumSlots, 2 * live);
+    for (int r = 0; r < NumSlots; r++) begin
+      parent[r] = r;
+      value[r]  = 1'b0;
+    end
+    begin
+      bit [NumRnti-1:0] old_mask[NumSlots];
+      old_mask = slots.mask;
+      for (int c = 0; c < 2 * live; c++) begin
+        int rank;
+        rank = 0;
+        for (int o = 0; o < 2 * live; o++)
+        if (cand_pm[o] < cand_pm[c] || (cand_pm[o] == cand_pm[c] && o < c)) rank++;
+        if (rank >= NumSlots) continue;
+        parent[rank] = c / 2;
+        value[rank] = c[0];
+        slots.pm[rank] = cand_pm[c];
+        slots.flag[rank] = cand_flag[c];
+        slots.syndrome[rank] = cand_syndrome[c];
+        slots.mask[rank] = old_mask[c/2];
+        slots.payload[rank] = cand_payload[c];
+      end
+    end
+  endfunction
+
+  // check of CRC bit crc_bit >= 8: every slot keeps its own hard decision at no cost and stays in
+  // place, and is flagged when its RNTI mask empties
+  function automatic void ff_model_list_check(
+      input int crc_bit, input ff_rnti_t [NumRnti-1:0] rnti, input int lambda[NumSlots],
+      inout ff_model_slots_t slots, output bit value[NumSlots]);
+    if (crc_bit < int'(CrcPlainBits) || crc_bit >= CrcLen)
+      $fatal(1, "list check on CRC bit %0d", crc_bit);
+    for (int p = 0; p < NumSlots; p++) value[p] = 1'b0;
+    for (int p = 0; p < slots.live; p++) begin
+      bit parity;
+      value[p] = lambda[p] < 0;
+      parity   = slots.syndrome[p][crc_bit] ^ value[p];
+      for (int r = 0; r < NumRnti; r++)
+      if (rnti[r].rnti[15-(crc_bit-int'(CrcPlainBits))] != parity) slots.mask[p][r] = 1'b0;
+      if (slots.mask[p] == '0) slots.flag[p] = 1'b1;
+    end
+  endfunction
+
+  // unflagged slot with the smallest PM, ties to the lowest slot, or -1 when every slot is flagged
+  function automatic int ff_model_list_best(input ff_model_slots_t slots);
+    int best;
+    best = -1;
+    for (int p = 0; p < slots.live; p++)
+    if (!slots.flag[p] && (best < 0 || slots.pm[p] < slots.pm[best])) best = p;
+    return best;
+  endfunction
+
+  // early stop after the selection of a split or a check at bit index b
+  function automatic bit ff_model_list_stops(input ff_model_slots_t slots, input int b,
+                                             input pm_t list_stop);
+    int best;
+    best = ff_model_list_best(slots);
+    return best < 0 || slots.pm[best] > b + int'(list_stop);
+  endfunction
+
+  // slot fields of a selection
+  function automatic void ff_model_list_fields(
+      input ff_model_slots_t slots, input int parent[NumSlots], input bit value[NumSlots],
+      inout ff_model_select_t sel);
+    sel.slot_live = '0;
+    sel.slot_parent = '0;
+    sel.slot_bit = '0;
+    sel.slot_flag = '0;
+    sel.slot_pm = '0;
+    for (int r = 0; r < slots.live; r++) begin
+      sel.slot_live[r] = 1'b1;
+      sel.slot_parent[r] = SlotIdxWidth'(parent[r]);
+      sel.slot_bit[r] = value[r];
+      sel.slot_flag[r] = slots.flag[r];
+      sel.slot_pm[r] = pm_t'(slots.pm[r]);
+    end
+  endfunction
+
+  // one list attempt of CA-SCL with eight slots: splits on payload and plain CRC bits, with failing
+  // children flagged and kept, and checks on the CRC bits that the RNTI scrambles
   function automatic ff_model_attempt ff_model_decode_list(
       input ff_model_code code, input ff_model_llrs_t y, input ff_rnti_t [NumRnti-1:0] rnti,
       input pm_t list_stop = ListStopReset);
     ff_model_attempt at;
     int alpha[NumSlots][LogNMax+1][NMax];
     bit left_sums[NumSlots][LogNMax+1][NMax];
-    bit [CrcLen-1:0] syndrome[NumSlots];
-    bit [NumRnti-1:0] mask[NumSlots];
-    bit [AMax-1:0] payload[NumSlots];
-    int pm[NumSlots];
-    bit flag[NumSlots];
-    int live;
+    ff_model_slots_t slots;
     int info_count;
     int penalty_from;
     ff_model_llrs_t root;
@@ -608,16 +745,8 @@ package ff_model_pkg;
 
     ff_model_root(code, y, root);
     for (int i = 0; i < n; i++) alpha[0][log_n][i] = int'(root[i]);
-    for (int p = 0; p < NumSlots; p++) begin
-      syndrome[p] = code.crc_ones;
-      mask[p] = '0;
-      for (int r = 0; r < NumRnti; r++) mask[p][r] = rnti[r].enable;
-      payload[p] = '0;
-      pm[p] = 0;
-      flag[p] = 1'b0;
-    end
-    live = 1;
-    info_count = 0;
+    ff_model_list_start(code, rnti, slots);
+    info_count   = 0;
 
     // leaves of rate-0 nodes before this index are skipped without a penalty
     penalty_from = code.b0;
@@ -634,7 +763,11 @@ package ff_model_pkg;
         top = 1;
         while (((i >> (top - 1)) & 1) == 0) top++;
       end
-      for (int p = 0; p < live; p++) begin
+      for (int p = 0; p < NumSlots; p++) begin
+        lambda[p] = 0;
+        value[p]  = 1'b0;
+      end
+      for (int p = 0; p < slots.live; p++) begin
         for (int s = top; s >= 1; s--) begin
           int half;
           half = 1 << (s - 1);
@@ -653,121 +786,54 @@ package ff_model_pkg;
           end
         end
         lambda[p] = alpha[p][0][0];
-        value[p]  = 1'b0;
       end
 
       // the step into a rate-0 node after the first list leaf, with its penalty
       stage = ff_model_rate0_stage(code.sched, log_n, i);
       if (stage >= 0 && i > penalty_from) begin
-        for (int p = 0; p < live; p++)
-        for (int m = 0; m < (1 << stage); m++) pm[p] += ff_model_max(0, -alpha[p][stage][m]);
+        for (int p = 0; p < slots.live; p++)
+        for (int m = 0; m < (1 << stage); m++) slots.pm[p] += ff_model_max(0, -alpha[p][stage][m]);
         penalty_from = i + (1 << stage) - 1;
       end
 
       list_leaf = !code.sched[i];
       if (list_leaf) begin
         ff_model_select_t sel;
+        int parent[NumSlots];
         sel = '0;
         sel.bit_index = BitIdxWidth'(i);
         sel.step = code.list_step[i] + SelectCycles;
-        for (int p = 0; p < live; p++) sel.leaf_llr[p] = llr_t'(lambda[p]);
+        for (int p = 0; p < slots.live; p++) sel.leaf_llr[p] = llr_t'(lambda[p]);
+        for (int p = 0; p < NumSlots; p++) parent[p] = p;
 
-        if (code.frozen[i]) begin
-          for (int p = 0; p < live; p++) begin
-            pm[p] += ff_model_max(0, -lambda[p]);
-            sel.slot_live[p] = 1'b1;
-            sel.slot_parent[p] = SlotIdxWidth'(p);
-            sel.slot_flag[p] = flag[p];
-            sel.slot_pm[p] = pm_t'(pm[p]);
-          end
-        end else begin
+        if (code.frozen[i]) ff_model_list_frozen(lambda, slots, value);
+        else begin
           int role;
-          int cand_pm[2*NumSlots];
-          bit cand_flag[2*NumSlots];
-          bit [CrcLen-1:0] cand_syndrome[2*NumSlots];
-          bit [NumRnti-1:0] cand_mask[2*NumSlots];
-          bit [AMax-1:0] cand_payload[2*NumSlots];
-          int slot_of[2*NumSlots];
-          int new_live;
-          int parent[NumSlots];
-          bit new_bit[NumSlots];
-          int new_alpha[NumSlots][LogNMax+1][NMax];
-          bit new_sums[NumSlots][LogNMax+1][NMax];
-
           role = code.role[i];
-          for (int p = 0; p < live; p++) begin
-            for (int d = 0; d < 2; d++) begin
-              int c;
-              bit fail;
-              c = 2 * p + d;
-              cand_pm[c] = pm[p] + ((d != 0) != (lambda[p] < 0) ? ff_model_abs(lambda[p]) : 0);
-              cand_syndrome[c] = syndrome[p];
-              cand_mask[c] = mask[p];
-              cand_payload[c] = payload[p];
-              fail = 1'b0;
-              if (role < code.a) begin
-                cand_payload[c][role] = d[0];
-                if (d != 0) cand_syndrome[c] ^= FF_CRC_COL[code.a+23-role];
-              end else begin
-                int crc_bit;
-                bit parity;
-                crc_bit = role - code.a;
-                parity  = syndrome[p][crc_bit] ^ d[0];
-                if (crc_bit < CrcPlainBits) fail = parity;
-                else begin
-                  for (int r = 0; r < NumRnti; r++)
-                  if (rnti[r].rnti[15-(crc_bit-CrcPlainBits)] != parity) cand_mask[c][r] = 1'b0;
-                  fail = cand_mask[c] == '0;
-                end
-              end
-              cand_flag[c] = flag[p] | fail;
+          sel.split = 1'b1;
+          sel.check = role >= code.a + int'(CrcPlainBits);
+          if (sel.check) ff_model_list_check(role - code.a, rnti, lambda, slots, value);
+          else begin
+            int new_alpha[NumSlots][LogNMax+1][NMax];
+            bit new_sums [NumSlots][LogNMax+1][NMax];
+            ff_model_list_split(code.a, role, lambda, slots, parent, value);
+            for (int r = 0; r < slots.live; r++) begin
+              new_alpha[r] = alpha[parent[r]];
+              new_sums[r]  = left_sums[parent[r]];
+            end
+            for (int r = 0; r < slots.live; r++) begin
+              alpha[r] = new_alpha[r];
+              left_sums[r] = new_sums[r];
             end
           end
-
-          // rank by path metric, then candidate index, whatever the flags
-          for (int c = 0; c < 2 * live; c++) begin
-            int rank;
-            rank = 0;
-            for (int o = 0; o < 2 * live; o++)
-            if (cand_pm[o] < cand_pm[c] || (cand_pm[o] == cand_pm[c] && o < c)) rank++;
-            slot_of[c] = rank;
-          end
-          new_live = ff_model_min(NumSlots, 2 * live);
-          for (int c = 0; c < 2 * live; c++) begin
-            int r;
-            r = slot_of[c];
-            if (r >= NumSlots) continue;
-            parent[r] = c / 2;
-            new_bit[r] = c[0];
-            pm[r] = cand_pm[c];
-            flag[r] = cand_flag[c];
-            syndrome[r] = cand_syndrome[c];
-            mask[r] = cand_mask[c];
-            payload[r] = cand_payload[c];
-          end
-          for (int r = 0; r < new_live; r++) begin
-            new_alpha[r] = alpha[parent[r]];
-            new_sums[r]  = left_sums[parent[r]];
-          end
-          for (int r = 0; r < new_live; r++) begin
-            alpha[r] = new_alpha[r];
-            left_sums[r] = new_sums[r];
-            value[r] = new_bit[r];
-            sel.slot_live[r] = 1'b1;
-            sel.slot_parent[r] = SlotIdxWidth'(parent[r]);
-            sel.slot_bit[r] = new_bit[r];
-            sel.slot_flag[r] = flag[r];
-            sel.slot_pm[r] = pm_t'(pm[r]);
-          end
-          live = new_live;
-          sel.split = 1'b1;
           info_count++;
         end
+        ff_model_list_fields(slots, parent, value, sel);
         at.selects.push_back(sel);
       end
 
       // partial sums of every live slot
-      for (int p = 0; p < live; p++) begin
+      for (int p = 0; p < slots.live; p++) begin
         bit node_sums[NMax];
         int width;
         node_sums[0] = value[p];
@@ -785,27 +851,23 @@ package ff_model_pkg;
         end
       end
 
-      // stop after the selection of a split
+      // stop after the selection of a split or a check
       if (list_leaf && !code.frozen[i]) begin
-        bit all_flagged;
-        bit in_bound;
-        all_flagged = 1'b1;
-        in_bound = 1'b0;
-        for (int p = 0; p < live; p++) begin
-          if (!flag[p]) all_flagged = 1'b0;
-          if (!flag[p] && pm[p] <= i + int'(list_stop)) in_bound = 1'b1;
-        end
-        if (!in_bound || info_count == code.k) begin
+        int best;
+        bit stops;
+        best  = ff_model_list_best(slots);
+        stops = ff_model_list_stops(slots, i, list_stop);
+        if (stops || info_count == code.k) begin
           at.stop_bit = i;
           at.steps = code.list_step[i] + SelectCycles;
           at.length = ModelSetup + at.steps + ModelDrain;
-          at.pass = in_bound;
-          at.stop_reason = all_flagged ? ListStopFlagged : !in_bound ? ListStopOffset : ListStopLast;
+          at.pass = !stops;
+          at.stop_reason = best < 0 ? ListStopFlagged : stops ? ListStopOffset : ListStopLast;
           if (at.pass) begin
-            for (int p = live - 1; p >= 0; p--) if (!flag[p]) at.winner = p;
-            at.rnti_mask = mask[at.winner];
+            at.winner = best;
+            at.rnti_mask = slots.mask[best];
             for (int r = NumRnti - 1; r >= 0; r--) if (at.rnti_mask[r]) at.rnti_idx = r;
-            at.payload = payload[at.winner];
+            at.payload = slots.payload[best];
           end
           return at;
         end

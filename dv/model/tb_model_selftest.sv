@@ -1876,7 +1876,32 @@ module tb_model_selftest;
         continue;
       end
 
-      begin
+      // a check keeps every path in place with its own hard decision at no cost
+      if (code.role[i] >= code.a + int'(CrcPlainBits)) begin
+        int crc_bit;
+        crc_bit = code.role[i] - code.a;
+        foreach (paths[p]) begin
+          int alpha[NMax];
+          bit [23:0] crc;
+          bit d;
+          ref_node(code, root, paths[p].u, 0, i, alpha);
+          d = alpha[0] < 0;
+          paths[p].u[i] = d;
+          crc = crc_of(code.a, paths[p].payload);
+          for (int r = 0; r < NumRnti; r++)
+          if (rnti[r].rnti[15-(crc_bit-8)] != (crc[crc_bit] ^ d)) paths[p].mask[r] = 1'b0;
+          if (paths[p].mask == '0) paths[p].flag = 1'b1;
+          sel.slot_live[p] = 1'b1;
+          sel.slot_parent[p] = SlotIdxWidth'(p);
+          sel.slot_bit[p] = d;
+          sel.slot_flag[p] = paths[p].flag;
+          sel.slot_pm[p] = pm_t'(paths[p].pm);
+        end
+        sel.split = 1'b1;
+        sel.check = 1'b1;
+        at.selects.push_back(sel);
+        splits++;
+      end else begin
         ref_path_t children[$];
         int parents[$];
         int role;
@@ -1895,13 +1920,7 @@ module tb_model_selftest;
             if (role < code.a) child.payload[role] = d[0];
             else begin
               crc = crc_of(code.a, paths[p].payload);
-              if (role - code.a < 8) child.flag |= crc[role-code.a] ^ d[0];
-              else begin
-                for (int r = 0; r < NumRnti; r++)
-                if (rnti[r].rnti[15-(role-code.a-8)] != (crc[role-code.a] ^ d[0]))
-                  child.mask[r] = 1'b0;
-                if (child.mask == '0) child.flag = 1'b1;
-              end
+              child.flag |= crc[role-code.a] ^ d[0];
             end
 
             // stable insertion by path metric keeps the candidate order on ties
@@ -1928,15 +1947,18 @@ module tb_model_selftest;
         splits++;
       end
 
+      // the best unflagged path, which need not be the first after a penalty since the last split
       begin
         int winner;
         bit unflagged;
         winner = -1;
         unflagged = 1'b0;
         foreach (paths[r]) begin
-          if (!paths[r].flag) unflagged = 1'b1;
-          if (winner < 0 && !paths[r].flag && paths[r].pm <= i + int'(list_stop)) winner = r;
+          if (paths[r].flag) continue;
+          if (!unflagged || paths[r].pm < paths[winner].pm) winner = r;
+          unflagged = 1'b1;
         end
+        if (unflagged && paths[winner].pm > i + int'(list_stop)) winner = -1;
         if (winner < 0 || splits == code.k) begin
           at.stop_bit = i;
           at.pass = winner >= 0;
@@ -2017,12 +2039,29 @@ module tb_model_selftest;
     for (int r = 0; r < NumRnti; r++) rnti[r] = '{enable: 1'(r < enabled), rnti: 16'($urandom())};
   endfunction
 
+  // a check keeps every slot in place with its own hard decision, its PM plus any Rate-0 penalty
+  // before the leaf, and its flag
+  function automatic void same_check(input ff_model_select_t earlier, input ff_model_select_t s,
+                                     input string tag);
+    check(s.split && s.slot_live == earlier.slot_live, $sformatf(
+          "%s: check at bit %0d keeps the live slots", tag, s.bit_index));
+    for (int r = 0; r < NumSlots; r++) begin
+      if (!s.slot_live[r]) continue;
+      check(
+          s.slot_parent[r] == r && s.slot_bit[r] == (s.leaf_llr[r] < 0) &&
+                s.slot_pm[r] >= earlier.slot_pm[r] && (s.slot_flag[r] || !earlier.slot_flag[r]),
+          $sformatf("%s: check at bit %0d slot %0d", tag, s.bit_index, r));
+    end
+  endfunction
+
   // DCIs in noise and noise alone over every N, against the independent decoder
   task automatic test_list_reference();
     int found;
     int flagged;
     int frozen_seen;
+    int checks_seen;
     int runs;
+    checks_seen = 0;
     found = 0;
     flagged = 0;
     frozen_seen = 0;
@@ -2060,16 +2099,22 @@ module tb_model_selftest;
         if (!at.selects[k].split) frozen_seen++;
         check(at.selects[k].step == code.list_step[at.selects[k].bit_index] + SelectCycles, {
               tag, " selection cycle"});
+        check(at.selects[k].check == (code.role[at.selects[k].bit_index] >= a + int'(CrcPlainBits)),
+              {tag, " check on CRC bits 8 to 23"});
+        if (at.selects[k].check && k > 0) begin
+          same_check(at.selects[k-1], at.selects[k], tag);
+          checks_seen++;
+        end
       end
       runs++;
       found += at.pass;
       if (!at.pass && at.stop_bit != code.info_bits[code.k-1]) flagged++;
     end
     $display(
-        "list against the independent decoder: %0d runs, %0d found, %0d stopped flagged, %0d frozen list leaves",
-        runs, found, flagged, frozen_seen);
-    check(found > 0 && flagged > 0 && frozen_seen > 0,
-          "list trials cover passes, flagged stops and frozen leaves");
+        "list against the independent decoder: %0d runs, %0d found, %0d stopped flagged, %0d frozen list leaves, %0d checks",
+        runs, found, flagged, frozen_seen, checks_seen);
+    check(found > 0 && flagged > 0 && frozen_seen > 0 && checks_seen > 0,
+          "list trials cover passes, flagged stops, frozen leaves and checks");
   endtask
 
   // all-zero LLRs: every PM stays 0, so candidate order alone places the children
@@ -2092,19 +2137,24 @@ module tb_model_selftest;
       check(s.slot_live == 8'((1 << live) - 1), $sformatf(
             "tie case: selection %0d live %b", k, s.slot_live));
       for (int r = 0; r < live; r++)
-      check(s.slot_parent[r] == r / 2 && s.slot_bit[r] == r[0], $sformatf(
-            "tie case: selection %0d slot %0d parent %0d bit %0d",
-            k,
-            r,
-            s.slot_parent[r],
-            s.slot_bit[r]
-            ));
+      check(
+          s.check ? s.slot_parent[r] == r && !s.slot_bit[r] :
+                s.slot_parent[r] == r / 2 && s.slot_bit[r] == r[0],
+          $sformatf(
+          "tie case: selection %0d slot %0d parent %0d bit %0d",
+          k,
+          r,
+          s.slot_parent[r],
+          s.slot_bit[r]
+          ));
     end
     void'(same_list(at, ref_list_decode(code, y, rnti, ListStopReset), "tie case"));
 
-    // the hard decision of a zero LLR is 0, so d = 1 costs nothing either: equal PMs at the end
-    check(at.pass ? at.winner == 0 || at.selects[$].slot_flag[0] : 1'b1,
-          "tie case: the lowest unflagged slot wins");
+    // the hard decision of a zero LLR is 0, so d = 1 costs nothing either: equal PMs at the end, and
+    // the lowest unflagged slot wins
+    if (at.pass)
+      for (int r = 0; r < at.winner; r++)
+        check(at.selects[$].slot_flag[r], "tie case: the lowest unflagged slot wins");
   endtask
 
   // noise draws until the list stops with every path flagged at a parity bit and at an RNTI bit; a
@@ -2141,6 +2191,10 @@ module tb_model_selftest;
       check(at.length == code.list_length(at.stop_bit) && at.length < code.l_full_list, {
             tag, " length"});
       check(at.rnti_idx == 0 && at.payload == '0 && at.winner < 0, {tag, " no winner"});
+      if (kind == 1) begin
+        check(at.selects[$].check, {tag, " at a check"});
+        same_check(at.selects[at.selects.size()-2], at.selects[$], tag);
+      end
       if (kind == 2) begin
         ff_model_select_t last;
         ff_model_select_t previous;
@@ -2547,8 +2601,8 @@ module tb_model_selftest;
     check(cases == 4, "four codes with a forced parity early enough for the reach case");
   endtask
 
-  // with g = min unflagged PM - b at each split of the attempt without the rule, the largest g is
-  // the smallest offset that never stops it, and one less stops it at that split
+  // with g = min unflagged PM - b at each split or check of the attempt without the rule, the
+  // largest g is the smallest offset that never stops it, and one less stops it at that leaf
   function automatic void offset_edge(input ff_model_code code, input ff_model_llrs_t y,
                                       input ff_rnti_t [NumRnti-1:0] rnti, input string name,
                                       inout int edges, inout int last_fails);
@@ -2568,8 +2622,9 @@ module tb_model_selftest;
       sel = unstopped.selects[k];
       if (!sel.split) continue;
       best = -1;
-      for (int r = NumSlots - 1; r >= 0; r--)
-      if (sel.slot_live[r] && !sel.slot_flag[r]) best = int'(sel.slot_pm[r]);
+      for (int r = 0; r < NumSlots; r++)
+      if (sel.slot_live[r] && !sel.slot_flag[r] && (best < 0 || int'(sel.slot_pm[r]) < best))
+        best = int'(sel.slot_pm[r]);
       if (best >= 0 && best - int'(sel.bit_index) > worst) begin
         worst = best - int'(sel.bit_index);
         worst_at = k;
@@ -2596,11 +2651,11 @@ module tb_model_selftest;
     void'(same_list(at, ref_list_decode(code, y, rnti, pm_t'(worst - 1)), {tag, " below g"}));
     edges++;
 
-    // at the last split the rule turns a pass into a failure
+    // at the last check the rule turns a pass into a failure
     if (unstopped.pass && worst_at == unstopped.selects.size() - 1) begin
       ok = at.stop_bit == code.info_bits[code.k-1] && at.rnti_idx == 0 && at.payload == '0;
       ok &= at.winner < 0 && at.length == code.l_full_list;
-      check(ok, {tag, ": FAILED at the last split"});
+      check(ok, {tag, ": FAILED at the last check"});
       last_fails++;
     end
   endfunction
@@ -2608,8 +2663,10 @@ module tb_model_selftest;
   task automatic test_list_stop_offsets();
     int edges;
     int last_fails;
+    int inverted;
     edges = 0;
     last_fails = 0;
+    inverted = 0;
 
     // DCIs in heavy noise and uniform noise
     for (int draw = 0; draw < 200; draw++) begin
@@ -2634,35 +2691,358 @@ module tb_model_selftest;
                   edges, last_fails);
     end
 
-    // a passing draw hardly ever has a path metric above its bit index, so the last split is reached
-    // with strong channel LLRs of the codeword whose last information or CRC bit is inverted: the
-    // DCI's own path then pays only there, up to 127, and passes when the rule is off
-    for (int a = AMin; a <= 84 && last_fails < 2; a++) begin
+    // strong channel LLRs of the codeword whose CRC bit 23 is inverted: the DCI's own path keeps its
+    // PM of 0 to the end, decides the inverted bit at the last check and is flagged there, so the
+    // attempt fails for every offset
+    for (int a = AMin; a <= 84 && inverted < 4; a++) begin
       ff_model_code code;
+      ff_model_attempt unstopped;
       ff_rnti_t [NumRnti-1:0] rnti;
       bit [AMax-1:0] payload;
       bit u[NMax];
-      bit x[NMax];
       byte e_llrs[$];
       ff_model_llrs_t y;
-      int last;
+      string tag;
       code = new(1, a);
       if (!code.valid) continue;
       random_table(rnti, 1);
       random_payload(a, payload);
-      encode(code, payload, rnti[0].rnti, u, e_llrs, 31);
-      last = code.info_bits[code.k-1];
-      u[last] = !u[last];
-      foreach (x[i]) x[i] = u[i];
-      for (int h = 1; h < code.n; h = 2 * h)
-      for (int b = 0; b < code.n; b += 2 * h) for (int j = b; j < b + h; j++) x[j] ^= x[j+h];
-      foreach (y[n]) y[n] = n >= code.n ? 8'sd0 : x[code.jn[n]] ? -8'sd31 : 8'sd31;
-      offset_edge(code, y, rnti, $sformatf("last bit inverted L = 1 A = %0d", a), edges,
-                  last_fails);
+      encode(code, payload, rnti[0].rnti, u, e_llrs, 31, a + 23);
+      ff_model_rate_recover(code, e_llrs, y);
+      tag = $sformatf("CRC bit 23 inverted L = 1 A = %0d", a);
+      offset_edge(code, y, rnti, tag, edges, last_fails);
+      unstopped = ff_model_decode_list(code, y, rnti, ModelListStopOff);
+      check(!unstopped.pass && unstopped.winner < 0 && unstopped.stop_reason == ListStopFlagged, {
+            tag, ": FAILED with every slot flagged"});
+      check(unstopped.stop_bit == code.info_bits[code.k-1] && unstopped.selects[$].check, {
+            tag, ": stops at the last check"});
+      foreach (unstopped.selects[k])
+      check(unstopped.selects[k].slot_pm[0] == 0, {tag, ": the DCI's path leads with PM 0"});
+      check(unstopped.selects[$].slot_bit[0] == u[code.info_bits[code.k-1]], {
+            tag, ": the inverted bit decided at the last check"});
+      void'(same_list(unstopped, ref_list_decode(code, y, rnti, ModelListStopOff), tag));
+      inverted++;
     end
-    $display("list early stop: %0d offset edges, %0d of them at a last split that would pass",
+    $display("list early stop: %0d offset edges, %0d of them at a last check that would pass",
              edges, last_fails);
-    check(edges >= 20 && last_fails >= 2, "offset edges, two at the last split");
+    check(edges >= 20 && inverted == 4, "offset edges, and four codes with CRC bit 23 inverted");
+  endtask
+
+  // slots 0 to live - 1 unflagged with PM 0, a zero syndrome and every enabled RNTI in the mask
+  function automatic void blank_slots(input ff_rnti_t [NumRnti-1:0] rnti, input int live,
+                                      output ff_model_slots_t slots);
+    slots.live = live;
+    for (int p = 0; p < NumSlots; p++) begin
+      slots.pm[p] = 0;
+      slots.flag[p] = 1'b0;
+      slots.syndrome[p] = '0;
+      slots.mask[p] = '0;
+      for (int r = 0; r < NumRnti; r++) slots.mask[p][r] = rnti[r].enable;
+      slots.payload[p] = '0;
+    end
+  endfunction
+
+  function automatic void same_slot(input string tag, input ff_model_slots_t slots,
+                                    input int parent[NumSlots], input bit value[NumSlots],
+                                    input int r, input int p, input int d, input int pm,
+                                    input bit flag);
+    check(parent[r] == p && value[r] == d[0] && slots.pm[r] == pm && slots.flag[r] == flag,
+          $sformatf(
+          "%s: slot %0d is parent %0d bit %0d PM %0d flag %0d, expected %0d %0d %0d %0d",
+          tag,
+          r,
+          parent[r],
+          value[r],
+          slots.pm[r],
+          slots.flag[r],
+          p,
+          d,
+          pm,
+          flag
+          ));
+  endfunction
+
+  // the worked examples of List mode and the rules of checks, frozen leaves and the winner, on the
+  // model's own selection steps
+  task automatic test_list_rules();
+    ff_model_slots_t slots;
+    ff_rnti_t [NumRnti-1:0] rnti;
+    int lambda[NumSlots];
+    int parent[NumSlots];
+    bit value[NumSlots];
+    bit [15:0] x;
+    int a;
+    a = 40;
+    x = 16'h5a3c;
+    rnti = '0;
+    rnti[0] = '{enable: 1'b1, rnti: x};
+
+    // first example, a split on CRC bit 3
+    blank_slots(rnti, 2, slots);
+    slots.pm[0:1] = '{5, 7};
+    slots.syndrome[1][3] = 1'b1;
+    lambda = '{default: 0};
+    lambda[0:1] = '{3, -1};
+    ff_model_list_split(a, a + 3, lambda, slots, parent, value);
+    check(slots.live == 4, "first example: four slots live");
+    same_slot("first example", slots, parent, value, 0, 0, 0, 5, 0);
+    same_slot("first example", slots, parent, value, 1, 1, 1, 7, 0);
+    same_slot("first example", slots, parent, value, 2, 0, 1, 8, 1);
+    same_slot("first example", slots, parent, value, 3, 1, 0, 8, 1);
+    check(ff_model_list_best(slots) == 0, "first example: slot 0 best");
+    check(!ff_model_list_stops(slots, 3, 2) && ff_model_list_stops(slots, 3, 1),
+          "first example: within the bound from b + LIST_STOP = 5");
+
+    // second example, a split on a plain CRC bit at b = 200
+    blank_slots(rnti, 2, slots);
+    slots.pm[0:1] = '{220, 228};
+    slots.syndrome[0][5] = 1'b1;
+    lambda[0:1] = '{20, -9};
+    ff_model_list_split(a, a + 5, lambda, slots, parent, value);
+    same_slot("second example", slots, parent, value, 0, 0, 0, 220, 1);
+    same_slot("second example", slots, parent, value, 1, 1, 1, 228, 1);
+    same_slot("second example", slots, parent, value, 2, 1, 0, 237, 0);
+    same_slot("second example", slots, parent, value, 3, 0, 1, 240, 0);
+    check(ff_model_list_best(slots) == 2, "second example: slot 2 best");
+    check(ff_model_list_stops(slots, 200, 32) && ff_model_list_stops(slots, 200, 36
+          ) && !ff_model_list_stops(slots, 200, 37), "second example: stops below LIST_STOP 37");
+
+    // third example, CRC bit 23 checked at b = 480: slot 0 decides 1, against bit 0 of X
+    blank_slots(rnti, 2, slots);
+    slots.pm[0:1] = '{40, 45};
+    lambda[0:1]   = '{-5, 2};
+    ff_model_list_check(23, rnti, lambda, slots, value);
+    foreach (parent[r]) parent[r] = r;
+    check(slots.live == 2 && slots.mask[0] == '0 && slots.mask[1] == 8'b1, "third example: masks");
+    same_slot("third example", slots, parent, value, 0, 0, 1, 40, 1);
+    same_slot("third example", slots, parent, value, 1, 1, 0, 45, 0);
+    check(ff_model_list_best(slots) == 1 && !ff_model_list_stops(slots, 480, 32),
+          "third example: slot 1 wins under LIST_STOP 32");
+
+    // the bound still applies at the last check, and turns this pass into a failure
+    check(ff_model_list_stops(slots, 10, 34) && !ff_model_list_stops(slots, 10, 35),
+          "third example: bound at PM 45");
+
+    // a frozen leaf after the last split reorders the slots, and a check keeps them in place
+    blank_slots(rnti, 3, slots);
+    slots.pm[0:2] = '{10, 12, 15};
+    lambda[0:2]   = '{-9, 4, -1};
+    ff_model_list_frozen(lambda, slots, value);
+    check(slots.pm[0:2] == '{19, 12, 16} && value[0:2] == '{0, 0, 0}, "frozen leaf penalties");
+    lambda[0:2] = '{7, -3, 6};
+    for (int p = 0; p < 3; p++) slots.syndrome[p][20] = x[15-12] ^ (lambda[p] < 0);
+    ff_model_list_check(20, rnti, lambda, slots, value);
+    check(value[0:2] == '{0, 1, 0} && slots.flag[0:2] == '{0, 0, 0},
+          "check after the frozen leaf: hard decisions, no flag");
+    check(slots.pm[0:2] == '{19, 12, 16}, "check after the frozen leaf: PM unchanged");
+    check(ff_model_list_best(slots) == 1, "winner after the frozen leaf is slot 1");
+
+    // slot 1 loses X at the next check, slot 2 wins over slot 0
+    lambda[0:2] = '{5, 5, 5};
+    for (int p = 0; p < 3; p++) slots.syndrome[p][21] = x[15-13] ^ (p == 1);
+    ff_model_list_check(21, rnti, lambda, slots, value);
+    check(slots.flag[0:2] == '{0, 1, 0} && slots.mask[1] == '0, "check flags slot 1");
+    check(ff_model_list_best(slots) == 2 && !ff_model_list_stops(slots, 100, 0),
+          "winner slot 2 with the smallest unflagged PM");
+
+    // equal PMs go to the lowest slot
+    blank_slots(rnti, 4, slots);
+    slots.pm[0:3] = '{5, 9, 7, 7};
+    slots.flag[0] = 1'b1;
+    check(ff_model_list_best(slots) == 2, "tie to the lowest slot");
+
+    // every slot flagged at a check stops the attempt whatever LIST_STOP, and a slot flagged before
+    // stays flagged with its mask intact
+    rnti[1] = '{enable: 1'b1, rnti: x ^ 16'h0800};
+    blank_slots(rnti, 3, slots);
+    slots.pm[0:2] = '{4, 6, 9};
+    slots.flag[2] = 1'b1;
+    lambda[0:2]   = '{-2, 8, 3};
+    for (int p = 0; p < 3; p++)
+      slots.syndrome[p][12] = (lambda[p] < 0) ^ (p == 2 ? x[15-4] : !x[15-4]);
+    ff_model_list_check(12, rnti, lambda, slots, value);
+    check(slots.mask[0] == 8'b10 && slots.mask[1] == 8'b10 && slots.mask[2] == 8'b01,
+          "check with two RNTIs: masks");
+    check(slots.flag[0:2] == '{0, 0, 1}, "check with two RNTIs: one left keeps a slot");
+    rnti[1].enable = 1'b0;
+    blank_slots(rnti, 3, slots);
+    slots.pm[0:2] = '{4, 6, 9};
+    slots.flag[2] = 1'b1;
+    for (int p = 0; p < 3; p++)
+      slots.syndrome[p][12] = (lambda[p] < 0) ^ (p == 2 ? x[15-4] : !x[15-4]);
+    ff_model_list_check(12, rnti, lambda, slots, value);
+    check(slots.flag[0:2] == '{1, 1, 1} && slots.mask[2] == 8'b1, "check flags every slot");
+    check(slots.pm[0:2] == '{4, 6, 9}, "check keeps the PMs");
+    check(ff_model_list_best(slots) < 0 && ff_model_list_stops(slots, 500, ModelListStopOff),
+          "every slot flagged at a check stops with the rule off");
+  endtask
+
+  // a DCI sent under X xor d with X enabled agrees with X except in its last RNTI bits, which every
+  // path checks instead of choosing, so the attempt fails; with the sent RNTI enabled it passes
+  task automatic test_list_neighbour();
+    for (int d = 1; d <= 8; d++) begin
+      for (int noisy = 0; noisy < 2; noisy++) begin
+        ff_model_code code;
+        ff_model_attempt at;
+        ff_rnti_t [NumRnti-1:0] rnti;
+        bit [AMax-1:0] payload;
+        bit u[NMax];
+        byte e_llrs[$];
+        ff_model_llrs_t y;
+        bit [15:0] x;
+        bit [15:0] sent;
+        pm_t offsets[2];
+        int level;
+        int a;
+        string tag;
+        level = 1 << ((d + noisy) % 5);
+        a = $urandom_range(AMin, level == 1 ? 84 : AMax);
+        code = new(level, a);
+
+        // d = 8 stands for SI-RNTI sent while P-RNTI is enabled
+        x = d == 8 ? 16'hfffe : 16'($urandom());
+        sent = d == 8 ? 16'hffff : x ^ 16'(d);
+        rnti = '0;
+        rnti[0] = '{enable: 1'b1, rnti: x};
+        random_payload(a, payload);
+        encode(code, payload, sent, u, e_llrs, noisy ? 10 : 20);
+        if (noisy) add_noise(e_llrs);
+        ff_model_rate_recover(code, e_llrs, y);
+        tag = $sformatf("neighbour %h of %h L = %0d A = %0d", sent, x, level, a);
+        offsets = '{ListStopReset, ModelListStopOff};
+        foreach (offsets[m]) begin
+          at = ff_model_decode_list(code, y, rnti, offsets[m]);
+          check(!at.pass && at.winner < 0 && at.rnti_idx == 0 && at.payload == '0, $sformatf(
+                "%s: FAILED at LIST_STOP %0d, stop %0d by %s",
+                tag,
+                offsets[m],
+                at.stop_bit,
+                at.stop_reason.name()
+                ));
+          if (offsets[m] == ModelListStopOff)
+            check(at.stop_reason == ListStopFlagged && at.selects[$].check, {
+                  tag, ": every slot flagged at a check"});
+          void'(same_list(at, ref_list_decode(code, y, rnti, offsets[m]), tag));
+        end
+
+        rnti[1] = '{enable: 1'b1, rnti: sent};
+        at = ff_model_decode_list(code, y, rnti);
+        if (!noisy || at.pass)
+          check(at.pass && at.rnti_idx == 1 && at.payload == payload, {
+                tag, ": passes with the sent RNTI enabled"});
+        void'(same_list(at, ref_list_decode(code, y, rnti, ListStopReset), {tag, " both enabled"}));
+      end
+    end
+  endtask
+
+  // two DCIs whose payloads differ in two bits with CRC columns equal in bits 0 to 7, under RNTIs
+  // that cancel the rest of the CRC difference, so their codewords differ only there and both paths
+  // can end unflagged; with noise on top, the penalties of the Rate-0 node after the last split at
+  // N = 128 can then put the winner below the lowest unflagged slot
+  task automatic test_list_reorder();
+    int both;
+    int reordered;
+    both = 0;
+    reordered = 0;
+    for (int draw = 0; draw < 12000 && reordered < 2; draw++) begin
+      ff_model_code code;
+      ff_model_attempt at;
+      ff_rnti_t [NumRnti-1:0] rnti;
+      bit [AMax-1:0] payload[2];
+      bit u[NMax];
+      byte sent[2][$];
+      byte e_llrs[$];
+      ff_model_llrs_t y;
+      ff_model_select_t split;
+      ff_model_select_t last;
+      bit [23:0] delta;
+      bit [15:0] x;
+      int firsts[$];
+      int seconds[$];
+      int pick;
+      int a;
+      int lowest;
+      int unflagged;
+      int last_split;
+      bit penalty;
+      string tag;
+      a = AMin + draw % 32;
+      code = new(1, a);
+      if (!code.valid) continue;
+      last_split = -1;
+      foreach (code.info_bits[k])
+      if (code.role[code.info_bits[k]] < a + int'(CrcPlainBits)) last_split = code.info_bits[k];
+      penalty = 1'b0;
+      for (int i = last_split + 1; i < code.info_bits[code.k-1]; i++)
+      if (ff_model_rate0_stage(code.sched, code.log_n, i) >= 0) penalty = 1'b1;
+      if (!penalty) continue;
+
+      for (int p = 1; p < a; p++)
+      for (int q = 0; q < p; q++)
+      if (FF_CRC_COL[a+23-p][7:0] == FF_CRC_COL[a+23-q][7:0]) begin
+        firsts.push_back(p);
+        seconds.push_back(q);
+      end
+      if (firsts.size() == 0) continue;
+      pick = $urandom_range(0, firsts.size() - 1);
+      delta = FF_CRC_COL[a+23-firsts[pick]] ^ FF_CRC_COL[a+23-seconds[pick]];
+      x = 16'($urandom());
+      rnti = '0;
+      rnti[0] = '{enable: 1'b1, rnti: x};
+      rnti[1] = '{enable: 1'b1, rnti: x};
+      for (int i = CrcPlainBits; i < CrcLen; i++)
+      rnti[1].rnti[15-(i-int'(CrcPlainBits))] ^= delta[i];
+      random_payload(a, payload[0]);
+      payload[1] = payload[0];
+      payload[1][firsts[pick]] = !payload[1][firsts[pick]];
+      payload[1][seconds[pick]] = !payload[1][seconds[pick]];
+      encode(code, payload[0], rnti[0].rnti, u, sent[0], 12);
+      encode(code, payload[1], rnti[1].rnti, u, sent[1], 12);
+      foreach (sent[0][k]) begin
+        int value;
+        if (sent[0][k] == sent[1][k]) value = int'(sent[0][k]) + int'($urandom_range(0, 28)) - 14;
+        else value = int'($urandom_range(0, 12)) - 6;
+        e_llrs.push_back(byte'(value));
+      end
+      ff_model_rate_recover(code, e_llrs, y);
+      at = ff_model_decode_list(code, y, rnti, ModelListStopOff);
+      if (!at.pass) continue;
+
+      last = at.selects[$];
+      lowest = -1;
+      unflagged = 0;
+      for (int r = 0; r < NumSlots; r++) begin
+        if (!last.slot_live[r] || last.slot_flag[r]) continue;
+        unflagged++;
+        if (lowest < 0) lowest = r;
+      end
+      if (unflagged < 2) continue;
+      both++;
+      tag = $sformatf("reorder draw %0d A = %0d", draw, a);
+      check(at.payload == payload[at.rnti_idx], {tag, ": the winner's payload"});
+      void'(same_list(at, ref_list_decode(code, y, rnti, ModelListStopOff), tag));
+      if (at.winner == lowest) continue;
+
+      check(!last.slot_flag[at.winner] && last.slot_pm[at.winner] < last.slot_pm[lowest], {
+            tag, ": winner below the lowest unflagged slot"});
+      for (int r = 0; r < NumSlots; r++)
+      if (last.slot_live[r] && !last.slot_flag[r])
+        check(
+            last.slot_pm[r] > last.slot_pm[at.winner] || (last.slot_pm[r] == last.slot_pm[at.winner]
+              && r >= at.winner),
+            $sformatf("%s: slot %0d against the winner", tag, r));
+      split = '0;
+      foreach (at.selects[k])
+      if (at.selects[k].split && !at.selects[k].check) split = at.selects[k];
+      check(int'(split.bit_index) == last_split, {tag, ": last split"});
+      for (int r = 1; r < NumSlots; r++)
+      if (split.slot_live[r])
+        check(split.slot_pm[r] >= split.slot_pm[r-1], {tag, ": sorted at the split"});
+      reordered++;
+    end
+    $display("list winner: %0d passes with two unflagged slots, %0d with the winner reordered",
+             both, reordered);
+    check(reordered == 2, "two winners reordered after the last split");
   endtask
 
   // the scheduler decodes with the offset of the shadow set
@@ -2735,6 +3115,9 @@ module tb_model_selftest;
     test_list_stop_edge();
     test_list_stop_offsets();
     test_list_stop_schedule();
+    test_list_rules();
+    test_list_neighbour();
+    test_list_reorder();
     $display("%0d checks, %0d errors", checks, errors);
     if (errors == 0) $display("TEST PASSED");
     $finish;

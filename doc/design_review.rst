@@ -96,8 +96,10 @@ First review
    * - DR-12
      - About 18,000 flops per core and arrays near 4,096 bits were not budgeted.
      - low
-     - Each core array is at most 4,096 bits. The core is budgeted at 56,000 registers, the plan's
-       estimate of about 18,000 flops per core and the list mode plan's of about 38,000 more.
+     - Each core array is at most 4,096 bits. The core is budgeted at 60,000 registers. The plan's
+       estimates of about 18,000 flops per core and about 38,000 more for the list mode sum to
+       56,000, and the budget rounds them up for the pipeline and control registers that they leave
+       out.
      - ``make synth``, which fails when ``ff_sc_core`` synthesizes to more registers than its budget
 
 Second review

@@ -23,8 +23,9 @@ SYNTH_FILES_ff_scf_ue := rtl/ff_scf_ue.f
 SYNTH_FILES_ff_scf_ue2 := rtl/ff_scf_ue2.f
 SYNTH_FILES_ff_sc_core := rtl/ff_sc_core.f
 
-# register budgets of the design review, compared by make synth
-SYNTH_REGISTER_BUDGET_ff_sc_core := 56000
+# register budget of one core, compared by make synth: the plan's estimates of about 18,000 flops for
+# SC-flip and 38,000 for the list mode, rounded up for the pipeline and control registers they omit
+SYNTH_REGISTER_BUDGET_ff_sc_core := 60000
 
 SYNTH_LEFS := \
   $(PLATFORM_DIR)/lef/asap7_tech_1x_201209.lef \

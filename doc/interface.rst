@@ -537,12 +537,12 @@ Slots 2 and 3 are unflagged, but their PMs of 237 and 240 exceed 232, so the att
 with bit 200 as its stop bit. With LIST_STOP at 37 or more, slot 2 is within the bound and the attempt
 goes on.
 
-In a third example the leaf is a check, CRC bit 23 at bit index b = 480, and one RNTI X is enabled and
+In a third example the leaf is a check, CRC bit 23 at bit index b = 511, and one RNTI X is enabled and
 left in the mask of both slots. Slot 0 has PM 40 and a leaf LLR of -5, so it decides 1, and its
 parity for d = 1 differs from bit 0 of X. Slot 1 has PM 45 and a leaf LLR of +2, so it decides 0, and
 its parity agrees with bit 0 of X. Slot 0 keeps candidate 1 with PM 40, flagged because its mask is
 now empty, and slot 1 keeps candidate 2 with PM 45, unflagged. With LIST_STOP at 32 the bound is
-512, so the attempt passes with slot 1 as the winner, under X. A path that agrees with X up to its
+543, so the attempt passes with slot 1 as the winner, under X. A path that agrees with X up to its
 last RNTI bits only fails there, instead of winning with those bits inverted.
 
 List attempt timing

@@ -1065,6 +1065,7 @@ module ff_scf_ue_tb;
     tb_list_attempt_t            a;
     ff_model_hyp                 h;
     bit                          split;
+    bit                          check;
     int unsigned                 live_before;
     int unsigned                 live_after;
     bit               [NMax-1:0] path        [NumSlots];
@@ -1088,10 +1089,11 @@ module ff_scf_ue_tb;
                 ));
     end
     split = h.code.role[core.bit_index] >= 0;
+    check = h.code.role[core.bit_index] >= h.a + int'(CrcPlainBits);
     live_before = $countones(a.live);
     live_after = $countones(core.slot_live);
     if (core.slot_live != NumSlots'((1 << live_after) - 1) ||
-        live_after != (split ? (2 * live_before > NumSlots ? NumSlots : 2 * live_before) : live_before)) begin
+        live_after != (split && !check ? (2 * live_before > NumSlots ? NumSlots : 2 * live_before) : live_before)) begin
       list_fail($sformatf(
                 "hyp %0d bit %0d: live slots %b after %0d live, split %0d",
                 a.hyp,
@@ -1114,6 +1116,17 @@ module ff_scf_ue_tb;
       if (!a.live[p]) begin
         list_fail($sformatf(
                   "hyp %0d bit %0d: slot %0d from dead slot %0d", a.hyp, core.bit_index, r, p));
+      end
+      if (check && (p != r || core.slot_pm[r] != a.pm[r])) begin
+        list_fail($sformatf(
+                  "hyp %0d check bit %0d: slot %0d from slot %0d with PM %0d, its own %0d",
+                  a.hyp,
+                  core.bit_index,
+                  r,
+                  p,
+                  core.slot_pm[r],
+                  a.pm[r]
+                  ));
       end
       if (!split && (p != r || core.slot_bit[r])) begin
         list_fail($sformatf(
@@ -1149,7 +1162,7 @@ module ff_scf_ue_tb;
         int unsigned current;
         previous = 2 * core.slot_parent[r-1] + core.slot_bit[r-1];
         current  = 2 * p + core.slot_bit[r];
-        if (split && (core.slot_pm[r] < core.slot_pm[r-1] ||
+        if (split && !check && (core.slot_pm[r] < core.slot_pm[r-1] ||
                       core.slot_pm[r] == core.slot_pm[r-1] && current <= previous)) begin
           list_fail($sformatf(
                     "hyp %0d bit %0d: slot %0d (PM %0d, candidate %0d) after slot %0d (PM %0d, candidate %0d)",
@@ -1163,7 +1176,7 @@ module ff_scf_ue_tb;
                     previous
                     ));
         end
-        if (split && core.slot_pm[r] == core.slot_pm[r-1]) a.ties++;
+        if (split && !check && core.slot_pm[r] == core.slot_pm[r-1]) a.ties++;
       end
     end
     if (split && a.ties != list_attempts[i].ties) list_tie_selects++;
@@ -1214,7 +1227,7 @@ module ff_scf_ue_tb;
   endfunction
 
   // the stop against the last selection: a failed stop with every live slot flagged, or the last
-  // information or CRC bit, whose lowest unflagged slot wins
+  // information or CRC bit, whose unflagged slot with the smallest PM wins, ties to the lowest
   function automatic void list_stop(int i, ff_core_mon_t core);
     tb_list_attempt_t a;
     ff_model_hyp      h;
@@ -1242,8 +1255,8 @@ module ff_scf_ue_tb;
           "hyp %0d stops at bit %0d, last selection at bit %0d", a.hyp, core.stop_bit, a.last_index
           ));
     end
-    // before the last split only a failed stop with no unflagged slot within the bound, and at the
-    // last split a pass exactly when one is
+    // before the last bit only a failed stop with no unflagged slot within the bound, and at the
+    // last bit a pass exactly when one is
     if (core.pass == !a.in_bound || (int'(core.stop_bit) != last_bit && a.in_bound)) begin
       list_fail($sformatf(
                 "hyp %0d stops at bit %0d (last %0d) with pass %0d, flags %b of %b, smallest unflagged PM %0d, LIST_STOP %0d",
@@ -1282,23 +1295,25 @@ module ff_scf_ue_tb;
       if (a.final_rnti[r] < 0) begin
         list_fail($sformatf("hyp %0d: unflagged slot %0d at the end fails the CRC", a.hyp, r));
       end
-      if (a.winner < 0) begin
+      if (a.winner < 0 || a.pm[r] < a.pm[a.winner]) begin
         a.winner   = r;
         a.payload  = payload;
         a.rnti_idx = a.final_rnti[r];
-        if (core.pass && int'(a.pm[r]) > int'(core.stop_bit) + int'(a.list_stop)) begin
-          list_fail($sformatf(
-                    "hyp %0d: winner slot %0d has PM %0d over the bound %0d",
-                    a.hyp,
-                    r,
-                    a.pm[r],
-                    int'(core.stop_bit) + int'(a.list_stop)
-                    ));
-        end
-      end else begin
-        if (a.pm[r] == a.pm[a.winner]) a.final_tie = 1'b1;
-        if (a.final_rnti[r] != a.rnti_idx) a.two_rnti = 1'b1;
       end
+    end
+    if (a.winner >= 0 && core.pass && int'(a.pm[a.winner]) > int'(core.stop_bit) + int'(a.list_stop)) begin
+      list_fail($sformatf(
+                "hyp %0d: winner slot %0d has PM %0d over the bound %0d",
+                a.hyp,
+                a.winner,
+                a.pm[a.winner],
+                int'(core.stop_bit) + int'(a.list_stop)
+                ));
+    end
+    for (int r = 0; r < NumSlots; r++) begin
+      if (a.winner < 0 || r == a.winner || a.final_rnti[r] < 0) continue;
+      if (a.pm[r] == a.pm[a.winner]) a.final_tie = 1'b1;
+      if (a.final_rnti[r] != a.rnti_idx) a.two_rnti = 1'b1;
     end
     if (a.final_tie) list_tie_end++;
     if (a.two_rnti) list_two_rnti++;

@@ -654,8 +654,8 @@ module ff_tb_scoreboard
   ff_core_mon_t                selections [MaxCores] [$];
   logic         [HypWidth-1:0] attempt_hyp[MaxCores];
 
-  // the winner's bits of a list attempt, traced back from the lowest unflagged slot through the
-  // parents that the selections show, as decisions
+  // the winner's bits of a list attempt, traced back from the unflagged slot with the smallest PM
+  // (ties to the lowest slot) through the parents that the selections show, as decisions
   function automatic void winner_path(int c, ref tb_decision_t seen[$]);
     ff_model_hyp h;
     int slot;
@@ -663,8 +663,9 @@ module ff_tb_scoreboard
     if (selections[c].size() == 0) return;
     h = model_hyp(started.size() - 1, selections[c][$].hyp);
     slot = -1;
-    for (int r = int'(NumSlots) - 1; r >= 0; r--) begin
-      if (selections[c][$].slot_live[r] && !selections[c][$].slot_flag[r]) slot = r;
+    for (int r = 0; r < int'(NumSlots); r++) begin
+      if (!selections[c][$].slot_live[r] || selections[c][$].slot_flag[r]) continue;
+      if (slot < 0 || selections[c][$].slot_pm[r] < selections[c][$].slot_pm[slot]) slot = r;
     end
     if (slot < 0 || h == null) return;
     for (int k = selections[c].size() - 1; k >= 0; k--) begin

@@ -3046,7 +3046,7 @@ function automatic int unsigned model_boundary_ties(ff_model_attempt at);
   foreach (at.selects[s]) begin
     ff_model_select_t sel;
     sel = at.selects[s];
-    if (!sel.split || sel.slot_live != '1) continue;
+    if (!sel.split || sel.check || sel.slot_live != '1) continue;
     for (int r = 0; r < NumSlots; r++) begin
       int unsigned p;
       bit sibling_kept;
@@ -3078,34 +3078,30 @@ function automatic void model_paths(ff_model_attempt at, output bit [NMax-1:0] p
   end
 endfunction
 
-// unflagged slots after the last selection of a passing model attempt, with the smallest PM
-// shared (tie) or RNTI entries that differ (two_rnti)
+// unflagged slots after the last selection of a passing model attempt, another with the winner's
+// PM, the smallest (tie), or with an RNTI entry other than the winner's (two_rnti)
 function automatic bit model_final(ff_model_hyp h, ff_set_t set, string kind);
   ff_model_attempt at;
   ff_model_select_t last;
   bit [NMax-1:0] path[NumSlots];
-  int open;
+  logic [AMax-1:0] payload;
   int best;
   int rnti;
   at = h.attempts[0];
   if (!at.pass || at.selects.size() == 0) return 1'b0;
   last = at.selects[at.selects.size()-1];
   model_paths(at, path);
-  open = 0;
   best = -1;
-  rnti = -1;
   for (int r = 0; r < NumSlots; r++) begin
-    logic [AMax-1:0] payload;
-    int entry;
     if (!last.slot_live[r] || last.slot_flag[r]) continue;
-    entry = path_rnti(h, path[r], set, payload);
-    if (best < 0) begin
-      best = r;
-      rnti = entry;
-    end else begin
-      if (kind == "tie" && last.slot_pm[r] == last.slot_pm[best]) return 1'b1;
-      if (kind == "two_rnti" && entry != rnti) return 1'b1;
-    end
+    if (best < 0 || last.slot_pm[r] < last.slot_pm[best]) best = r;
+  end
+  if (best < 0) return 1'b0;
+  rnti = path_rnti(h, path[best], set, payload);
+  for (int r = 0; r < NumSlots; r++) begin
+    if (r == best || !last.slot_live[r] || last.slot_flag[r]) continue;
+    if (kind == "tie" && last.slot_pm[r] == last.slot_pm[best]) return 1'b1;
+    if (kind == "two_rnti" && path_rnti(h, path[r], set, payload) != rnti) return 1'b1;
   end
   return 1'b0;
 endfunction
@@ -3145,54 +3141,11 @@ function automatic void plan_list_duplicate(inout tb_occasion plan[$]);
   plan.push_back(occ);
 endfunction
 
-// a clean DCI, with table entries one bit away from its RNTI in the RNTI bits of the last two
-// information or CRC bits: under entry 5 with entry 2 one bit away in the last bit (CASE=two_rnti),
-// or with its own RNTI absent and entries 2 and 5 one bit away in the second last and the last bit
-// (CASE=tie), where both paths end unflagged with the saturated PM of their one wrong bit
-function automatic tb_occasion list_near_occasion(string kind, int unsigned level, real mean);
-  tb_occasion occ;
-  ff_model_code code;
-  ff_model_occasion m;
-  logic [15:0] sent;
-  logic [15:0] near[2];
-  int crc_bit[2];
-  occ  = dci_occasion(level, 40, 0, 1'b0, mean);
-  code = new(level, 40);
-  for (int j = 0; j < 2; j++) begin
-    crc_bit[j] = code.role[code.info_bits[code.info_bits.size()-2+j]] - code.a;
-    if (crc_bit[j] < int'(CrcPlainBits)) $fatal(1, "a parity bit ends L %0d A 40", level);
-    near[j] = 16'h1 << (15 - (crc_bit[j] - int'(CrcPlainBits)));
-  end
-  sent = occ.set.rnti[occ.word[0][0].rnti_idx].rnti;
-  for (int j = 0; j < NumRnti; j++) occ.set.rnti[j].rnti = sent ^ 16'(j << 4) ^ 16'hA500;
-  if (kind == "tie") begin
-    occ.set.rnti[2].rnti = sent ^ near[0];
-    occ.set.rnti[5].rnti = sent ^ near[1];
-  end else begin
-    occ.set.rnti[2].rnti = sent ^ near[1];
-    occ.set.rnti[5].rnti = sent;
-  end
-  make_list(occ);
-
-  // the model finds the payload, and shows the case in its last selection
-  m = predict_list(occ);
-  if (m.hyps[0].record.status != StatusFound || m.hyps[0].record.payload != occ.word[0][0].payload ||
-      !model_final(
-          m.hyps[0], occ.set, kind
-      )) begin
-    $fatal(1, "L %0d: the model does not show the %s case", level, kind);
-  end
-  occ.word[0][0].rnti_idx = m.hyps[0].record.rnti_idx;
-  occ.must_find = 1'b1;
-  $display("L %0d: the DCI is found under entry %0d", level, m.hyps[0].record.rnti_idx);
-  return occ;
-endfunction
-
 function automatic void plan_list_near(inout tb_occasion plan[$]);
   string kind;
   if (!$value$plusargs("CASE=%s", kind)) kind = "two_rnti";
-  plan.push_back(list_near_occasion(kind, 8, 12.0));
-  plan.push_back(list_near_occasion(kind, 2, 16.0));
+  plan.push_back(near_pair_occasion(kind, 8));
+  plan.push_back(near_pair_occasion(kind, 2));
 endfunction
 
 // draws until the model's list attempt of hypothesis 0 stops before its last bit with every path

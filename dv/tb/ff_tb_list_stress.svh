@@ -1042,6 +1042,58 @@ function automatic void collide_put(tb_occasion occ, int unsigned c, int unsigne
   end
 endfunction
 
+// a clean DCI under entry 5 and a payload one to three bits away whose CRC field under entry 2 is
+// the same, with the LLRs of both codewords side by side and 0 where they differ, so that the two
+// paths end unflagged under their own entries with equal PMs (CASE=tie), or with one of those LLRs
+// leaning toward the DCI, which then wins (CASE=two_rnti)
+function automatic tb_occasion near_pair_occasion(string kind, int unsigned level);
+  for (int tries = 0; tries < 20; tries++) begin
+    tb_occasion occ;
+    ff_model_occasion m;
+    ff_record_t r;
+    collide_t entry;
+    bit clash;
+    occ = dci_occasion(level, 40, 0, 1'b0, 12.0);
+    collide_put(occ, 0, 0, 5, 2, "tie", entry);
+
+    // one coded bit of those where the codewords differ leans toward the DCI
+    if (kind != "tie") begin
+      ff_model_code code;
+      bit sent_bits[$];
+      code = new(level, 40);
+      encode_dci(code, entry.sent, occ.set.rnti[5].rnti, sent_bits);
+      foreach (sent_bits[k]) begin
+        if (occ.llr[k] != 0) continue;
+        occ.llr[k] = sent_bits[k] ? -llr_in_t'(1) : llr_in_t'(1);
+        break;
+      end
+    end
+    clash = 1'b0;
+    for (int i = 0; i < NumRnti; i++) begin
+      if (i != 2 && occ.set.rnti[i].rnti == occ.set.rnti[2].rnti) clash = 1'b1;
+    end
+    if (clash) continue;
+    occ.word[0][0] = '{valid: 1'b1, rnti_idx: 5, payload: entry.sent};
+    make_list(occ);
+
+    // the model finds one of the two payloads, and shows the case in its last selection
+    m = predict_list(occ);
+    r = m.hyps[0].record;
+    if (r.status != StatusFound || !(r.payload inside {entry.sent, entry.other}) ||
+        kind != "tie" && r.payload != entry.sent || !model_final(m.hyps[0], occ.set, "two_rnti") ||
+        kind == "tie" && !model_final(m.hyps[0], occ.set, "tie"))
+      continue;
+    occ.word[0][0] = '{valid: 1'b1, rnti_idx: r.rnti_idx, payload: r.payload};
+    occ.must_find = 1'b1;
+    occ.label = $sformatf("L %0d A 40, a DCI and a payload with its CRC field under another entry",
+                          level);
+    $display("L %0d: the model finds the payload under entry %0d", level, r.rnti_idx);
+    return occ;
+  end
+  $fatal(1, "L %0d: the model does not show the %s case", level, kind);
+  return null;
+endfunction
+
 // three or four candidates of collisions on pairs of RNTI entries; in occasion 1 of every four
 // the sent entry of candidate 0 is disabled, so only the changed payload can pass, and in occasion
 // 2 the sent entry of candidate 0 has an enabled copy at entry 7 and a disabled one at entry 0

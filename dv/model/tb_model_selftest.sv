@@ -2807,7 +2807,7 @@ module tb_model_selftest;
     check(ff_model_list_stops(slots, 200, 32) && ff_model_list_stops(slots, 200, 36
           ) && !ff_model_list_stops(slots, 200, 37), "second example: stops below LIST_STOP 37");
 
-    // third example, CRC bit 23 checked at b = 480: slot 0 decides 1, against bit 0 of X
+    // third example, CRC bit 23 checked at b = 511: slot 0 decides 1, against bit 0 of X
     blank_slots(rnti, 2, slots);
     slots.pm[0:1] = '{40, 45};
     lambda[0:1]   = '{-5, 2};
@@ -2816,10 +2816,10 @@ module tb_model_selftest;
     check(slots.live == 2 && slots.mask[0] == '0 && slots.mask[1] == 8'b1, "third example: masks");
     same_slot("third example", slots, parent, value, 0, 0, 1, 40, 1);
     same_slot("third example", slots, parent, value, 1, 1, 0, 45, 0);
-    check(ff_model_list_best(slots) == 1 && !ff_model_list_stops(slots, 480, 32),
+    check(ff_model_list_best(slots) == 1 && !ff_model_list_stops(slots, 511, 32),
           "third example: slot 1 wins under LIST_STOP 32");
 
-    // the bound still applies at the last check, and turns this pass into a failure
+    // the bound applies at a check as at a split: at b = 10 these slots stop below LIST_STOP 35
     check(ff_model_list_stops(slots, 10, 34) && !ff_model_list_stops(slots, 10, 35),
           "third example: bound at PM 45");
 

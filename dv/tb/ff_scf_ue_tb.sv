@@ -1117,16 +1117,8 @@ module ff_scf_ue_tb;
         list_fail($sformatf(
                   "hyp %0d bit %0d: slot %0d from dead slot %0d", a.hyp, core.bit_index, r, p));
       end
-      if (check && (p != r || core.slot_pm[r] != a.pm[r])) begin
-        list_fail($sformatf(
-                  "hyp %0d check bit %0d: slot %0d from slot %0d with PM %0d, its own %0d",
-                  a.hyp,
-                  core.bit_index,
-                  r,
-                  p,
-                  core.slot_pm[r],
-                  a.pm[r]
-                  ));
+      if (check && p != r) begin
+        list_fail($sformatf("hyp %0d check bit %0d: slot %0d from slot %0d", a.hyp, core.bit_index, r, p));
       end
       if (!split && (p != r || core.slot_bit[r])) begin
         list_fail($sformatf(

@@ -1890,7 +1890,9 @@ its own task, so the result holds only when all 17 tasks pass. The claims of ste
 formal top, which reads the internal signals of ``ff_list`` and ``ff_list_props`` by hierarchical name.
 They serve only the proof and are not run in the simulator. Their tasks remove the assertions of the
 property module with ``chformal`` and keep its input constraints. The claims of steps 0 to 5 and 7 are
-made in the cycle after a leaf.
+made in the cycle after a leaf. Step 8 runs to depth 3, so that its window reaches back to the leaf
+cycle, because no claim ties the unit's own record of whether the pending leaf is a check to the
+property module.
 
 ====  ================  ==================================================  ==============  =====
 Step  Task              Claim                                               Given           Depth
@@ -1914,9 +1916,10 @@ Step  Task              Claim                                               Give
                         2, 4 or 8 slots are live
 7     ``prove_onto``    live candidates have distinct ranks and take every  2, 4, 5, 6      1
                         rank below their count
-8     ``prove_select``  each slot takes one candidate exactly when it       0, 1, 2, 6, 7   2
+8     ``prove_select``  each slot takes one candidate exactly when it       0, 1, 2, 6, 7   3
                         becomes live, and the selection registers hold the
-                        slots, metrics, flags and open bits of the model
+                        slots, metrics, flags and open bits of the model,
+                        at a check the child of each slot's hard decision
 9     ``prove``         the properties of ``ff_list_props``                 0 to 2, 5 to 8  2
 ====  ================  ==================================================  ==============  =====
 
@@ -2046,28 +2049,33 @@ Unit              Property                    Statement
 ``ff_list``       ``a_select_timing``         a leaf taken in c is shown in c + 2 unless a start or
                                               halt comes in c + 1 or a halt in c + 2, and no selection
                                               is shown otherwise
-``ff_list``       ``a_live_count``            a split leaves min(8, 2n) slots live, and a frozen leaf
-                                              leaves the live slots as they were
+``ff_list``       ``a_live_count``            a split leaves min(8, 2n) slots live, and a check or a
+                                              frozen leaf leaves the live slots as they were
 ``ff_list``       ``a_kept_set``              after a split the live slots hold the candidates of rank
                                               0 to 7 and no other, each once, which are the eight
-                                              smallest path metrics
-``ff_list``       ``a_slot_placement``        slot r holds the live candidate of rank r, and after a
+                                              smallest path metrics, and after a check the child of
+                                              each slot's hard decision
+``ff_list``       ``a_slot_placement``        slot r holds the live candidate of rank r, after a check
+                                              the child 2r + d of its hard decision d, and after a
                                               frozen leaf the child of bit 0 of its own path
+``ff_list``       ``a_check_placement``,      after a check every live slot r shows parent r and bit 1
+                  ``a_check_live``            exactly when its leaf LLR is negative, and the live
+                                              slots are those before the check
 ``ff_list``       ``a_kept_metrics``,         every live slot shows the path metric and flag of its
                   ``a_flag_inherited``        candidate, the flag being that of the parent or, at a
                                               split, a failing child
 ``ff_list``       ``a_kept_sorted``,          after a split the path metrics rise with the slot, and
                   ``a_tie_order``             equal metrics keep the candidate order
-``ff_list``       ``a_early_stop``,           a split stops the attempt when it is the last or when no
-                  ``a_pass``                  kept candidate is unflagged with a PM of at most
-                                              b + LIST_STOP, and it passes when it is the last and one
-                                              is
-``ff_list``       ``a_all_flagged_stop``      a split with every kept candidate flagged stops and
-                                              fails
-``ff_list``       ``a_winner``,               the winner of a pass is the lowest unflagged slot, no
-                  ``a_winner_smallest``,      unflagged slot has a smaller path metric or an equal one
-                  ``a_winner_bound``          from an earlier candidate, and its path metric is within
-                                              the bound
+``ff_list``       ``a_early_stop``,           a split or a check stops the attempt when it is the last
+                  ``a_pass``                  or when no kept candidate is unflagged with a PM of at
+                                              most b + LIST_STOP, and it passes when it is the last and
+                                              one is
+``ff_list``       ``a_all_flagged_stop``      a split or a check with every kept candidate flagged
+                                              stops and fails
+``ff_list``       ``a_winner``,               the winner of a pass is unflagged and no unflagged slot
+                  ``a_winner_smallest``,      has a smaller path metric or an equal one in a lower
+                  ``a_winner_bound``          slot, which after a split is the lowest unflagged slot,
+                                              and its path metric is within the bound
 ``ff_list``       ``a_charge_no_wrap``,       no path metric sum of the unit wraps, and no leaf
                   ``a_child_no_wrap``,        penalty exceeds half the leaf LLR range
                   ``a_leaf_penalty_bound``
@@ -2107,8 +2115,8 @@ The inputs are constrained as follows, and ``ff_dup`` has no constraint:
 - ``ff_list``: a leaf comes only within an attempt, from the cycle after a start until the stop or a
   halt, never in a start cycle and not in the two cycles after another leaf. A Rate-0 penalty comes
   only within an attempt, and never with a leaf, in a start cycle or in the two cycles after a leaf.
-  A start in those two cycles comes with a halt. The last leaf is a split, and LIST_STOP at a leaf
-  equals its value in the cycle before. No live metric with its penalty and no candidate metric
+  A start in those two cycles comes with a halt. The last leaf and every check are splits
+  (``leaf_split_i`` is high), and LIST_STOP at a leaf equals its value in the cycle before. No live metric with its penalty and no candidate metric
   exceeds 31 (``m_penalty_fits``, ``m_leaf_fits``).
 
 Each property module also ties the unit's registers to its history (``a_intake_match``,
@@ -2133,8 +2141,9 @@ positions, an occasion of six hypotheses with an invalid one, and a second occas
 selection a pass and an all-flagged stop with eight live slots, an early stop with an unflagged slot
 above the bound, one at the last split, a tie between children of different parents in a selection of
 eight, a pass whose winner ties with another unflagged slot, a winner other than slot 0, a flag
-inherited and a flag raised at a split, slot 0 taking the child of another slot, and a frozen leaf with
-eight live slots.
+inherited and a flag raised at a split, slot 0 taking the child of another slot, a frozen leaf with
+eight live slots, a flag raised at a check whose hard decision is 1, an early stop at a check before
+the last, and a pass at a check whose winner is not the lowest unflagged slot.
 
 Every task is a SymbiYosys run of its own, with one engine process and one Yosys thread, so it keeps
 to one core. ``make formal`` starts the tasks on ``FORMAL_JOBS`` jobs, as many as ``nproc`` reports

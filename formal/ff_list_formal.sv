@@ -16,6 +16,7 @@ module ff_list_formal
     input logic [   NumSlots-1:0][PenaltyWidth-1:0] penalty_i,
     input logic                                     leaf_valid_i,
     input logic                                     leaf_split_i,
+    input logic                                     leaf_check_i,
     input logic                                     leaf_last_i,
     input logic [ IndexWidth-1:0]                   leaf_index_i,
     input logic [   NumSlots-1:0][LeafLlrWidth-1:0] leaf_llr_i,
@@ -47,6 +48,7 @@ module ff_list_formal
       .penalty_i      (penalty_i),
       .leaf_valid_i   (leaf_valid_i),
       .leaf_split_i   (leaf_split_i),
+      .leaf_check_i   (leaf_check_i),
       .leaf_last_i    (leaf_last_i),
       .leaf_index_i   (leaf_index_i),
       .leaf_llr_i     (leaf_llr_i),
@@ -77,6 +79,7 @@ module ff_list_formal
       .penalty_i      (penalty_i),
       .leaf_valid_i   (leaf_valid_i),
       .leaf_split_i   (leaf_split_i),
+      .leaf_check_i   (leaf_check_i),
       .leaf_last_i    (leaf_last_i),
       .leaf_index_i   (leaf_index_i),
       .leaf_llr_i     (leaf_llr_i),
@@ -342,7 +345,9 @@ module ff_list_formal
       logic [ChildIdxWidth-1:0] child;
 
       child = {u_dut.parent_q[r], u_dut.bit_q[r]};
-      if (u_dut.live_q[r] && (u_props.exp_split_q ? !live[child] || rank[child] != RankWidth'(r) :
+      if (u_dut.live_q[r] && (u_props.exp_check_q ?
+                              child != ChildIdxWidth'(2 * r + int'(u_props.exp_hard_q[r])) :
+                              u_props.exp_split_q ? !live[child] || rank[child] != RankWidth'(r) :
                               child != ChildIdxWidth'(2 * r))) begin
         select_match = 1'b0;
       end
@@ -421,9 +426,13 @@ module ff_list_formal
   logic flag_inherited;
   logic flag_raised;
   logic end_tie;
+  logic check_select;
+  logic check_flag_raised;
+  logic [SlotIdxWidth-1:0] first_clear;
 
   assign clear = slot_live & ~slot_flag;
-  assign split_select = select && u_props.exp_split_q;
+  assign split_select = select && u_props.exp_split_q && !u_props.exp_check_q;
+  assign check_select = select && u_props.exp_check_q;
 
   always_ff @(posedge clk_i) begin
     flag_1q <= slot_flag;
@@ -435,6 +444,11 @@ module ff_list_formal
     flag_inherited = 1'b0;
     flag_raised = 1'b0;
     end_tie = 1'b0;
+    check_flag_raised = 1'b0;
+    first_clear = '0;
+    for (int r = NumSlots - 1; r >= 0; r--) begin
+      if (clear[r]) first_clear = SlotIdxWidth'(r);
+    end
     for (int r = 0; r < NumSlots; r++) begin
       if (r + 1 < NumSlots && slot_live[(r+1)%NumSlots] &&
           slot_pm[r] == slot_pm[(r+1)%NumSlots] &&
@@ -443,6 +457,7 @@ module ff_list_formal
       end
       if (slot_live[r] && slot_flag[r] && flag_2q[slot_parent[r]]) flag_inherited = 1'b1;
       if (slot_live[r] && slot_flag[r] && !flag_2q[slot_parent[r]]) flag_raised = 1'b1;
+      if (slot_live[r] && slot_flag[r] && !flag_2q[r] && slot_bit[r]) check_flag_raised = 1'b1;
       if (clear[r] && r != int'(winner) && slot_pm[r] == slot_pm[winner]) end_tie = 1'b1;
     end
   end
@@ -472,5 +487,13 @@ module ff_list_formal
   c_frozen_leaf :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       select && !u_props.exp_split_q && slot_live == '1);
+  c_check_flag_raised :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) check_select && check_flag_raised);
+  c_check_early_stop :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      check_select && stop && !pass && clear != '0 && !u_props.exp_last_q);
+  c_check_winner_unsorted :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      check_select && pass && winner != first_clear);
 
 endmodule

@@ -14,6 +14,7 @@ module ff_list_props
     input logic [    NumSlots-1:0][PenaltyWidth-1:0] penalty_i,
     input logic                                      leaf_valid_i,
     input logic                                      leaf_split_i,
+    input logic                                      leaf_check_i,
     input logic                                      leaf_last_i,
     input logic [  IndexWidth-1:0]                   leaf_index_i,
     input logic [    NumSlots-1:0][LeafLlrWidth-1:0] leaf_llr_i,
@@ -86,6 +87,7 @@ module ff_list_props
   logic [NumChildren-1:0] cand_flag;
   logic [NumChildren-1:0][NumChildren-1:0] cand_ahead;
   rank_t [NumChildren-1:0] cand_rank;
+  logic [NumSlots-1:0] hard;
   logic [NumSlots-1:0] penalty_fits;
   logic [NumSlots-1:0] leaf_fits;
   bound_t bound;
@@ -98,6 +100,7 @@ module ff_list_props
       sum_t cost;
 
       llr = leaf_llr_t'(leaf_llr_i[p]);
+      hard[p] = llr < 0;
       for (int d = 0; d < 2; d++) begin
         if (d == 0) cost = llr < 0 ? sum_t'(-int'(llr)) : '0;
         else cost = llr > 0 ? sum_t'(int'(llr)) : '0;
@@ -123,6 +126,8 @@ module ff_list_props
 
   // candidates of the leaf, held for its selection
   logic exp_split_q;
+  logic exp_check_q;
+  logic [NumSlots-1:0] exp_hard_q;
   logic exp_last_q;
   bound_t exp_bound_q;
   sum_t [NumChildren-1:0] cand_pm_q;
@@ -164,6 +169,8 @@ module ff_list_props
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       exp_split_q <= 1'b0;
+      exp_check_q <= 1'b0;
+      exp_hard_q <= '0;
       exp_last_q <= 1'b0;
       exp_bound_q <= '0;
       cand_pm_q <= '0;
@@ -173,6 +180,8 @@ module ff_list_props
       cand_rank_q <= '0;
     end else if (leaf_taken) begin
       exp_split_q <= leaf_split_i;
+      exp_check_q <= leaf_check_i;
+      exp_hard_q <= hard;
       exp_last_q <= leaf_last_i;
       exp_bound_q <= bound;
       cand_pm_q <= cand_pm;
@@ -184,7 +193,8 @@ module ff_list_props
   end
 
   // expected slots, from the held candidates
-  // the candidate of rank r becomes slot r, and the stop looks at the kept candidates
+  // at a split the candidate of rank r becomes slot r, at a check slot p keeps the child of its hard
+  // decision, and the stop looks at the kept candidates
   logic [CountWidth-1:0] parent_count;
   logic [NumSlots-1:0] exp_live;
   logic [NumChildren-1:0] exp_kept;
@@ -199,14 +209,15 @@ module ff_list_props
     end
 
     for (int r = 0; r < NumSlots; r++) begin
-      exp_live[r] = exp_split_q ? r < 2 * int'(parent_count) : cand_live_q[2*r];
+      exp_live[r] = exp_split_q && !exp_check_q ? r < 2 * int'(parent_count) : cand_live_q[2*r];
     end
 
     exp_clear = 1'b0;
     exp_any_open = 1'b0;
     for (int c = 0; c < NumChildren; c++) begin
-      exp_kept[c] = cand_live_q[c] &&
-          (exp_split_q ? cand_rank_q[c] < rank_t'(NumSlots) : c % 2 == 0);
+      if (exp_check_q) exp_kept[c] = cand_live_q[c] && c % 2 == int'(exp_hard_q[c/2]);
+      else if (exp_split_q) exp_kept[c] = cand_live_q[c] && cand_rank_q[c] < rank_t'(NumSlots);
+      else exp_kept[c] = cand_live_q[c] && c % 2 == 0;
       exp_open[c] = exp_kept[c] && !cand_flag_q[c] && bound_t'(cand_pm_q[c]) <= exp_bound_q;
       if (exp_kept[c] && !cand_flag_q[c]) exp_clear = 1'b1;
       if (exp_open[c]) exp_any_open = 1'b1;
@@ -228,6 +239,9 @@ module ff_list_props
   m_last_is_split :
   assume property (@(posedge clk_i) disable iff (!rst_ni)
       !(leaf_valid_i && leaf_last_i) || leaf_split_i);
+  m_check_is_split :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
+      !(leaf_valid_i && leaf_check_i) || leaf_split_i);
   m_stop_offset_held :
   assume property (@(posedge clk_i) disable iff (!rst_ni)
       !leaf_valid_i || list_stop_i == stop_offset_q);
@@ -244,6 +258,7 @@ module ff_list_props
   logic ties_ordered;
   logic sorted;
   logic placed;
+  logic check_placed;
   logic flags_inherited;
   logic metrics_kept;
   logic [SlotIdxWidth-1:0] first_clear;
@@ -267,13 +282,18 @@ module ff_list_props
     ties_ordered = 1'b1;
     sorted = 1'b1;
     placed = 1'b1;
+    check_placed = 1'b1;
     flags_inherited = 1'b1;
     metrics_kept = 1'b1;
     for (int r = 0; r < NumSlots; r++) begin
       if (slot_live_o[r]) begin
-        if (exp_split_q ? !cand_live_q[shown_cand[r]] || cand_rank_q[shown_cand[r]] != rank_t'(r) :
+        if (exp_check_q ? shown_cand[r] != child_t'(2 * r + int'(exp_hard_q[r])) :
+            exp_split_q ? !cand_live_q[shown_cand[r]] || cand_rank_q[shown_cand[r]] != rank_t'(r) :
             shown_cand[r] != child_t'(2 * r)) begin
           placed = 1'b0;
+        end
+        if (slot_parent_o[r] != SlotIdxWidth'(r) || slot_bit_o[r] != exp_hard_q[r]) begin
+          check_placed = 1'b0;
         end
         if (slot_flag_o[r] != cand_flag_q[shown_cand[r]]) flags_inherited = 1'b0;
         if (sum_t'(slot_pm_o[r]) != cand_pm_q[shown_cand[r]]) metrics_kept = 1'b0;
@@ -336,14 +356,21 @@ module ff_list_props
   a_kept_metrics :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !selecting || metrics_kept);
   a_kept_sorted :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !selecting || !exp_split_q || sorted);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !selecting || !exp_split_q || exp_check_q || sorted);
   a_tie_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !selecting || !exp_split_q || ties_ordered);
+      !selecting || !exp_split_q || exp_check_q || ties_ordered);
   a_flag_inherited :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !selecting || flags_inherited);
   a_slot_placement :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !selecting || placed);
+  a_check_placement :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !selecting || !exp_check_q || check_placed);
+  a_check_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !selecting || !exp_check_q || slot_live_o == live_q);
 
   // stop and verdict
   a_all_flagged_stop :
@@ -355,7 +382,8 @@ module ff_list_props
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pass_o == (selecting && exp_split_q && exp_last_q && exp_any_open));
   a_winner :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !pass_o || winner_o == first_clear);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !pass_o || exp_check_q || winner_o == first_clear);
   a_winner_smallest :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !pass_o || winner_smallest);
   a_winner_bound :

@@ -13,7 +13,7 @@ prove_found5
 prove_found6
 prove_found7
 prove_state
-prove_onto
+prove_onto yices
 prove_select
 prove
 cover
@@ -50,7 +50,7 @@ prove_state: depth 2
 prove_onto: mode prove
 prove_onto: depth 1
 prove_select: mode prove
-prove_select: depth 2
+prove_select: depth 3
 prove: mode prove
 prove: depth 2
 cover: mode cover
@@ -58,7 +58,9 @@ cover: depth 16
 timeout 1500
 
 [engines]
-smtbmc bitwuzla
+# Bitwuzla had not closed step 7 after nine minutes once the check input was added, Yices closes it in about a minute
+~yices: smtbmc bitwuzla
+yices: smtbmc yices
 
 [script]
 # the design's own assertions use implications, which this reader does not take

@@ -14,6 +14,7 @@ bind ff_list ff_list_props #(
     .penalty_i      (penalty_i),
     .leaf_valid_i   (leaf_valid_i),
     .leaf_split_i   (leaf_split_i),
+    .leaf_check_i   (leaf_check_i),
     .leaf_last_i    (leaf_last_i),
     .leaf_index_i   (leaf_index_i),
     .leaf_llr_i     (leaf_llr_i),

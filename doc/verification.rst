@@ -720,20 +720,33 @@ list_s1, _s2, _s3                     ``ff_list`` against the testbench's own re
                                       rule: every input style, live count and halt phase, PMs well into
                                       the upper half of their range, low LLRs so that candidates tie,
                                       flagged parents and failing children, frozen leaves, Rate-0
-                                      penalties between leaves, the all-flagged stop and the last bit
+                                      penalties between leaves, the all-flagged stop and the last bit.
+                                      Three attempts in four end with a run of up to 16 checks, with
+                                      frozen leaves and Rate-0 penalties between them, at every live
+                                      count, so that checks raise flags, stop by the bound and with
+                                      every slot flagged, and pass with a winner that is not slot 0 or
+                                      not the lowest unflagged slot, or that ties with a later slot.
+                                      Directed cases run the three worked examples of List mode, every
+                                      slot flagged at a check by the child of its own hard decision, a
+                                      check on the bound and one above it, and a tie of the smallest
+                                      PMs at the last check with the slots out of PM order
 list_random_start                     the same from a random initial state of ``ff_list``
 list_state_s1, _s2                    the list side of ``ff_crc`` and ``ff_psum`` against a reference
                                       that recomputes every path from its decided bits: the failure
-                                      bits of every split, the partial sums after every selection, and
-                                      the RNTI index and payload of the winner, with the SC-flip inputs
-                                      of ``ff_psum`` idle
+                                      bits and the check mark of every split, the partial sums after
+                                      every selection, and the RNTI index and payload of the winner,
+                                      with slots kept in place at a check and the SC-flip inputs of
+                                      ``ff_psum`` idle
 list_state_random_start,              the same from a random initial state of ``ff_psum`` and of
 list_state_random_start_crc           ``ff_crc``
 list_chain_s1, _s2                    ``ff_list``, ``ff_crc`` and ``ff_psum`` chained as the core
                                       connects them, on payloads
                                       with their CRC sent through noise, leaf by leaf against the
                                       reference: every selection, the state of every path, passes,
-                                      stops with every path flagged and failures at the last bit
+                                      stops with every path flagged and failures at the last bit. One
+                                      attempt in four is scrambled with an RNTI one to seven away from
+                                      an enabled entry in its last three bits, and its payload must not
+                                      pass
 frozen_list_s1, _s2                   the preps of ``frozen_s1`` and ``_s2``, three in four in list
                                       mode, whose parameter word must carry the mode and the
                                       L_full(list) of the testbench's own walk
@@ -935,11 +948,12 @@ Test                                  What it checks
 ====================================  ==================================================================
 list_s1, _s2, _s3                     also the early stop in ``ff_list``, with ``leaf_index_i`` and
                                       ``list_stop_i`` against the testbench's reference: PMs on the
-                                      bound and one above it at a split and at the last split, a slot
-                                      above the bound from the first split on with a frozen leaf before
-                                      it that must not stop, a flagged candidate within the bound beside
-                                      a clear one on it or just above it, the smallest bound, and the
-                                      rule off at the largest index, where a 16-bit bound would wrap
+                                      bound and one above it at a split, at a check and at the last
+                                      split, a slot above the bound from the first split on with a
+                                      frozen leaf before it that must not stop, a flagged candidate
+                                      within the bound beside a clear one on it or just above it, the
+                                      smallest bound, and the rule off at the largest index, where a
+                                      16-bit bound would wrap
 model_selftest_s1, _s2                also the early stop on the model: the bound met exactly and missed
                                       by one, a fail by the rule at the last split, no stop at a frozen
                                       list leaf or a Rate-0 node, LIST_STOP = 0xFFFF against the
@@ -965,12 +979,13 @@ tb_stop_off, tb2_stop_off             uniform noise with LIST_STOP = 0xFFFF, whe
                                       must go on past a split at which the reset value would stop it
 ====================================  ==================================================================
 
-The two worked examples of the interface specification, section List mode, are not run by any test.
-The rules that they show are the rank with its tie order, the flag of a failing child and its
-inheritance, and the stop when no unflagged slot is within the bound. ``list_s1`` checks these rules
-in ``ff_list`` against the testbench's reference and ``model_selftest_s1`` checks them on the model,
-and each test fails unless it reaches tied selections, all-flagged stops and PMs on the bound and one
-above it.
+The three worked examples of the interface specification, section List mode, run in ``ff_list`` as
+directed cases of ``list_s1`` to ``_s3``, where the testbench's reference must give the slots of the
+example and the unit must match the reference. The rules that they show are the rank with its tie
+order, the flag of a failing child and its inheritance, the stop when no unflagged slot is within the
+bound, and the check with its flag from the child of the hard decision. ``model_selftest_s1`` checks
+these rules on the model, and each test fails unless it reaches tied selections, all-flagged stops
+and PMs on the bound and one above it.
 
 ``regs_map_s1`` and ``_s2`` read the reset value of MODE with LIST_STOP. ``tb_spec_mode_values``, in
 the release regression, writes every value of LIST_STOP once, with random bits 15:1 and bit 0 equal to
@@ -2208,6 +2223,10 @@ the task. The other tasks passed, ``prove`` among them for the faults that step 
 takes step 0 as given. Steps 2 to 5 and 7 concern the property module alone and were not run on the
 faults. In the simulator, ``list_s1`` failed on each fault, both in the testbench's reference and in the
 bound module (``a_tie_order``, ``a_flag_inherited``, ``a_winner`` and ``a_early_stop`` among others).
+A copy of ``ff_list`` that keeps candidate 2r instead of 2r + d at a check, made by giving the unit
+the magnitude of every leaf LLR at a check, failed ``list_s1`` at 839 selections of checks with eight
+live slots, in the testbench's reference and in ``a_check_placement``, ``a_kept_set`` and
+``a_kept_metrics``. The proof was not run on it.
 
 Gate-level runs
 ---------------

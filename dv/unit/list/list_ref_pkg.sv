@@ -50,11 +50,13 @@ package list_ref_pkg;
     end
   endfunction
 
-  // candidates are taken smallest first by (metric, index), one at a time; after a split the
-  // attempt goes on only while some kept slot is unflagged with a metric of at most index + list_stop
-  function automatic outcome_t select_leaf(inout metrics_t metrics, input bit split, input bit last,
-                                           input int llr[NumSlots], input bit [1:0] fail[NumSlots],
-                                           input int index, input int list_stop);
+  // candidates are taken smallest first by (metric, index), one at a time; after a split or a
+  // check the attempt goes on only while some kept slot is unflagged with a metric of at most
+  // index + list_stop
+  function automatic outcome_t select_leaf(inout metrics_t metrics, input bit split,
+                                           input bit check, input bit last, input int llr[NumSlots],
+                                           input bit [1:0] fail[NumSlots], input int index,
+                                           input int list_stop);
     outcome_t out;
     int cand_pm[2*NumSlots];
     bit cand_flag[2*NumSlots];
@@ -89,19 +91,34 @@ package list_ref_pkg;
       cand_flag[c] = metrics.flag[c/2] | fail[c/2][c%2];
       taken[c] = 1'b0;
     end
-    kept = 2 * metrics.count < NumSlots ? 2 * metrics.count : NumSlots;
-    for (int r = 0; r < kept; r++) begin
-      int best;
-      best = -1;
-      for (int c = 0; c < 2 * metrics.count; c++) begin
-        if (!taken[c] && (best < 0 || cand_pm[c] < cand_pm[best])) best = c;
+
+    // a check keeps the hard decision of every slot in place
+    if (check) begin
+      kept = metrics.count;
+      for (int p = 0; p < kept; p++) begin
+        int hard;
+        hard = llr[p] < 0 ? 1 : 0;
+        out.live[p] = 1'b1;
+        out.parent[p] = p;
+        out.decided[p] = hard[0];
+        out.flag[p] = cand_flag[2*p+hard];
+        out.pm[p] = cand_pm[2*p+hard];
       end
-      taken[best] = 1'b1;
-      out.live[r] = 1'b1;
-      out.parent[r] = best / 2;
-      out.decided[r] = best % 2;
-      out.flag[r] = cand_flag[best];
-      out.pm[r] = cand_pm[best];
+    end else begin
+      kept = 2 * metrics.count < NumSlots ? 2 * metrics.count : NumSlots;
+      for (int r = 0; r < kept; r++) begin
+        int best;
+        best = -1;
+        for (int c = 0; c < 2 * metrics.count; c++) begin
+          if (!taken[c] && (best < 0 || cand_pm[c] < cand_pm[best])) best = c;
+        end
+        taken[best] = 1'b1;
+        out.live[r] = 1'b1;
+        out.parent[r] = best / 2;
+        out.decided[r] = best % 2;
+        out.flag[r] = cand_flag[best];
+        out.pm[r] = cand_pm[best];
+      end
     end
 
     metrics.count = kept;
@@ -111,11 +128,13 @@ package list_ref_pkg;
     end
 
     // stop and winner
+    // frozen leaves and rate-0 steps after the last split leave the slots out of metric order
     out.stop   = last;
     out.winner = -1;
-    for (int r = kept - 1; r >= 0; r--) begin
-      if (!out.flag[r] && out.pm[r] <= index + list_stop) out.winner = r;
+    for (int r = 0; r < kept; r++) begin
+      if (!out.flag[r] && (out.winner < 0 || out.pm[r] < out.pm[out.winner])) out.winner = r;
     end
+    if (out.winner >= 0 && out.pm[out.winner] > index + list_stop) out.winner = -1;
     if (out.winner < 0) out.stop = 1'b1;
     out.pass = last && out.winner >= 0;
     if (out.winner < 0) out.winner = 0;

@@ -31,6 +31,7 @@ module tb_list_chain;
 
   // between the three units
   logic [NumSlots-1:0][1:0] child_fail;
+  logic check;
   logic last;
   logic split_1_q;
   logic split_2_q;
@@ -57,6 +58,7 @@ module tb_list_chain;
       .penalty_i      (penalty),
       .leaf_valid_i   (leaf_valid),
       .leaf_split_i   (leaf_split),
+      .leaf_check_i   (check && leaf_split),
       .leaf_last_i    (last && leaf_split),
       .leaf_index_i   (leaf_index),
       .leaf_llr_i     (leaf_llr),
@@ -82,6 +84,7 @@ module tb_list_chain;
       .penalty_i      (penalty),
       .leaf_valid_i   (leaf_valid),
       .leaf_split_i   (leaf_split),
+      .leaf_check_i   (check && leaf_split),
       .leaf_last_i    (last && leaf_split),
       .leaf_index_i   (leaf_index),
       .leaf_llr_i     (leaf_llr),
@@ -120,6 +123,7 @@ module tb_list_chain;
       .pass_o       (),
       .split_i      (leaf_valid && leaf_split),
       .child_fail_o (child_fail),
+      .check_o      (check),
       .last_o       (last),
       .select_i     (select && split_2_q),
       .slot_parent_i(slot_parent),
@@ -190,6 +194,9 @@ module tb_list_chain;
   int flagged_stops;
   int last_failures;
   int splits_at_eight;
+  int checks_seen;
+  int neighbour_attempts;
+  int neighbour_fails;
 
   task automatic idle_inputs();
     start = 1'b0;
@@ -207,11 +214,13 @@ module tb_list_chain;
     idle_inputs();
   endtask
 
-  // a payload protected by its crc, scrambled with one of the enabled RNTIs
-  task automatic setup_attempt(output int sent_rnti);
+  // a payload protected by its crc, scrambled with one of the enabled RNTIs, or with an RNTI that
+  // differs from one of them in its last three bits alone when neighbour is set
+  task automatic setup_attempt(bit neighbour, output int sent_rnti);
     int order[$];
     bit [NumRnti-1:0] enabled;
     bit [CrcLen-1:0] parity;
+    logic [RntiWidth-1:0] scrambler;
 
     attempt_a = $urandom_range(AMax, AMin);
     attempt_k = attempt_a + CrcLen;
@@ -238,6 +247,13 @@ module tb_list_chain;
       rnti_value[r] = RntiWidth'($urandom);
       rnti[r] = '{enable: enabled[r], rnti: rnti_value[r]};
     end
+    scrambler = rnti_value[sent_rnti];
+    if (neighbour) begin
+      scrambler ^= RntiWidth'($urandom_range(7, 1));
+      for (int r = 0; r < NumRnti; r++) begin
+        if (enabled[r] && rnti_value[r] == scrambler) scrambler ^= RntiWidth'(8);
+      end
+    end
 
     start_path(message, enabled);
     for (int j = 0; j < attempt_a; j++) message.payload[j] = 1'($urandom);
@@ -247,8 +263,7 @@ module tb_list_chain;
       role = role_of[i];
       if (role < attempt_a) sent[i] = message.payload[role];
       else if (role - attempt_a < CrcPlainBits) sent[i] = parity[role-attempt_a];
-      else
-        sent[i] = parity[role-attempt_a] ^ rnti_value[sent_rnti][15-(role-attempt_a-CrcPlainBits)];
+      else sent[i] = parity[role-attempt_a] ^ scrambler[15-(role-attempt_a-CrcPlainBits)];
     end
 
     start_metrics(metrics);
@@ -304,11 +319,11 @@ module tb_list_chain;
   endtask
 
   // one attempt, leaf by leaf, until the decoding rule stops it
-  task automatic attempt(int noise_percent);
+  task automatic attempt(int noise_percent, bit neighbour);
     int sent_rnti;
     int index;
     int order_idx;
-    setup_attempt(sent_rnti);
+    setup_attempt(neighbour, sent_rnti);
     start = 1'b1;
     next_cycle();
     repeat (3) next_cycle();
@@ -316,6 +331,7 @@ module tb_list_chain;
     order_idx = 0;
     forever begin
       bit is_split;
+      bit is_check;
       int role;
       int llr[NumSlots];
       bit [1:0] fail[NumSlots];
@@ -338,6 +354,7 @@ module tb_list_chain;
 
       is_split = $urandom_range(3) != 0 || NMax - index <= attempt_k - order_idx;
       role = is_split ? role_of[order_idx] : 0;
+      is_check = is_split && role >= attempt_a + CrcPlainBits;
       for (int p = 0; p < NumSlots; p++) begin
         llr[p] = channel_llr(is_split ? sent[order_idx] : 1'b0, noise_percent);
         leaf_llr[p] = llr_t'(llr[p]);
@@ -350,9 +367,23 @@ module tb_list_chain;
       leaf_split = is_split;
       leaf_index = BitIdxWidth'(index);
       if (is_split && metrics.count == NumSlots) splits_at_eight++;
+      #0.5;
+      if (is_split && check !== is_check) begin
+        $error("cycle %0d: split %0d role %0d check %b", cycle, order_idx, role, check);
+        errors++;
+      end
+      if (is_check) checks_seen++;
 
-      want = select_leaf(metrics, is_split, is_split && order_idx == attempt_k - 1, llr, fail,
-                         index, ListStopOff);
+      want = select_leaf(
+          metrics,
+          is_split,
+          is_check,
+          is_split && order_idx == attempt_k - 1,
+          llr,
+          fail,
+          index,
+          ListStopOff
+      );
       for (int r = 0; r < metrics.count; r++) begin
         next[r] = child_path(paths[want.parent[r]], attempt_a, rnti_value, is_split, role, index,
                              want.decided[r]);
@@ -376,6 +407,15 @@ module tb_list_chain;
           passes_as_sent++;
         if (!want.pass && order_idx < attempt_k - 1) flagged_stops++;
         if (!want.pass && order_idx == attempt_k - 1) last_failures++;
+        if (neighbour) begin
+          neighbour_attempts++;
+          if (!want.pass) neighbour_fails++;
+          if (want.pass && paths[want.winner].payload == message.payload) begin
+            $error("cycle %0d: the payload sent under a neighbour RNTI passed under RNTI %0d",
+                   cycle, lowest_rnti(paths[want.winner]));
+            errors++;
+          end
+        end
         next_cycle();
         return;
       end
@@ -404,19 +444,21 @@ module tb_list_chain;
     rst_n = 1'b1;
     next_cycle();
 
-    for (int n = 0; n < Attempts; n++) attempt(noise_levels[n%4]);
+    for (int n = 0; n < Attempts; n++) attempt(noise_levels[n%4], n % 8 == 4 || n % 8 == 5);
     repeat (4) next_cycle();
 
     $display(
         "passes %0d (%0d with the payload and RNTI sent), stops with every path flagged %0d, failures at the last bit %0d",
         passes, passes_as_sent, flagged_stops, last_failures);
-    $display("selections %0d of %0d, splits with eight paths %0d", selects_seen, selects_due,
-             splits_at_eight);
+    $display("selections %0d of %0d, splits with eight paths %0d, checks %0d", selects_seen,
+             selects_due, splits_at_eight, checks_seen);
+    $display("sent under a neighbour RNTI %0d, failed %0d", neighbour_attempts, neighbour_fails);
     if (selects_seen != selects_due) begin
       $error("%0d selections seen, %0d expected", selects_seen, selects_due);
       errors++;
     end
-    if (passes_as_sent == 0 || flagged_stops == 0 || splits_at_eight == 0) begin
+    if (passes_as_sent == 0 || flagged_stops == 0 || splits_at_eight == 0 || checks_seen == 0 ||
+        neighbour_fails == 0) begin
       $error("a case of the test plan was not reached");
       errors++;
     end

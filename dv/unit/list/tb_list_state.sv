@@ -23,6 +23,7 @@ module tb_list_state;
   ff_rnti_t [NumRnti-1:0] rnti;
   logic split;
   logic [NumSlots-1:0][1:0] child_fail;
+  logic check;
   logic last;
   logic crc_select;
   logic [NumSlots-1:0][SlotIdxWidth-1:0] slot_parent;
@@ -48,6 +49,7 @@ module tb_list_state;
       .pass_o       (),
       .split_i      (split),
       .child_fail_o (child_fail),
+      .check_o      (check),
       .last_o       (last),
       .select_i     (crc_select),
       .slot_parent_i(slot_parent),
@@ -107,6 +109,8 @@ module tb_list_state;
 
   // stimulus
   int splits_checked;
+  int checks_checked;
+  int checks_at_eight;
   int frozen_checked;
   int back_to_back;
   int first_at_four;
@@ -183,6 +187,12 @@ module tb_list_state;
       $error("cycle %0d: split %0d last %b", cycle, order_idx, last);
       errors++;
     end
+    if (check !== (role >= attempt_a + CrcPlainBits)) begin
+      $error("cycle %0d: split %0d role %0d (A %0d) check %b", cycle, order_idx, role, attempt_a,
+             check);
+      errors++;
+    end
+    if (role >= attempt_a + CrcPlainBits) checks_checked++;
     for (int p = 0; p < count; p++) begin
       for (int d = 0; d < 2; d++) begin
         bit want;
@@ -199,15 +209,18 @@ module tb_list_state;
     splits_checked++;
   endtask
 
-  // new slots from random parents among the live ones
+  // new slots from random parents among the live ones, or in place with a random bit at a check
   task automatic draw_selection(bit is_split, int role, int index, output int new_count,
                                 inout int winner_slot);
     path_t next[NumSlots];
-    new_count = is_split ? (2 * count > NumSlots ? NumSlots : 2 * count) : count;
+    bit is_check;
+    is_check = is_split && role >= attempt_a + CrcPlainBits;
+    if (is_check && count == NumSlots) checks_at_eight++;
+    new_count = is_split && !is_check ? (2 * count > NumSlots ? NumSlots : 2 * count) : count;
     for (int r = 0; r < new_count; r++) begin
       int parent;
       bit decided;
-      parent = is_split ? $urandom_range(count - 1) : r;
+      parent = is_split && !is_check ? $urandom_range(count - 1) : r;
       decided = is_split ? 1'($urandom) : 1'b0;
       slot_parent[r] = SlotIdxWidth'(parent);
       slot_bit[r] = decided;
@@ -328,11 +341,14 @@ module tb_list_state;
       repeat ($urandom_range(2)) next_cycle();
     end
 
-    $display("splits %0d, frozen leaves %0d, back to back %0d, first split at t + 4 %0d",
-             splits_checked, frozen_checked, back_to_back, first_at_four);
+    $display(
+        "splits %0d (checks %0d, %0d with eight paths), frozen leaves %0d, back to back %0d, first split at t + 4 %0d",
+        splits_checked, checks_checked, checks_at_eight, frozen_checked, back_to_back,
+        first_at_four);
     $display("failing children %0d by parity and %0d by mask, winners with an RNTI %0d, halts %0d",
              plain_fails, mask_fails, passes_seen, halts_seen);
-    if (splits_checked == 0 || frozen_checked == 0 || back_to_back == 0 || first_at_four == 0 ||
+    if (splits_checked == 0 || checks_checked == 0 || checks_at_eight == 0 ||
+        frozen_checked == 0 || back_to_back == 0 || first_at_four == 0 ||
         plain_fails == 0 || mask_fails == 0 || passes_seen == 0 || halts_seen == 0 ||
         full_width == 0) begin
       $error("a case of the test plan was not reached");

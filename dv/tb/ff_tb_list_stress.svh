@@ -1079,7 +1079,7 @@ function automatic tb_occasion near_pair_occasion(string kind, int unsigned leve
     // the model finds one of the two payloads, and shows the case in its last selection
     m = predict_list(occ);
     r = m.hyps[0].record;
-    if (r.status != StatusFound || !(r.payload inside {entry.sent, entry.other}) ||
+    if (r.status != StatusFound || r.payload != entry.sent && r.payload != entry.other ||
         kind != "tie" && r.payload != entry.sent || !model_final(m.hyps[0], occ.set, "two_rnti") ||
         kind == "tie" && !model_final(m.hyps[0], occ.set, "tie"))
       continue;

@@ -700,7 +700,10 @@ narrow after it, and it chooses both the chunk width (64 or 8) and whether a Rat
 or stepped into. Whether a leaf splits is read from the frozen mask of the running set at the leaf
 pair that holds the walk position. A list leaf raises ``leaf_valid_i`` of ``ff_list`` and
 ``ff_psum`` in its step cycle c, with ``leaf_split_i`` when the leaf is outside the frozen set
-of the hypothesis, and a split also raises ``split_i`` of ``ff_crc``. The walk halts on the
+of the hypothesis, and a split also raises ``split_i`` of ``ff_crc``. ``ff_crc`` marks the leaf of
+an RNTI-scrambled CRC bit with ``check_o``, from the role it has fetched for the next split, and the
+engine passes it to ``leaf_check_i`` of ``ff_list`` at splits only, because that role runs ahead of
+the frozen leaves. The walk halts on the
 stop from ``ff_list`` and on an abort.
 
 Selection
@@ -727,9 +730,15 @@ difference of the two parents plus the penalty of one child less that of the oth
 the order. Two children of one slot are ordered by the sign of its LLR alone, the child of the hard
 decision first and the child of bit 0 on an LLR of zero. The rank of a candidate is a 16-input count
 of the live candidates ahead of it, and slot r takes the candidate of rank r. At a frozen leaf slot
-r takes its own child of bit 0 instead. The parent and bit of slot r name its candidate, so in c + 2
+r takes its own child of bit 0 instead, and at a check its own child of the hard decision, whose
+penalty is zero. The parent and bit of slot r name its candidate, so in c + 2
 the PM and flag of the slot are a 16-input multiplexer of candidate registers, and the stop is a NOR
-of the 16 registered open bits. The penalty of a Rate-0 step comes from an adder tree at the
+of the 16 registered open bits. After a split the lowest unflagged slot has the smallest PM, because
+the slots are in rank order. A check keeps the slots in place, and penalties of frozen leaves and
+Rate-0 steps since the last split may have reordered them, so in c + 1 each slot's kept candidate is
+also compared with the other unflagged kept candidates through the same pairwise orders, and the slot
+that none of them precedes is registered as the winner of the check. The pass comes only at the last
+information or CRC bit, which is always a check. The penalty of a Rate-0 step comes from an adder tree at the
 end of its step cycle, so it is registered and added to the PM registers in the next cycle. A leaf
 stepped in that next cycle takes its pair differences from the metrics with the penalty added, and
 assertions keep Rate-0 steps out of the leaf and selection cycles. An abort in c or c + 1 keeps the
@@ -756,11 +765,11 @@ from the registers of ``ff_list``.
 List early stop
 ~~~~~~~~~~~~~~~
 
-A list attempt also stops as failed at a split of bit index b when every live slot is flagged or has a
-PM above ``b + LIST_STOP``. The bound grows by one PM unit a bit, which at the four measured points
+A list attempt also stops as failed at a split or check of bit index b when every live slot is flagged
+or has a PM above ``b + LIST_STOP``. The bound grows by one PM unit a bit, which at the four measured points
 lies between the slow growth of the correct path's metric and the fast growth of the metrics of paths
-through noise. It is checked at splits only, so the stop bit stays a split and the attempt length
-keeps depending on N, K and the stop bit alone. With ``LIST_STOP`` at 0xFFFF no PM can pass the bound
+through noise. It is applied at splits and checks only, so the stop bit is a leaf outside the frozen
+set and the attempt length keeps depending on N, K and the stop bit alone. With ``LIST_STOP`` at 0xFFFF no PM can pass the bound
 and the early stop is off.
 
 ``ff_list`` treats a kept candidate that is above the bound like a flagged one. In c it registers

@@ -783,7 +783,7 @@ noise figure, and 5,000 blocks at each of four Es/N0 values around the 1% point 
 A stop only turns FOUND into FAILED, so no candidate can raise the false FOUND count, which is 0 in
 80,000 draws without a further stop. PM below is the smallest PM of the unflagged live slots, and a
 cost shown as > 0.3 means that 1% BLER was not reached within the measured range. No make target
-gives the two tables. Only the first row (LIST_STOP = 0xFFFF) and the rows of a bound in b can be
+gives the two tables, which were measured while CRC bits 8 to 23 were still split. Only the first row (LIST_STOP = 0xFFFF) and the rows of a bound in b can be
 rerun, with the ``--list-stop`` option of ``noise_stats.py`` and ``bler.py``.
 
 ================================================  ============  ============  ============  ============
@@ -830,17 +830,21 @@ an offset of 16 the rule stopped 14 of 3,000 correct blocks at A = 64, L = 1 and
 32. Offsets of 48 or more miss 0.60 at A = 64, L = 2 (0.645 at 48).
 
 The reset value of 32 gives these figures, from ``make noise-stats-list`` (20,000 draws a point, 8 s
-on two processes) and from ``bler.py --mode list --full --peer-blocks 0 --jobs 4`` (20,000 blocks a
-point, 315 s). All Es/N0 values are at 1% BLER.
+on two processes) and from ``bler.py --mode list --full --jobs 3`` (20,000 blocks a
+point, 377 s on three processes). All Es/N0 values are at 1% BLER. Checking CRC bits 8 to 23 cost
+0.23 dB of the fixed-point list at A = 40, L = 2, 0.34 dB at (40, 8) and at most 0.03 dB at A = 64
+against splitting them, on the same draws, because a wrong RNTI-scrambled bit is never corrected. The
+16 checks of an N = 512 code are leaves 496 to 511, one Rate-1 node whose LLRs each combine 32 channel
+values, while at N = 128 and 256 they lie in smaller nodes with less reliable LLRs.
 
 =======  ==========  ===========  ===========  ===========  ============  ========  ==========
 Point    Noise-only  Mean + 3 SE  Fixed list   Without the  Double list   SC-flip   Cost of
          mean                                  early stop   (same rule)   T = 8     the stop
 =======  ==========  ===========  ===========  ===========  ============  ========  ==========
-40, 2    0.2804      0.2814       -0.88 dB     -0.88 dB     -0.88 dB      -0.17 dB  0.00 dB
-40, 8    0.2555      0.2556       -7.28 dB     -7.28 dB     -7.33 dB      -6.47 dB  0.00 dB
-64, 2    0.5674      0.5709       0.82 dB      0.82 dB      0.83 dB       1.48 dB   0.00 dB
-64, 8    0.2126      0.2139       -5.88 dB     -5.88 dB     -5.90 dB      -5.03 dB  0.00 dB
+40, 2    0.2804      0.2814       -0.65 dB     -0.65 dB     -0.65 dB      -0.17 dB  0.00 dB
+40, 8    0.2555      0.2556       -6.94 dB     -6.94 dB     -6.99 dB      -6.47 dB  0.00 dB
+64, 2    0.5674      0.5709       0.83 dB      0.83 dB      0.84 dB       1.48 dB   0.00 dB
+64, 8    0.2126      0.2139       -5.85 dB     -5.85 dB     -5.87 dB      -5.03 dB  0.00 dB
 =======  ==========  ===========  ===========  ===========  ============  ========  ==========
 
 No noise-only draw of the 80,000 ended FOUND. Away from the four points, 10,000 blocks a point at N =

@@ -833,9 +833,7 @@ The reset value of 32 gives these figures, from ``make noise-stats-list`` (20,00
 on two processes) and from ``bler.py --mode list --full --jobs 3`` (20,000 blocks a
 point, 377 s on three processes). All Es/N0 values are at 1% BLER. Checking CRC bits 8 to 23 cost
 0.23 dB of the fixed-point list at A = 40, L = 2, 0.34 dB at (40, 8) and at most 0.03 dB at A = 64
-against splitting them, on the same draws, because a wrong RNTI-scrambled bit is never corrected. In
-the N = 512 code of A = 40, L = 8 the 16 checks are leaves 496 to 511, one Rate-1 node whose LLRs each
-combine 32 channel values, so the loss there comes from paths that reach the checks already wrong.
+against splitting them, on the same draws, because a check never corrects a wrong RNTI-scrambled bit.
 
 =======  ==========  ===========  ===========  ===========  ============  ========  ==========
 Point    Noise-only  Mean + 3 SE  Fixed list   Without the  Double list   SC-flip   Cost of

@@ -1781,8 +1781,8 @@ Unit              Size                                                  Proof   
 ================  ====================================================  =====================  ==========
 ``ff_llr_buf``    two banks, 8-bit occasion numbers, SRAM macros cut    depth 4, Bitwuzla      24 steps
                   with free read data
-``ff_hyp_sched``  two cores with their dispatch units and the reorder     depth 4, Bitwuzla      16 steps
-                  buffer, iterator cut, prep length free, and the
+``ff_hyp_sched``  two cores with their dispatch units and the reorder     depth 4, Bitwuzla      16 steps,
+                  buffer, iterator cut, prep length free, and the                              Yices
                   same with one core, as in ``ff_scf_ue``
 ``ff_hyp_iter``   as built, 64 candidates and 4 sizes, two shadow sets   depth 3, Yices         16 steps
                   chosen at each seek
@@ -1799,8 +1799,8 @@ Unit              Size                                                  Proof   
                   and watched in all eight slices, step order free
                   within the walk rules, controller not read
 ``ff_list``       8 slots, 5-bit path metrics and bit index, 3-bit      depth 1 to 4 by step,  16 steps
-                  leaf LLRs, 5-bit Rate-0 penalties, no path metric     Bitwuzla
-                  above 31
+                  leaf LLRs, 5-bit Rate-0 penalties, no path metric     Bitwuzla, step 7 on
+                  above 31                                              Yices
 ================  ====================================================  =====================  ==========
 
 The sizes of ``ff_ring_wr``, ``ff_rob`` and ``ff_flip`` are fixed by ``ff_pkg`` and are small enough to
@@ -2168,7 +2168,8 @@ rest follow in the order of their files. Each task stops after 150 seconds (300 
 that waits for a job loses none of its limit. A task that ends in FAIL, UNKNOWN, TIMEOUT or ERROR fails
 the target, and so does a task that leaves no status. The target prints the status, wall time, limit
 and CPU time of every task. The logs are in ``build/formal``, one per task, with any counterexample
-under ``build/formal/UNIT_TASK/engine_0``.
+under ``build/formal/UNIT_TASK/engine_0``. No task writes a VCD file, which saves CI time, so a
+counterexample or a cover trace is kept as a Yosys witness file and a Verilog testbench there.
 
 The table gives the tasks that took more than a minute of CPU time in one run of
 ``make formal FORMAL_JOBS=2`` on two cores of a shared machine, at a load average near 22. The other

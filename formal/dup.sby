@@ -11,6 +11,7 @@ prove_small: depth 4
 cover_small: mode cover
 cover_small: depth 16
 timeout 150
+vcd off
 
 [engines]
 smtbmc bitwuzla

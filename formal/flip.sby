@@ -8,6 +8,7 @@ prove: depth 4
 cover: mode cover
 cover: depth 16
 timeout 150
+vcd off
 
 [engines]
 smtbmc yices

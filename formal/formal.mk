@@ -5,8 +5,8 @@ FORMAL_PROOFS := list hyp_sched list_ptr hyp_iter llr_buf dispatch ring_wr rob f
 FORMAL_JOBS ?= $(shell nproc)
 
 # tasks of more than a minute of CPU time, longest first, ahead of the rest in the order of their files
-FORMAL_LONGEST := list:cover list:prove_step list:prove_rise hyp_sched:prove list:prove list_ptr:prove list_ptr:cover \
-  hyp_sched:cover
+FORMAL_LONGEST := list:prove_step list:prove_rise list:prove list:cover hyp_sched:prove list:prove_onto \
+  list_ptr:prove
 
 .PHONY: formal
 

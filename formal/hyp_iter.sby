@@ -8,6 +8,7 @@ prove: depth 3
 cover: mode cover
 cover: depth 16
 timeout 300
+vcd off
 
 [engines]
 smtbmc yices

@@ -1,6 +1,6 @@
 [tasks]
 prove
-cover
+cover yices
 prove_ue one_core
 
 [options]
@@ -11,9 +11,12 @@ cover: depth 16
 prove_ue: mode prove
 prove_ue: depth 4
 timeout 600
+vcd off
 
 [engines]
-smtbmc bitwuzla
+# the cover task reaches its points sooner on Yices
+~yices: smtbmc bitwuzla
+yices: smtbmc yices
 
 [script]
 # the design's own assertions use implications, which this reader does not take

@@ -56,6 +56,7 @@ prove: depth 2
 cover: mode cover
 cover: depth 16
 timeout 1500
+vcd off
 
 [engines]
 # Bitwuzla had not closed step 7 after nine minutes once the check input was added, Yices closes it in about a minute

@@ -8,6 +8,7 @@ prove: depth 4
 cover: mode cover
 cover: depth 12
 timeout 600
+vcd off
 
 [engines]
 smtbmc bitwuzla

@@ -8,6 +8,7 @@ prove: depth 8
 cover: mode cover
 cover: depth 24
 timeout 150
+vcd off
 
 [engines]
 smtbmc bitwuzla

@@ -819,15 +819,19 @@ tb2_list_out_of_order                 ``ff_scf_ue2`` only: verdicts of the two c
 tb_list_noise                         noise-only occasions with every RNTI entry enabled, with at least
                                       one stop at a parity
 tb_list_flagged_parity,               every kept path flagged before the last bit, by a parity of CRC
-tb_list_flagged_mask                  bits 0 to 7 or by empty RNTI masks, so the attempt stops there
+tb_list_flagged_mask                  bits 0 to 7 at a split or by empty RNTI masks at a check, so the
+                                      attempt stops there
 tb_list_rescue                        a DCI that SC-flip mode with T = 0 misses and list mode finds,
                                       from the generator's ``list_rescue`` case, decoded once in each
                                       mode
-tb_list_two_rnti                      a DCI under entry 5 with entry 2 one bit away in the RNTI bit of
-                                      the last information or CRC bit, so that two unflagged paths
-                                      under different RNTIs reach the end
-tb_list_tie_end                       the RNTI sent absent and entries 2 and 5 one bit away in the last
-                                      two bits, so that two unflagged paths end with equal PMs
+tb_list_two_rnti                      a DCI under entry 5 beside a payload one to three bits away whose
+                                      CRC field under entry 2 is the same, with zero LLRs where the two
+                                      codewords differ but one that leans toward the DCI, so that two
+                                      unflagged paths under different RNTIs reach the last check and
+                                      the DCI wins
+tb_list_tie_end                       the same with every LLR zero where the codewords differ, so that
+                                      the two unflagged paths end with equal smallest PMs and the lower
+                                      slot wins
 tb_list_ties                          low channel LLRs, so that many candidates meet with equal PMs
 tb_list_dup_levels                    one DCI at L = 16 and 8 in list mode, exactly one DUPLICATE
 tb_list_abort                         an abort in the middle of a list attempt, then an SC-flip
@@ -966,15 +970,15 @@ tb_stop_first, tb2_stop_first         uniform noise that the early stop ends at 
 tb_stop_later, tb2_stop_later         uniform noise that the early stop ends at a split after the first
                                       and before the last, with an unflagged path over the bound
 tb_stop_last, tb2_stop_last           a DCI that passes with the early stop off and that the rule at
-                                      its reset value stops at the last split only, with an unflagged
-                                      path
+                                      its reset value stops at the last check only, with an unflagged
+                                      path over the bound
 tb_stop_flagged, tb2_stop_flagged     a DCI under an absent RNTI with an entry one bit away in the last
-                                      CRC bit, where every live path is flagged after the last split,
-                                      so the attempt fails there with no unflagged slot, at the reset
+                                      CRC bit, where every live path is flagged at the last check, so
+                                      the attempt fails there with no unflagged slot, at the reset
                                       value
-tb_stop_edge, tb2_stop_edge           one DCI twice, first with LIST_STOP equal to the winner's final
-                                      PM less the last bit index, where it passes on the bound, then
-                                      with one less, where the rule stops it
+tb_stop_edge, tb2_stop_edge           one DCI twice, first with LIST_STOP equal to the winner's PM less
+                                      the last bit index, where it passes on the bound at the last
+                                      check, then with one less, where the rule stops it
 tb_stop_off, tb2_stop_off             uniform noise with LIST_STOP = 0xFFFF, where at least one attempt
                                       must go on past a split at which the reset value would stop it
 ====================================  ==================================================================
@@ -1278,9 +1282,11 @@ ports, the records read from the sink, the model's events of each cycle and the 
 and abort bookkeeping. The model's events are read at the falling clock edge, after the scoreboard has
 stepped the model for the cycle and compared it with ``dut.mon``, so an event that the design did not
 show fails the test before it can count. The list-mode groups and ``cg_mode`` read the design itself:
-the candidates, ranks and flags of ``ff_list`` in the commit cycle of each selection, its slots, stop
-and winner in the cycle that shows the selection, and the start request of ``ff_sc_core``, all at the
-falling edge of each core. The gate-level testbench has none of these signals, so these groups are
+the candidates and ranks of ``ff_list`` in the commit cycle of each selection, the slots that the
+observation port shows with the selection, the verdict in the attempt's last cycle, and the start
+request of ``ff_sc_core``, all at the falling edge of each core. The role of each list leaf (payload,
+parity, check or frozen) comes from the model's code parameters, and the winner is found from the
+slots shown, as the unflagged slot with the smallest PM. The gate-level testbench has none of these signals, so these groups are
 not sampled there.
 
 =================================  ==================================================================
@@ -1318,21 +1324,23 @@ Group                              Sampled from
                                    and in ta an attempt in its first step cycle or in the cycle of its
                                    stop bit, or a free core with a ready set
 ``cg_list_select``                 every selection shown by a core's list engine, by its live count
-``cg_list_flag``                   every kept candidate of a split that the split flags while its
-                                   parent slot was unflagged, by the kind of CRC bit that the list
-                                   CRC unit holds for the split: a parity of CRC bits 0 to 7 or an
-                                   RNTI bit
-``cg_list_stop``                   every split shown with a stop or a pass: every live slot flagged
-                                   before the last split, at a parity or at an RNTI bit, a failed
-                                   stop with an unflagged slot left, at the attempt's first split, at
-                                   a later split before the last or at the last split, and a pass,
-                                   also one whose winner's PM equals the bound of the split
+``cg_list_flag``                   every slot shown flagged whose parent slot was unflagged, by the
+                                   leaf: a split on a parity of CRC bits 0 to 7, or a check that
+                                   emptied the RNTI mask
+``cg_list_stop``                   every list attempt that ends with a verdict, by its last
+                                   selection: every live slot flagged at a parity, at a check before
+                                   the last or at the last check, a failed stop with an unflagged
+                                   slot left, at the attempt's first split, at a later split, at a
+                                   check before the last or at the last check, and a pass, also one
+                                   whose winner's PM equals the bound of the last check
+``cg_list_check``                  every check shown, and every pass whose winner is not slot 0 or is
+                                   not the lowest unflagged slot
 ``cg_list_tie``                    every pair of live candidates of different parents with equal
                                    PM in the commit cycle of a split, so that the metric compare
                                    found them equal and the candidate index ordered them, with one
                                    kept and one dropped (``at_selection``) or both kept
-                                   (``at_placement``), and every pass with an unflagged slot of
-                                   another parent and the winner's PM
+                                   (``at_placement``), and every pass with another unflagged slot of
+                                   the winner's PM
 ``cg_mode``                        every attempt start on a core whose previous start was on the same
                                    set and of the other mode, from SC-flip to list or back
 ``cg_mode_abort``                  every attempt start of the other mode on a set whose last attempt
@@ -1374,10 +1382,11 @@ In the release 1.1 run of ``make coverage`` (see Coverage) each of the 128 point
 excluded was hit, by the test named for it and in most cases by several, and none of the 7 excluded
 points was hit. The named test is one that hit the point in that run. Some points are hit by one
 directed test alone, such as the abort phases, ``c_fifo_full_stopped`` and the responder's points of
-``cg_ring``, so a change to that test's stimulus can fail the gate. In list mode the fail at the last
-split with every slot flagged, the pass on the bound and the tie at the end are each hit only by the
-directed test of each build (``tb_stop_flagged``, ``tb_stop_edge`` and ``tb_list_tie_end``, and their
-``tb2_`` forms). The two points of ``cg_list_reset`` are hit by the list-mode reset tests.
+``cg_ring``, so a change to that test's stimulus can fail the gate. In list mode the pass on the bound and
+the stop at the last check with an unflagged slot are hit only by ``tb_stop_edge`` and its ``tb2_``
+form, and the tie at the end only by ``tb_list_tie_end``, ``tb_hunt_collide`` and ``tb2_list_tie_end``.
+Two list points are excluded because no test reaches them: an early stop at a check before the
+last, and a winner that is not the lowest unflagged slot (see the list of points). The two points of ``cg_list_reset`` are hit by the list-mode reset tests.
 
 .. csv-table:: Cover points of the test plan
    :file: ../dv/cover_points.txt

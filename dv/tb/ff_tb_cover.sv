@@ -254,10 +254,25 @@ module ff_tb_cover
     ListAllFlaggedLast,
     ListRuleFirst,
     ListRuleLater,
+    ListRuleCheck,
     ListRuleLast,
     ListNoStop,
     ListNoStopOnBound
   } list_stop_e;
+
+  typedef enum int {
+    ListCheckShown,
+    ListWinnerNotFirst,
+    ListWinnerNotLowest
+  } list_check_e;
+
+  // role of a list leaf in its hypothesis
+  typedef enum int {
+    LeafFrozen,
+    LeafPayload,
+    LeafParity,
+    LeafCheck
+  } leaf_kind_e;
 
   typedef enum int {
     ListTieCut,
@@ -299,9 +314,17 @@ module ff_tb_cover
       bins all_flagged_last = {ListAllFlaggedLast};
       bins rule_first_split = {ListRuleFirst};
       bins rule_later_split = {ListRuleLater};
-      bins rule_last_split = {ListRuleLast};
+      bins rule_check = {ListRuleCheck};
+      bins rule_last_check = {ListRuleLast};
       bins not_stopped = {ListNoStop};
       bins not_stopped_on_bound = {ListNoStopOnBound};
+    }
+  endgroup
+
+  covergroup cg_list_check with function sample (int kind);
+    check: coverpoint kind iff (kind == ListCheckShown) {bins shown = {ListCheckShown};}
+    winner: coverpoint kind iff (kind != ListCheckShown) {
+      bins not_slot0 = {ListWinnerNotFirst}; bins not_lowest = {ListWinnerNotLowest};
     }
   endgroup
 
@@ -342,6 +365,7 @@ module ff_tb_cover
   cg_list_select list_select_cover;
   cg_list_flag   list_flag_cover;
   cg_list_stop   list_stop_cover;
+  cg_list_check  list_check_cover;
   cg_list_tie    list_tie_cover;
   cg_mode        mode_cover;
   cg_mode_abort  mode_abort_cover;
@@ -352,6 +376,7 @@ module ff_tb_cover
     list_select_cover = new();
     list_flag_cover   = new();
     list_stop_cover   = new();
+    list_check_cover  = new();
     list_tie_cover    = new();
     mode_cover        = new();
     mode_abort_cover  = new();
@@ -681,9 +706,9 @@ module ff_tb_cover
   endfunction
 
 `ifndef FF_TB_GATE
-  // list mode, from the list engine of each core
-  // read at the falling edge: ranks and candidate metrics in the commit cycle of a selection, and
-  // the slots, stop and winner in the cycle after it, when the selection is shown
+  // list mode, from the list engine and the observation port of each core
+  // read at the falling edge: ranks and candidate metrics in the commit cycle of a selection, the
+  // slots in the cycle after it, when the selection is shown, and the verdict in the last cycle
   for (genvar c = 0; c < NumCores; c++) begin : g_list
     localparam int unsigned NumChildren = 2 * NumSlots;
 
@@ -692,44 +717,20 @@ module ff_tb_cover
     logic                                      set;
     logic                                      commit;
     logic                                      split;
-    logic                                      last;
-    logic                                      plain;
     logic [ NumChildren-1:0]                   child_live;
-    logic [ NumChildren-1:0]                   child_flag;
     pm_t  [ NumChildren-1:0]                   child_pm;
     logic [ NumChildren-1:0][             4:0] rank;
-    logic [    NumSlots-1:0]                   flag_before;
-    logic                                      select;
-    logic                                      stop;
-    logic                                      pass;
-    logic [    NumSlots-1:0]                   live;
-    logic [    NumSlots-1:0]                   clear;
-    logic [    NumSlots-1:0][SlotIdxWidth-1:0] parent;
-    pm_t  [    NumSlots-1:0]                   pm;
-    logic [SlotIdxWidth-1:0]                   winner;
-    logic [       PmWidth:0]                   bound;
+    ff_core_mon_t                              shown;
 
     assign start = ff_scf_ue_tb.dut.u_scf.g_core[c].g_on.u_core.start;
     assign start_list = ff_scf_ue_tb.dut.u_scf.g_core[c].g_on.u_core.start_list;
     assign set = ff_scf_ue_tb.dut.u_scf.g_core[c].g_on.u_core.attempt_req_i.set;
     assign commit = ff_scf_ue_tb.dut.u_scf.g_core[c].g_on.u_core.u_scl.u_list.commit;
     assign split = ff_scf_ue_tb.dut.u_scf.g_core[c].g_on.u_core.u_scl.u_list.split_q;
-    assign last = ff_scf_ue_tb.dut.u_scf.g_core[c].g_on.u_core.u_scl.u_list.last_q;
-    assign plain = ff_scf_ue_tb.dut.u_scf.g_core[c].g_on.u_core.u_crc.info_q.plain;
     assign child_live = ff_scf_ue_tb.dut.u_scf.g_core[c].g_on.u_core.u_scl.u_list.child_live;
-    assign child_flag = ff_scf_ue_tb.dut.u_scf.g_core[c].g_on.u_core.u_scl.u_list.child_flag;
     assign child_pm = ff_scf_ue_tb.dut.u_scf.g_core[c].g_on.u_core.u_scl.u_list.child_pm;
     assign rank = ff_scf_ue_tb.dut.u_scf.g_core[c].g_on.u_core.u_scl.u_list.rank;
-    assign flag_before = ff_scf_ue_tb.dut.u_scf.g_core[c].g_on.u_core.u_scl.u_list.flag_q;
-    assign select = ff_scf_ue_tb.dut.u_scf.g_core[c].g_on.u_core.u_scl.u_list.select_o;
-    assign stop = ff_scf_ue_tb.dut.u_scf.g_core[c].g_on.u_core.u_scl.u_list.stop_o;
-    assign pass = ff_scf_ue_tb.dut.u_scf.g_core[c].g_on.u_core.u_scl.u_list.pass_o;
-    assign live = ff_scf_ue_tb.dut.u_scf.g_core[c].g_on.u_core.u_scl.u_list.slot_live_o;
-    assign clear = ff_scf_ue_tb.dut.u_scf.g_core[c].g_on.u_core.u_scl.u_list.clear;
-    assign parent = ff_scf_ue_tb.dut.u_scf.g_core[c].g_on.u_core.u_scl.u_list.slot_parent_o;
-    assign pm = ff_scf_ue_tb.dut.u_scf.g_core[c].g_on.u_core.u_scl.u_list.slot_pm_o;
-    assign winner = ff_scf_ue_tb.dut.u_scf.g_core[c].g_on.u_core.u_scl.u_list.winner_o;
-    assign bound = ff_scf_ue_tb.dut.u_scf.g_core[c].g_on.u_core.u_scl.u_list.check_bound_q;
+    assign shown = ff_scf_ue_tb.observed.core[c];
 
     // a design started from a random state may show a selection at a falling clock edge before its
     // first reset, so nothing is sampled until a reset has been seen
@@ -740,6 +741,20 @@ module ff_tb_cover
     bit last_list;
     bit last_set;
     int splits;
+
+    // the last selection shown in the running list attempt, its leaf and its bound
+    bit                last_open;
+    leaf_kind_e        last_kind;
+    bit                last_leaf;
+    bit                last_first;
+    int                last_bound;
+    bit [NumSlots-1:0] last_live;
+    bit [NumSlots-1:0] last_flag;
+    pm_t               last_pm     [NumSlots];
+
+    // ties of the last commit, sampled when its leaf turns out to be a split
+    bit tie_cut;
+    bit tie_place;
 
     // per set: mode of its last attempt, whether an abort ended it, and mode changes since reset
     bit set_used[NumSets];
@@ -752,42 +767,97 @@ module ff_tb_cover
 
     // two live candidates of different parents with equal metrics, so that their order came from
     // the metric compare, at the cut (one kept, one dropped) or both kept
-    function automatic void sample_commit();
+    function automatic void note_commit();
+      tie_cut   = 1'b0;
+      tie_place = 1'b0;
       for (int x = 0; x < NumChildren; x++) begin
         if (!child_live[x]) continue;
-        if (child_flag[x] && !flag_before[x/2] && rank[x] < NumSlots) begin
-          list_flag_cover.sample(plain ? ListFlagParity : ListFlagRnti);
-        end
         for (int y = x + 1; y < NumChildren; y++) begin
           if (!child_live[y] || x / 2 == y / 2 || child_pm[x] != child_pm[y]) continue;
-          if ((rank[x] < NumSlots) != (rank[y] < NumSlots)) list_tie_cover.sample(ListTieCut);
-          else if (rank[x] < NumSlots) list_tie_cover.sample(ListTiePlace);
+          if ((rank[x] < NumSlots) != (rank[y] < NumSlots)) tie_cut = 1'b1;
+          else if (rank[x] < NumSlots) tie_place = 1'b1;
         end
       end
     endfunction
 
+    function automatic leaf_kind_e leaf_kind(ff_model_hyp h, int bit_index);
+      int role;
+      role = h.code.role[bit_index];
+      if (role < 0) return LeafFrozen;
+      if (role < h.a) return LeafPayload;
+      if (role < h.a + int'(CrcPlainBits)) return LeafParity;
+      return LeafCheck;
+    endfunction
+
+    // the slots of a shown selection, with the slots that it flagged on an unflagged parent
     function automatic void sample_shown();
-      list_select_cover.sample($countones(live));
-      if (!split) return;
-      splits++;
-      if (stop && !pass) begin
-        if (clear == '0 && last) begin
-          list_stop_cover.sample(ListAllFlaggedLast);
-        end else if (clear == '0) begin
-          list_stop_cover.sample(plain ? ListAllFlaggedParity : ListAllFlaggedRnti);
-        end else begin
-          if (splits == 1) list_stop_cover.sample(ListRuleFirst);
-          else if (last) list_stop_cover.sample(ListRuleLast);
-          else list_stop_cover.sample(ListRuleLater);
-        end
+      ff_model_sched   sched;
+      ff_model_hyp     h;
+      ff_model_attempt at;
+      bit [NumSlots-1:0] flag_before;
+      list_select_cover.sample($countones(shown.slot_live));
+      sched = ff_scf_ue_tb.scoreboard.sched;
+      if (sched == null) return;
+      h  = sched.current[c];
+      at = sched.running[c];
+      if (h == null || at == null || at.mode != ModeList) return;
+      flag_before = last_open ? last_flag : '0;
+      last_open = 1'b1;
+      last_kind = leaf_kind(h, int'(shown.bit_index));
+      last_leaf = int'(shown.bit_index) == h.code.info_bits[h.code.info_bits.size()-1];
+      last_first = 1'b0;
+      last_bound = int'(shown.bit_index) + int'(at.list_stop);
+      last_live = shown.slot_live;
+      last_flag = shown.slot_flag;
+      foreach (last_pm[r]) last_pm[r] = shown.slot_pm[r];
+      if (last_kind inside {LeafPayload, LeafParity}) begin
+        splits++;
+        last_first = splits == 1;
+        if (tie_cut) list_tie_cover.sample(ListTieCut);
+        if (tie_place) list_tie_cover.sample(ListTiePlace);
       end
-      if (pass) begin
-        list_stop_cover.sample(ListNoStop);
-        if ((PmWidth + 1)'(pm[winner]) == bound) list_stop_cover.sample(ListNoStopOnBound);
-        for (int r = 0; r < NumSlots; r++) begin
-          if (r != int'(winner) && clear[r] && pm[r] == pm[winner] && parent[r] != parent[winner]) begin
-            list_tie_cover.sample(ListTieEnd);
-          end
+      tie_cut   = 1'b0;
+      tie_place = 1'b0;
+      if (last_kind == LeafCheck) list_check_cover.sample(ListCheckShown);
+      for (int r = 0; r < NumSlots; r++) begin
+        if (!shown.slot_live[r] || !shown.slot_flag[r] || flag_before[shown.slot_parent[r]]) continue;
+        if (last_kind == LeafParity) list_flag_cover.sample(ListFlagParity);
+        if (last_kind == LeafCheck) list_flag_cover.sample(ListFlagRnti);
+      end
+    endfunction
+
+    // the verdict against the last selection shown: the winner is the unflagged slot with the
+    // smallest PM, ties to the lowest slot
+    function automatic void sample_verdict(bit pass);
+      int winner;
+      int lowest;
+      if (!last_open) return;
+      last_open = 1'b0;
+      winner = -1;
+      lowest = -1;
+      for (int r = 0; r < NumSlots; r++) begin
+        if (!last_live[r] || last_flag[r]) continue;
+        if (lowest < 0) lowest = r;
+        if (winner < 0 || last_pm[r] < last_pm[winner]) winner = r;
+      end
+      if (!pass) begin
+        if (winner < 0 && last_leaf) list_stop_cover.sample(ListAllFlaggedLast);
+        else if (winner < 0 && last_kind == LeafParity) list_stop_cover.sample(ListAllFlaggedParity);
+        else if (winner < 0 && last_kind == LeafCheck) list_stop_cover.sample(ListAllFlaggedRnti);
+        else if (winner >= 0 && last_first) list_stop_cover.sample(ListRuleFirst);
+        else if (winner >= 0 && last_leaf) list_stop_cover.sample(ListRuleLast);
+        else if (winner >= 0 && last_kind == LeafCheck) list_stop_cover.sample(ListRuleCheck);
+        else if (winner >= 0) list_stop_cover.sample(ListRuleLater);
+        return;
+      end
+      if (winner < 0) return;
+      list_stop_cover.sample(ListNoStop);
+      if (int'(last_pm[winner]) == last_bound) list_stop_cover.sample(ListNoStopOnBound);
+      if (winner != 0) list_check_cover.sample(ListWinnerNotFirst);
+      if (winner != lowest) list_check_cover.sample(ListWinnerNotLowest);
+      for (int r = 0; r < NumSlots; r++) begin
+        if (r != winner && last_live[r] && !last_flag[r] && last_pm[r] == last_pm[winner]) begin
+          list_tie_cover.sample(ListTieEnd);
         end
       end
     endfunction
@@ -799,13 +869,18 @@ module ff_tb_cover
         last_list = 1'b0;
         last_set = 1'b0;
         splits = 0;
+        last_open = 1'b0;
+        tie_cut = 1'b0;
+        tie_place = 1'b0;
         set_used = '{default: 1'b0};
         set_list = '{default: 1'b0};
         set_aborted = '{default: 1'b0};
         set_turns = '{default: 0};
       end else if (reset_seen) begin
-        if (commit && split) sample_commit();
-        if (select) sample_shown();
+        if (commit && split) note_commit();
+        if (shown.list_select && !attempt_abort) sample_shown();
+        if (attempt_abort) last_open = 1'b0;
+        else if (shown.attempt_stop) sample_verdict(shown.pass);
         if (attempt_abort && started) set_aborted[last_set] = 1'b1;
         if (start) begin
           if (set_used[set] && set_list[set] != start_list) begin
@@ -827,6 +902,7 @@ module ff_tb_cover
           last_list = start_list;
           last_set = set;
           splits = 0;
+          last_open = 1'b0;
         end
       end
     end

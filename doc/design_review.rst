@@ -98,8 +98,8 @@ First review
      - low
      - Each core array is at most 4,096 bits. The core is budgeted at 60,000 registers. The plan's
        estimates of about 18,000 flops per core and about 38,000 more for the list mode sum to
-       56,000, and the budget rounds them up for the pipeline and control registers that they leave
-       out.
+       56,000 and leave out the pipeline and control registers. The budget was set after the core
+       had synthesized to 57,350 registers, 2.4% above that sum.
      - ``make synth``, which fails when ``ff_sc_core`` synthesizes to more registers than its budget
 
 Second review

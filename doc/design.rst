@@ -1054,15 +1054,17 @@ Setting                                   Value                                 
 ``HOLD_SLACK_MARGIN``                     30 ps                                      the same
 ``RESET_TREE_BUILT``                      set                                        the SDC then times ``rst_ni``
 ``POST_CTS_TCL``                          ``syn/pnr_hold.tcl``                       hold repair past the stock buffer cap
-``POST_GLOBAL_ROUTE_TCL``                 ``syn/pnr_setup.tcl``                      setup repair to 120 ps before routing
+``POST_GLOBAL_ROUTE_TCL``                 ``syn/pnr_setup.tcl``                      setup repair to 120 ps and hold repair
+                                                                                     to its margin before routing
 ``POST_FINAL_REPORT_TCL``                 ``syn/pnr_figures.tcl``                    slacks per corner and unrouted nets
 ========================================  =========================================  ======================================
 
 Setup and hold are repaired before detailed routing, on estimated wires, and the routed wires move the
 slacks. The registers of the eight stage slices of ``ff_sc_dp`` are loaded straight from the
 elements, so each of them needs a hold buffer at the fast corner, more than the stock repair inserts.
-``syn/pnr_hold.tcl`` therefore repairs hold again after the clock tree, with buffers allowed up to half
-the instance count, and legalizes the placement. Layouts of ``ff_scf_ue`` with hold margins of 0 and 10
+``syn/pnr_hold.tcl`` therefore repairs hold again after the clock tree, to ``HOLD_SLACK_MARGIN``
+whenever the worst hold slack is below it, with buffers allowed up to half the instance count, and
+legalizes the placement. Layouts of ``ff_scf_ue`` with hold margins of 0 and 10
 ps and no setup margin missed hold at the fast corner by 0.5 and 5.6 ps, at the write data pins of an
 LLR macro, where the routed clock and data wires took about 15 ps from the estimate. A hold margin of 40
 ps alone padded the APB write paths, whose inputs need some 250 ps of delay for hold against the
@@ -1072,42 +1074,46 @@ its estimate. The setup margin keeps that room on the long paths while hold is p
 The first layout of ``ff_scf_ue2`` on the RTL with one datapath left the APB input paths into
 ``ff_csr`` at +72.9 ps on the wires of global route, and detailed routing took 78 ps of that, to
 -5.4 ps at the slow corner. ``syn/pnr_setup.tcl`` therefore repairs setup once more after global route,
-to 120 ps on the estimated wires, keeps every hold buffer, repairs hold again if it went negative,
-and writes the route guides anew.
+to 120 ps on the estimated wires, and keeps every hold buffer. It then repairs hold to
+``HOLD_SLACK_MARGIN`` whenever the worst hold slack is below it, because the setup repair can give hold
+slack back, and writes the route guides anew after either repair. On the current RTL the setup repair
+left the worst hold slack at 29.95 ps in ``ff_scf_ue`` and 29.90 ps in ``ff_scf_ue2``, and the repair
+to the margin added 4,107 and 4,700 hold buffers, beside about 156,000 and 284,000 inserted after the
+clock tree.
 
 A layout passes only if every signal net is routed, the router reports no DRC violation, no setup or
 hold slack is negative at either corner, the clock period is 2,083 ps, and every input except
 ``clk_i`` and every output has both a minimum and a maximum delay. ``scripts/pnr_report.py`` reads
 these from the flow's reports and fails on a missing report or figure.
 
-Both tops passed. The figures below are from ``make pnr`` on the release RTL, with setup at the slow
-corner (``WC``) and hold at both, after extraction of the routed wires. The layout of ``ff_scf_ue``
-took 35 minutes and that of ``ff_scf_ue2`` 46 minutes, each on four threads of a shared eight-core
-machine beside a CI run.
+Both tops passed. The figures below are from ``make pnr`` on the current RTL, with setup at the slow
+corner (``WC``) and hold at both, after extraction of the routed wires. The two layouts ran side by
+side on three threads each of a shared eight-core machine, and took 21 minutes for ``ff_scf_ue`` and
+37 minutes for ``ff_scf_ue2``, with a peak of 14.9 GB between them.
 
 ====================================  =======================  =======================
 Figure                                ``ff_scf_ue``            ``ff_scf_ue2``
 ====================================  =======================  =======================
-setup worst slack, TNS at ``WC``      +69.9 ps, 0              +40.3 ps, 0
-hold worst slack, TNS at ``WC``       +76.4 ps, 0              +72.7 ps, 0
-setup worst slack, TNS at ``BC``      +484.6 ps, 0             +471.7 ps, 0
-hold worst slack, TNS at ``BC``       +14.5 ps, 0              +5.9 ps, 0
-standard cells without fill           583,605                  1,075,556
-area of cells and macros              85,237 um^2              145,399 um^2
-utilization                           56.0%                    56.9%
-signal nets routed                    574,012 of 574,012       1,057,803 of 1,057,803
+setup worst slack, TNS at ``WC``      +53.8 ps, 0              +7.2 ps, 0
+hold worst slack, TNS at ``WC``       +74.2 ps, 0              +82.6 ps, 0
+setup worst slack, TNS at ``BC``      +464.8 ps, 0             +452.8 ps, 0
+hold worst slack, TNS at ``BC``       +15.9 ps, 0              +15.5 ps, 0
+standard cells without fill           590,921                  1,082,630
+area of cells and macros              85,915 um^2              146,167 um^2
+utilization                           56.3%                    57.6%
+signal nets routed                    581,282 of 581,282       1,063,805 of 1,063,805
 router DRC violations                 0                        0
 ====================================  =======================  =======================
 
-Hold repair inserted about 155,000 buffers in ``ff_scf_ue`` and 296,000 in ``ff_scf_ue2``, summed over
+Hold repair inserted about 161,000 buffers in ``ff_scf_ue`` and 291,000 in ``ff_scf_ue2``, summed over
 the repair steps of the flow's logs, against about 168,000 and 303,000 with a datapath per mode.
 
-The latest path of each top starts at an APB input and ends at the read data register of ``ff_csr``.
+The latest path of each top starts at an APB input and ends at a working-set register of ``ff_csr``.
 The inputs' minimum delay of 20 ps is taken against a clock that reaches the registers later at the
 fast corner, so hold repair pads these paths with buffers that the slow corner then pays for. The
-latest path between registers has +208.6 ps in ``ff_scf_ue``, from a parameter word of a core's input
-set into an operand register of ``ff_sc_dp``, and +180.3 ps in ``ff_scf_ue2``, inside ``ff_csr``. The
-worst hold paths at the fast corner end at the pins of an LLR bank in both tops.
+worst hold path at the fast corner ends at a write data pin of an LLR bank in ``ff_scf_ue``, and runs
+from the shadow MODE register of ``ff_csr`` into the registered LIST_STOP of a core's ``ff_list`` in
+``ff_scf_ue2``. The latest paths between registers were not reported for this layout.
 
 Paths that miss the clock are fixed in the RTL, by pipelining or by moving logic, never by a longer
 period. The SDC holds two exceptions, each with its reason in a comment beside it. The path from

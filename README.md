@@ -50,8 +50,9 @@ cores fed by one prep stage, an AXI4 manager writing 32-byte records to a ring i
   one attempt;
 - a list mode, chosen per occasion by the MODE register: CRC-aided list decoding of eight paths on
   the core's one datapath, with its own step controller (`ff_scl`), path metrics, failed paths flagged and kept, selection of
-  the eight smallest metrics in two cycles, eight stage slices addressed through a pointer table so
-  that no LLR is copied, an early stop when no unflagged path stays within the bit index plus
+  the eight smallest metrics in two cycles at payload bits and CRC bits 0 to 7, the RNTI-scrambled
+  CRC bits 8 to 23 checked in every path at its hard decision, so that a DCI sent to a neighbouring
+  RNTI fails, eight stage slices addressed through a pointer table so that no LLR is copied, an early stop when no unflagged path stays within the bit index plus
   LIST_STOP, an attempt length that depends on N, K and the stop bit only, and a prep into a busy
   core timed late so that every list attempt ends within its L_full of its input being ready;
 - the exact-cycle scheduler with the deadline check for every attempt (DEADLINE_SKIPPED,
@@ -79,13 +80,13 @@ RTL.
 | fixed-point against double-precision decoder at 1% BLER, T = 0 | within 0.2 dB | -0.01 to +0.01 dB for A = 40, 64 at L = 2, 8 | `make bler` |
 | fixed-point against double-precision decoder at 1% BLER, T = 8 | within 0.2 dB | -0.02 to +0.02 dB, same cases | `make bler` |
 | gain of T = 8 over T = 0, fixed point | at least 0.2 dB | 0.70 to 0.90 dB, same cases | `make bler` |
-| `ff_scf_ue` at the ASAP7 slow corner, 480 MHz, before layout | no negative slack | +295.4 ps worst slack, 67,287 flops, 375,700 cells (with a datapath per mode: +355.8 ps, 73,286 flops, 421,010 cells; release 1.0: +163.8 ps, 31,013 flops, 182,782 cells) | `make synth` |
-| `ff_scf_ue2`, same corner and clock, before layout | no negative slack | +214.9 ps worst slack, 124,553 flops, 698,973 cells (with a datapath per mode: +290.4 ps, 136,550 flops, 784,970 cells; release 1.0: +232.3 ps, 52,311 flops, 312,649 cells) | `make synth` |
-| `ff_sc_core` alone, same corner and clock, before layout | no negative slack | +425.9 ps worst slack, 57,341 flops, 322,871 cells (with a datapath per mode: +494.3 ps, 63,339 flops, 364,240 cells; release 1.0: +90.5 ps with its observation port timed, 21,350 flops, 122,217 cells) | `make synth` |
-| `ff_scf_ue` laid out whole, 2,083 ps: setup worst slack and TNS at the slow corner (WC), hold at WC and at the fast corner (BC) | no negative slack | setup +69.9 ps (WC), +484.6 ps (BC), TNS 0; hold +76.4 ps (WC), +14.5 ps (BC), TNS 0 | `make pnr` |
-| `ff_scf_ue2`, same | no negative slack | setup +40.3 ps (WC), +471.7 ps (BC), TNS 0; hold +72.7 ps (WC), +5.9 ps (BC), TNS 0 | `make pnr` |
-| cells without fill, area with macros, utilization | none set | ue: 583,605 cells, 85,237 um², 56.0%; ue2: 1,075,556 cells, 145,399 um², 56.9% | `make pnr` |
-| routed nets and router DRC violations | every net routed, no violation | ue: 574,012 of 574,012, 0; ue2: 1,057,803 of 1,057,803, 0 | `make pnr` |
+| `ff_scf_ue` at the ASAP7 slow corner, 480 MHz, before layout | no negative slack | +316.7 ps worst slack, 67,304 flops, 379,005 cells (with a datapath per mode: +355.8 ps, 73,286 flops, 421,010 cells; release 1.0: +163.8 ps, 31,013 flops, 182,782 cells) | `make synth` |
+| `ff_scf_ue2`, same corner and clock, before layout | no negative slack | +194.4 ps worst slack, 124,571 flops, 694,867 cells (with a datapath per mode: +290.4 ps, 136,550 flops, 784,970 cells; release 1.0: +232.3 ps, 52,311 flops, 312,649 cells) | `make synth` |
+| `ff_sc_core` alone, same corner and clock, before layout | no negative slack, at most 60,000 registers (the design review's budget) | +295.9 ps worst slack, 57,350 flops, 322,006 cells (with a datapath per mode: +494.3 ps, 63,339 flops, 364,240 cells; release 1.0: +90.5 ps with its observation port timed, 21,350 flops, 122,217 cells) | `make synth` |
+| `ff_scf_ue` laid out whole, 2,083 ps: setup worst slack and TNS at the slow corner (WC), hold at WC and at the fast corner (BC) | no negative slack | setup +53.8 ps (WC), +464.8 ps (BC), TNS 0; hold +74.2 ps (WC), +15.9 ps (BC), TNS 0 | `make pnr` |
+| `ff_scf_ue2`, same | no negative slack | setup +7.2 ps (WC), +452.8 ps (BC), TNS 0; hold +82.6 ps (WC), +15.5 ps (BC), TNS 0 | `make pnr` |
+| cells without fill, area with macros, utilization | none set | ue: 590,921 cells, 85,915 um², 56.3%; ue2: 1,082,630 cells, 146,167 um², 57.6% | `make pnr` |
+| routed nets and router DRC violations | every net routed, no violation | ue: 581,282 of 581,282, 0; ue2: 1,063,805 of 1,063,805, 0 | `make pnr` |
 | routed netlist against RTL | proved equal | both builds proved equal, macros compared at their pins | `make pnr` (`make lec`) |
 | synthesized netlists in top-level tests, started from X | pass, control outputs known after reset | 9 tests of each build pass, one of them in each build a list occasion and two with the reorder buffer full; TREADY, PREADY, PSLVERR, the interrupt, AWVALID, WVALID and BREADY known from the first edge | `make gls` |
 | line and branch coverage of `rtl/` under Verilator | at least 90% each | 97.5% of line points (776 of 796), 98.1% of branch points (877 of 894), over every test and over the tests that `make coverage` keeps | `make coverage-full`, `make coverage` |
@@ -107,18 +108,22 @@ come from is checked bit for bit against the reference model by every `make test
 | N = 512 list attempt, from its input being ready to its end, K = 164, L = 8 and 16 | at most 1,200 cycles | 955 cycles at most in both builds, which is L_full(list) | `make test` (`tb_measure_list`, `tb2_measure_list`) |
 | 64-hypothesis N = 512 list occasion, K = 164, L = 16, `ff_scf_ue` | at most 78,000 cycles | 61,274 cycles | `make test` (`tb_measure_list`) |
 | same occasion, `ff_scf_ue2` | at most 40,000 cycles | 30,866 cycles | `make test` (`tb2_measure_list`) |
-| fixed-point list against the double-precision list model with the same early stop, Es/N0 difference at 1% BLER | within 0.2 dB | 0.00 dB at A = 40, L = 2; 0.05 at (40, 8); 0.00 at (64, 2); 0.02 at (64, 8) | `make bler` |
-| Es/N0 at 1% BLER of SC-flip with T = 8 less that of the fixed-point list mode | above 0 at each point | 0.71, 0.81, 0.66 and 0.85 dB at the same four points | `make bler` |
+| fixed-point list against the double-precision list model with the same early stop, Es/N0 difference at 1% BLER | within 0.2 dB | 0.01 dB at A = 40, L = 2; 0.04 at (40, 8); 0.00 at (64, 2); 0.02 at (64, 8) | `make bler` |
+| Es/N0 at 1% BLER of SC-flip with T = 8 less that of the fixed-point list mode | above 0 at each point | 0.48, 0.47, 0.65 and 0.82 dB at the same four points | `make bler` |
 | cost of the early stop at 1% BLER, list mode with LIST_STOP = 32 against 0xFFFF | none set | 0.00 dB at the four points | `make bler` |
-| py3gpp's decoder with a list length of 8, Es/N0 at 1% BLER, 2,000 blocks a point | reported | -5.53 dB at (40, 8), -4.28 dB at (64, 8); fixed-point list -7.28 and -5.88 dB | `make bler` |
+| py3gpp's decoder with a list length of 8, Es/N0 at 1% BLER, 2,000 blocks a point | reported | -5.53 dB at (40, 8), -4.28 dB at (64, 8); fixed-point list -6.94 and -5.85 dB | `make bler` |
 | false FOUND on noise-only list input, eight RNTIs enabled | at most 3 in 80,000 draws over the four points | 0 | `make noise-stats-list` |
+| false FOUND for DCIs sent to an RNTI next to the one enabled, X xor d for d = 1 to 7 and SI-RNTI with P-RNTI enabled, A = 40 and 64, L = 4, 8 and 16, at two Es/N0 values a case where the DCI of the enabled RNTI misses at most 0.2% | none in 1,000 draws a point | 0 at each of the 96 points (the rule before the checks: 47,864 of 96,000, up to 1,000 of 1,000 a point at the higher Es/N0) | `make neighbour-stats` |
 | noise-only mean list attempt over L_full(list), mean (standard error) over 20,000 draws a point, LIST_STOP = 32 | at most 0.60, with the mean plus three standard errors | 0.2804 (0.0003) at A = 40, L = 2; 0.2555 (0.0000) at (40, 8); 0.5674 (0.0012) at (64, 2); 0.2126 (0.0005) at (64, 8); the worst mean plus three standard errors is 0.5709 | `make noise-stats-list` |
 | same ratio, reference model, 1,000 draws a point | at most 0.60, with the mean plus three standard errors | 0.281, 0.255, 0.559, 0.212 | `make test` (`model_stats_list`) |
 
 The list figures come from the same kind of runs as those of SC-flip: the cycle counts of the RTL are
 checked against the reference model, which the Python list decoder matches selection for selection
 (`py_model_trace_list_s1`, `py_model_trace_list_s2`). The list BLER figures are over 20,000 blocks a
-point.
+point. Checking CRC bits 8 to 23 instead of splitting on them moved the fixed-point list's 1% point by
+0.23 dB at A = 40, L = 2, by 0.34 dB at (40, 8) and by at most 0.03 dB at A = 64, on the same draws,
+because a check cannot correct a wrong RNTI-scrambled bit. `make neighbour-stats` fails on any FOUND
+and when the enabled RNTI's own DCI misses more than 1% at a point.
 
 The attempt and occasion figures are cycle counts of the RTL, checked cycle for cycle against the
 reference model. The noise-only ratio of `make noise-stats` comes from the Python fixed-point decoder
@@ -140,8 +145,8 @@ extraction.
 | A deliberate fault that lets an abort in a selection cycle complete its slot-row copies is caught only by the engine's assertion `a_select_follows_leaf` (`tb_list_abort_select`, `tb2_list_abort_select`). | The next attempt sets every slot up again, so the copies have no effect that the ports or the model can see. |
 | The noise-only ratio at A = 64, L = 8 is 0.5954 over 200,000 draws (`make noise-stats`), a margin of about 0.005 below 0.60. `model_stats` gives 0.597 on its 4,000 draws, whose spread is about 0.002, so a change of its random stream could take that regression check over the limit. | The margin comes from shortening every attempt by two cycles. The design description lists the other schedules that were estimated. |
 | Several cover points are hit by one test alone in each build (the abort phases, the FIFO full with the reader stopped, the responder's ring points, the attempt timing cases, and in list mode the all-flagged fail at the last split, a pass exactly on the early-stop bound and a tie at the end), so a change to that test's stimulus fails the coverage gate. | Each such case needs a directed stimulus. |
-| After layout `ff_scf_ue` keeps +69.9 ps of setup slack at the slow corner and +14.5 ps of hold slack at the fast corner, and `ff_scf_ue2` +40.3 and +5.9 ps (`make pnr`). The first layout of `ff_scf_ue2` on this RTL missed setup by 5.4 ps at an APB input path into `ff_csr`, before setup was repaired again after global route. | Timing is repaired before detailed routing only, on estimated wires, and the routed wires move the slacks by tens of picoseconds. The setup repair after global route keeps 120 ps for them. |
-| Hold repair inserts about 155,000 buffers in `ff_scf_ue` and 296,000 in `ff_scf_ue2` (sums of the flow's repair logs of `make pnr`), over a quarter of the cells. | The registers of the eight stage slices of `ff_sc_dp` are loaded straight from the processing elements, so at the fast corner each needs a hold buffer. How many of the buffers sit on those paths was not counted, and retiming those loads or skewing the clock tree was not tried for this release. |
+| After layout `ff_scf_ue` keeps +53.8 ps of setup slack at the slow corner and +15.9 ps of hold slack at the fast corner, and `ff_scf_ue2` only +7.2 and +15.5 ps (`make pnr`), both below the 30 ps hold margin that the repairs before routing keep. The worst setup path of `ff_scf_ue2` runs from an APB input into `ff_csr`. | Timing is repaired before detailed routing only, on estimated wires, and the routed wires move the slacks by tens of picoseconds. The setup repair after global route aims at 120 ps and stopped at 111.4 ps in `ff_scf_ue2`, and the hold repair to the margin after it added 4,700 buffers, whose share in the setup loss was not measured. |
+| Hold repair inserts about 161,000 buffers in `ff_scf_ue` and 291,000 in `ff_scf_ue2` (sums of the flow's repair logs of `make pnr`), over a quarter of the cells. | The registers of the eight stage slices of `ff_sc_dp` are loaded straight from the processing elements, so at the fast corner each needs a hold buffer. How many of the buffers sit on those paths was not counted, and retiming those loads or skewing the clock tree was not tried for this release. |
 | The gate-level runs use the synthesized netlist, not the routed one, and cannot see the observation points, so attempt starts, decisions and stops are checked only through the records. | The netlist keeps no `dut.mon`. The retire into the duplicate check is predicted from the ports as in the RTL runs, and a retire in another cycle shows through the records' completion cycles and STATUS.FIFO_LEVEL. |
 | In `ff_scf_ue2` the model takes the cycles in which bursts are issued and answered from the AXI4 ports, so the issue cycle and the W beats are checked against the ring writer's rules by the memory responder, not predicted. The interrupt and ERR event cycles of the sinks are not compared with the model at the top level. | The retire rule needs only those handshakes; the rest is checked by the responder, the ring writer's unit tests and its proof. |
 | The vectors of a succeeding flip on the last information or CRC bit, on each of CRC bits 0 to 7, and on leaves decided in a pair of steps are built by editing the LLRs of a clean codeword, not found by a noise search. | Noise never placed the last bit among the eight least reliable decisions in 400,000 draws, and a noise search of 2,048 draws per point found no succeeding flip on CRC bits 0 to 7. |
@@ -149,7 +154,7 @@ extraction.
 | The scheduler proofs assume the cores' verdict rule and read the hypothesis iterator through an abstraction whose rules the iterator proof does not derive. | Those rules are checked against the real iterator by the scheduler's unit tests. |
 | The first step of an attempt is a g step when the left child of the root is Rate-0. The core handles that case, but no code of the specification produces it, so no test runs it. | Every K from 36 to 164 leaves a live leaf in the left half of the tree. |
 | Two mutants are waived, `m025` and `m037` (see `dv/mutants.tsv`). | Both are equal to the design only in states reached from reset, which eqy cannot show. `make mutant-proofs` shows both equal from reset with SymbiYosys miters; the miter of `m025` keeps only the core's own logic, with every unit below it cut, and compares the response and monitor fields while they are qualified. |
-| The design-review rows on the step-loop timing and the flop budget (DR-10, DR-12, R2-2) are covered by `make synth`, which is a release run, not a test of `make test`, `make formal` or `make gls`. | Timing and size are measured by synthesis and layout. |
+| The design-review rows on the step-loop timing and the flop budget (DR-10, DR-12, R2-2) are covered by `make synth`, which fails on a negative worst slack of any of its three runs and on a core over its budget of 60,000 registers, but is a release run, not a test of `make test`, `make formal` or `make gls`. | Timing and size are measured by synthesis and layout. |
 | The list length of `ff_frozen_len` repeats the shape of its SC-flip length stages instead of sharing a stage function. | Not yet tried. The CRC role decode, the stage offsets, the rate-matching index and the root operands each exist once in the shared units. |
 | The proof of `ff_list` in `make formal` runs at 5-bit path metrics, bit index and LIST_STOP, 3-bit leaf LLRs and 5-bit penalties, and covers only attempts in which no path metric passes 31. It is split into 18 tasks, each assuming claims that another task proves. | A solver does not find the rank argument over 16 candidates in one run. At full width the metric bound is checked only by the assertions of the unit and top-level tests, which drive metrics up to 60,100. |
 | The stage-pointer proof of `make formal` assumes the order in which the list controller walks the stages and hands out slices. | Those rules are checked against the real controller only by the assertions of the unit and top-level tests. |
@@ -159,6 +164,7 @@ extraction.
 | A record does not say which mode decoded it. A list record shows one attempt and no flipped bit, as does an SC-flip record that passed at its first attempt. | The record layout is that of release 1.0. Software knows the mode of each occasion from the MODE value it wrote before arming. |
 | The testbench's timed register write accepts a write that lands one cycle after the cycle asked for without an error of its own. A timed ABORT still reports it, and the list-mode stress tests leave 12 cycles of margin. | Found after the tests were written. |
 | A coverage exclusion drops every point on its line. The two lines excluded as the first step into the root's right child (`ff_sc_ctrl.sv`, `ff_list_ctrl.sv`) thereby also drop the other side of each select, which the tests hit; without them the branch figure would be 97.9% (879 of 898). | The coverage tool excludes by line. |
+| In SC-flip mode with T of 1 or more, a DCI sent to an RNTI that differs from an enabled one in bit 0 alone (SI-RNTI against P-RNTI, for one) can end FOUND under the enabled one. Its first attempt fails at the last CRC bit, and when that decision is among the T least reliable, a retry flips it. The flip search of the requirements flips CRC bits too. | Found by reasoning. The Python SC-flip decoder at T = 8 gave no such FOUND in 96,000 draws at the points of `make neighbour-stats` (a run outside make), because the last CRC bits are seldom among the eight least reliable decisions. The list mode checks those bits instead of choosing them. |
 | py3gpp's decoder serves as the floating-point peer only for L = 8 and 16. | py3gpp 0.6.0 has no pre-frozen bits, so its encoder and decoder do not follow TS 38.212 for puncturing and shortening. The generator builds those cases itself. |
 
 ## Build and test

@@ -1112,7 +1112,7 @@ The latest path of each top starts at an APB input and ends at a working-set reg
 The inputs' minimum delay of 20 ps is taken against a clock that reaches the registers later at the
 fast corner, so hold repair pads these paths with buffers that the slow corner then pays for. The
 worst hold path at the fast corner ends at a write data pin of an LLR bank in ``ff_scf_ue``, and runs
-from the shadow MODE register of ``ff_csr`` into the registered LIST_STOP of a core's ``ff_list`` in
+from a shadow-set register of ``ff_csr`` into the registered LIST_STOP of a core's ``ff_list`` in
 ``ff_scf_ue2``. The latest paths between registers were not reported for this layout.
 
 Paths that miss the clock are fixed in the RTL, by pipelining or by moving logic, never by a longer

@@ -2354,12 +2354,14 @@ except ``clk_i`` has a minimum and a maximum delay. Setup is repaired at the slo
 the slow and the fast corner, with margins of 60 ps for setup and 30 ps for hold, because the routed
 wires move the slacks from their estimates.
 
-After the clock tree, the hook ``syn/pnr_hold.tcl`` repairs hold again when the worst hold slack is
-negative, with buffers allowed up to 50% of the instance count, and then legalizes the placement. The
+After the clock tree, the hook ``syn/pnr_hold.tcl`` repairs hold again to the 30 ps margin when the
+worst hold slack is below it, with buffers allowed up to 50% of the instance count, and then legalizes
+the placement. The
 stock repair stops short of that, because the registers of the eight stage slices of ``ff_sc_dp`` are
 loaded straight from the processing elements, so each of them needs a hold buffer at the fast corner.
 After global route, the hook ``syn/pnr_setup.tcl`` repairs setup again to 120 ps on the estimated
-wires, keeping every buffer, because detailed routing took up to 78 ps on the APB input paths.
+wires, keeping every buffer, because detailed routing took up to 78 ps on the APB input paths, and then
+repairs hold to the same 30 ps margin when the worst hold slack is below it.
 ``syn/pnr_figures.tcl`` writes the figures of each corner, the routed nets and the clock
 after the final report, and ``scripts/pnr_report.py`` fails the layout unless every net is routed,
 the router reports no DRC violation and neither corner has negative setup or hold slack.

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import argparse
 import copy
+import itertools
 import pathlib
 
 import numpy as np
@@ -82,6 +83,12 @@ STOP_LATER_CODE = (64, 8)
 STOP_OFF_CODES = ((40, 4), (64, 8))
 STOP_NEAR_CODES = ((24, 1), (40, 1), (64, 1))
 STOP_NEAR_DB = (2.0, 10.0)
+# a DCI beside a payload with the same CRC field under another entry, at the code where the last
+# check comes after a frozen leaf that follows the last split
+STOP_PAIR_CODE = (24, 1)
+STOP_PAIR_LEAN = 5
+STOP_PAIR_JUMP = 8
+STOP_PAIR_DRAWS = 64
 # mode alternation: DCIs on three candidates of N = 512 and 256 and random bits on the fourth, four
 # hypotheses in all, so that both input sets of every core take part and the reorder buffer never fills
 ALTERNATE_CCES = 20
@@ -1263,64 +1270,115 @@ def case_stop_later(rng):
     raise SystemExit("stop_later: nothing found")
 
 
-def near_draws(rng):
-    # clean DCIs under an absent RNTI, with one table entry that differs from it in the last
-    # information or CRC bit only, so every path that follows the hard decisions empties its mask
-    # there and the path that takes the wrong last bit ends unflagged with that bit's penalty
-    while True:
-        a, level = STOP_NEAR_CODES[int(rng.integers(len(STOP_NEAR_CODES)))]
-        code = nr_polar.dci_code(a, level)
-        crc_bit = int(code.roles[-1]) - code.a
-        entry = int(rng.integers(NUM_RNTI))
+def crc_change(a, rng):
+    # a payload change of one to three bits, of the smallest weight that has one, which leaves CRC
+    # bits 0 to 7 as they are, and the RNTI change that gives the changed payload the same CRC field
+    columns = nr_polar.crc_columns()
+    plain = (1 << nr_polar.CRC_PLAIN) - 1
+    for weight in range(1, 4):
+        picks = []
+        for bits in itertools.combinations(range(a), weight):
+            field = 0
+            for bit in bits:
+                field ^= columns[a + nr_polar.CRC_LEN - 1 - bit]
+            if field and not field & plain:
+                picks.append((bits, field >> nr_polar.CRC_PLAIN))
+        if picks:
+            bits, field = picks[int(rng.integers(len(picks)))]
+            change = np.zeros(a, dtype=np.uint8)
+            change[list(bits)] = 1
+            rnti = sum((field >> i & 1) << (nr_polar.RNTI_BITS - 1 - i) for i in range(nr_polar.RNTI_BITS))
+            return change, rnti
+    raise SystemExit(f"no payload change of at most three bits keeps CRC bits 0 to 7 at A = {a}")
+
+
+def jump_bits(code):
+    # coded bits whose inversion moves the hard decisions by the first frozen leaf between the last
+    # split and the last check alone, so every path pays that leaf's penalty after the list has been cut
+    roles = np.asarray(code.roles) - code.a
+    last_split = int(code.info[roles < nr_polar.CRC_PLAIN].max())
+    leaves = [leaf for leaf in range(last_split + 1, int(code.info[-1])) if code.frozen[leaf]]
+    if not leaves:
+        raise SystemExit(f"A={code.a} L={code.level}: no frozen leaf after the last split")
+    u = np.zeros(code.n, dtype=np.uint8)
+    u[leaves[0]] = 1
+    bits = code.rate_match(nr_polar.polar_transform(u))
+    if bits.sum() != nr_polar.polar_transform(u).sum():
+        raise SystemExit(f"A={code.a} L={code.level}: a coded bit of frozen leaf {leaves[0]} is not sent")
+    return leaves[0], bits == 1
+
+
+def pair_draws(rng, jump):
+    # codeword A under an absent RNTI X, with entry X xor 1 enabled, so that the path of A holds an
+    # unflagged slot near PM 0 up to CRC bit 23 and is flagged there, and codeword B, a payload with
+    # the same CRC field under another entry; LLRs strong where the two agree and leaning toward A
+    # where they differ, so that B carries the lean as its PM and wins at the last check, and with
+    # jump, bits against B that charge it more at a frozen leaf after the last split
+    a, level = STOP_PAIR_CODE
+    code = nr_polar.dci_code(a, level)
+    leaf, against = jump_bits(code)
+    for draw in range(STOP_PAIR_DRAWS):
+        sent = int(rng.integers(1 << nr_polar.RNTI_BITS))
+        change, rnti_change = crc_change(a, rng)
+        near_entry, other_entry = (int(entry) for entry in rng.choice(NUM_RNTI, 2, replace=False))
         table = random_table(rng, 1.0)
-        rnti = int(rng.integers(1 << 16))
-        near = rnti ^ (1 << (nr_polar.CRC_LEN - 1 - crc_bit))
-        if any(value in (rnti, near) for value, _ in table):
+        table[near_entry] = (sent ^ 1, True)
+        table[other_entry] = (sent ^ rnti_change, True)
+        values = [value for value, _ in table]
+        if sent in values or len(set(values)) < NUM_RNTI:
             continue
-        table[entry] = (near, True)
-        esn0_db = float(rng.uniform(*STOP_NEAR_DB))
-        payloads = random_payloads(code, SEARCH_BATCH, rng)
-        llrs = codeword_llrs(code, payloads, rnti, esn0_db, rng)
-        free = list_decode_row(code, llrs, table, stop_offset=decoder.LIST_STOP_OFF)
-        alpha = decoder.rate_recover(code, llrs, fixed=True)
-        traced = decoder.scl(code, alpha, *rnti_arrays(table), True, trace=True, stop_offset=decoder.LIST_STOP_OFF)
-        for row in range(SEARCH_BATCH):
-            if not free[row]["found"] or int(free[row]["rnti_index"]) != entry:
-                continue
-            if not (free[row]["payload"] == payloads[row]).all():
-                continue
-            gaps = split_gaps(traced["selections"][row])
-            yield code, table, entry, esn0_db, llrs[row], payloads[row], gaps
+        payload = random_payloads(code, 1, rng)[0]
+        first = code.encode(payload, sent)
+        second = code.encode(payload ^ change, table[other_entry][0])
+        llrs = np.where(first == second, STRONG_LLR, STOP_PAIR_LEAN) * (1 - 2 * first.astype(np.int32))
+        if jump:
+            llrs[against] = jump * (2 * second[against].astype(np.int32) - 1)
+        yield draw, code, table, other_entry, (sent, payload), payload ^ change, llrs, leaf
 
 
-def near_occasion(code, table, entry, esn0_db, llrs, payload, list_stop, rng):
+def pair_result(code, llrs, table, stop_offset):
+    alpha = decoder.rate_recover(code, llrs[None, :], fixed=True)
+    result = decoder.scl(code, alpha, *rnti_arrays(table), True, trace=True, stop_offset=stop_offset)
+    last = result["selections"][0][-1]
+    open_pms = [pm for pm, flag in zip(last["pm"], last["flag"]) if not flag]
+    return result, min(open_pms) if open_pms else None
+
+
+def pair_occasion(code, table, entry, sent, payload, llrs, list_stop, rng):
     occasion = case_occasion(2 * code.level, 0, table, code.a, [(code.level, 0), (code.level, code.level)],
-                             esn0_db, rng)
+                             CLEAN_DB, rng)
     occasion.mode = MODE_LIST
     occasion.list_stop = list_stop
     occasion.place(0, llrs)
     occasion.dcis.append((code.level, 0, 0, entry, payload))
+    occasion.absent.append((code.level, 0, 0, *sent))
     return occasion
+
+
+def pair_found(result, entry, payload):
+    found = result["found"][0] and int(result["rnti_index"][0]) == entry
+    return found and (result["payload"][0] == payload).all()
 
 
 def case_stop_last(rng):
     # a DCI that passes without the early stop, and that the rule at its reset value stops at the last
-    # split only
+    # check only, with the path of B unflagged over the bound
     offset = decoder.LIST_STOP_RESET
-    for draw, (code, table, entry, esn0_db, llrs, payload, gaps) in enumerate(near_draws(rng)):
-        if draw == SEARCH_ROUNDS * SEARCH_BATCH:
-            break
-        if not all(gap is not None and gap <= offset for gap in gaps[:-1]) or gaps[-1] <= offset:
+    for draw, code, table, entry, sent, payload, llrs, leaf in pair_draws(rng, STOP_PAIR_JUMP):
+        last = int(code.info[-1])
+        free, winner_pm = pair_result(code, llrs, table, decoder.LIST_STOP_OFF)
+        if not pair_found(free, entry, payload):
             continue
-        result = list_decode_row(code, llrs[None, :], table, trace=False)[0]
-        if result["found"] or int(result["stop_bit"]) != int(code.info[-1]):
-            raise SystemExit("stop_last: the decoder does not stop at the last split")
-        occasion = near_occasion(code, table, entry, esn0_db, llrs, payload, offset, rng)
+        stopped, open_pm = pair_result(code, llrs, table, offset)
+        if stopped["found"][0] or int(stopped["stop_bit"][0]) != last or open_pm is None:
+            continue
+        occasion = pair_occasion(code, table, entry, sent, payload, llrs, offset, rng)
         return occasion, (
-            f"A={code.a} L={code.level} at {esn0_db:.2f} dB, block {draw}: the winner without the rule ends "
-            f"{gaps[-1]} over bit {int(code.info[-1])}, and LIST_STOP {offset} stops the attempt there"
+            f"A={code.a} L={code.level}, draw {draw}: the DCI under entry {entry} wins without the rule with "
+            f"PM {winner_pm}, {winner_pm - last} over bit {last} after frozen leaf {leaf}, and LIST_STOP "
+            f"{offset} stops the attempt at that last check with an unflagged slot at PM {open_pm}"
         )
-    raise SystemExit("stop_last: nothing found")
+    raise SystemExit(f"stop_last: nothing found in {STOP_PAIR_DRAWS} draws")
 
 
 def case_stop_flagged(rng):
@@ -1362,25 +1420,28 @@ def case_stop_flagged(rng):
 
 def case_stop_edge(rng):
     # one DCI twice: LIST_STOP equal to the winner's final PM less the last bit index, where it
-    # passes on the bound, then one lower, where the rule stops it
-    for draw, (code, table, entry, esn0_db, llrs, payload, gaps) in enumerate(near_draws(rng)):
-        if draw == SEARCH_ROUNDS * SEARCH_BATCH:
-            break
-        edge = gaps[-1]
-        if edge < 1 or not all(gap is not None and gap <= edge for gap in gaps[:-1]):
+    # passes on the bound, then one lower, where the rule stops it at the last check
+    for draw, code, table, entry, sent, payload, llrs, _ in pair_draws(rng, 0):
+        last = int(code.info[-1])
+        free, winner_pm = pair_result(code, llrs, table, decoder.LIST_STOP_OFF)
+        if not pair_found(free, entry, payload) or winner_pm <= last:
             continue
-        at_edge = list_decode_row(code, llrs[None, :], table, trace=False, stop_offset=edge)[0]
-        below = list_decode_row(code, llrs[None, :], table, trace=False, stop_offset=edge - 1)[0]
-        if not at_edge["found"] or below["found"]:
-            raise SystemExit("stop_edge: the decoder does not show the edge")
-        occasions = [near_occasion(code, table, entry, esn0_db, llrs, payload, edge, rng)]
+        edge = winner_pm - last
+        at_edge, _ = pair_result(code, llrs, table, edge)
+        below, open_pm = pair_result(code, llrs, table, edge - 1)
+        if not pair_found(at_edge, entry, payload) or below["found"][0]:
+            continue
+        if int(below["stop_bit"][0]) != last or open_pm != winner_pm:
+            continue
+        occasions = [pair_occasion(code, table, entry, sent, payload, llrs, edge, rng)]
         occasions.append(copy.copy(occasions[0]))
         occasions[1].list_stop = edge - 1
         return occasions, (
-            f"A={code.a} L={code.level} at {esn0_db:.2f} dB, block {draw}: the winner ends on the bound at "
-            f"LIST_STOP {edge}, and LIST_STOP {edge - 1} stops the attempt at bit {int(below['stop_bit'])}"
+            f"A={code.a} L={code.level}, draw {draw}: the DCI under entry {entry} wins with PM {winner_pm}, "
+            f"on the bound at LIST_STOP {edge}, and LIST_STOP {edge - 1} stops the attempt at its last "
+            f"check, bit {last}"
         )
-    raise SystemExit("stop_edge: nothing found")
+    raise SystemExit(f"stop_edge: nothing found in {STOP_PAIR_DRAWS} draws")
 
 
 def case_stop_off(rng):

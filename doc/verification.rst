@@ -971,14 +971,18 @@ tb_stop_later, tb2_stop_later         uniform noise that the early stop ends at 
                                       and before the last, with an unflagged path over the bound
 tb_stop_last, tb2_stop_last           a DCI that passes with the early stop off and that the rule at
                                       its reset value stops at the last check only, with an unflagged
-                                      path over the bound
+                                      path over the bound. A codeword under an absent RNTI keeps the
+                                      attempt within the bound until its mask empties at the last
+                                      check, and the winner's excess comes from a frozen leaf after
+                                      the last split, where no selection can drop it
 tb_stop_flagged, tb2_stop_flagged     a DCI under an absent RNTI with an entry one bit away in the last
                                       CRC bit, where every live path is flagged at the last check, so
                                       the attempt fails there with no unflagged slot, at the reset
                                       value
 tb_stop_edge, tb2_stop_edge           one DCI twice, first with LIST_STOP equal to the winner's PM less
                                       the last bit index, where it passes on the bound at the last
-                                      check, then with one less, where the rule stops it
+                                      check, then with one less, where the rule stops it at the last
+                                      check with the winner's slot unflagged and one over the bound
 tb_stop_off, tb2_stop_off             uniform noise with LIST_STOP = 0xFFFF, where at least one attempt
                                       must go on past a split at which the reset value would stop it
 ====================================  ==================================================================

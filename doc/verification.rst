@@ -1386,9 +1386,10 @@ In the release 1.1 run of ``make coverage`` (see Coverage) each of the 128 point
 excluded was hit, by the test named for it and in most cases by several, and none of the 7 excluded
 points was hit. The named test is one that hit the point in that run. Some points are hit by one
 directed test alone, such as the abort phases, ``c_fifo_full_stopped`` and the responder's points of
-``cg_ring``, so a change to that test's stimulus can fail the gate. In list mode the pass on the bound and
-the stop at the last check with an unflagged slot are hit only by ``tb_stop_edge`` and its ``tb2_``
-form, and the tie at the end only by ``tb_list_tie_end``, ``tb_hunt_collide`` and ``tb2_list_tie_end``.
+``cg_ring``, so a change to that test's stimulus can fail the gate. In list mode the pass on the bound
+is hit only by ``tb_stop_edge`` and its ``tb2_`` form, which also stop at the last check with an
+unflagged slot, as do ``tb_stop_last`` and its ``tb2_`` form. The tie at the end is hit only by
+``tb_list_tie_end``, ``tb_hunt_collide`` and ``tb2_list_tie_end``.
 Two list points are excluded because no test reaches them: an early stop at a check before the
 last, and a winner that is not the lowest unflagged slot (see the list of points). The two points of ``cg_list_reset`` are hit by the list-mode reset tests.
 

@@ -281,7 +281,7 @@ module ff_list
 
   always_comb begin
     for (int r = 0; r < NumSlots; r++) begin
-      live_d[r] = split_q ? live_q[r/2] : live_q[r];
+      live_d[r] = (split_q && !check_q) ? live_q[r/2] : live_q[r];
       parent_d[r] = '0;
       bit_d[r] = 1'b0;
       for (int x = 0; x < NumChildren; x++) begin

@@ -89,6 +89,11 @@ STOP_PAIR_CODE = (24, 1)
 STOP_PAIR_LEAN = 5
 STOP_PAIR_JUMP = 8
 STOP_PAIR_DRAWS = 64
+# entry X xor 2 enabled in place of X xor 1 flags the path of A at CRC bit 22, a check before the last
+STOP_CHECK_NEAR = 2
+# two payloads with the same CRC field under two entries, whose order at the last split the coded
+# bits of the frozen leaf after it reverse
+WINNER_ORDER_JUMPS = (8, 16)
 # mode alternation: DCIs on three candidates of N = 512 and 256 and random bits on the fourth, four
 # hypotheses in all, so that both input sets of every core take part and the reorder buffer never fills
 ALTERNATE_CCES = 20
@@ -1308,9 +1313,10 @@ def jump_bits(code):
     return leaves[0], bits == 1
 
 
-def pair_draws(rng, jump):
-    # codeword A under an absent RNTI X, with entry X xor 1 enabled, so that the path of A holds an
-    # unflagged slot near PM 0 up to CRC bit 23 and is flagged there, and codeword B, a payload with
+def pair_draws(rng, jump, near=1):
+    # codeword A under an absent RNTI X, with entry X xor near enabled, so that the path of A holds an
+    # unflagged slot near PM 0 up to the CRC bit of the lowest set bit of near (CRC bit 23 for
+    # near = 1) and is flagged there, and codeword B, a payload with
     # the same CRC field under another entry; LLRs strong where the two agree and leaning toward A
     # where they differ, so that B carries the lean as its PM and wins at the last check, and with
     # jump, bits against B that charge it more at a frozen leaf after the last split
@@ -1322,7 +1328,7 @@ def pair_draws(rng, jump):
         change, rnti_change = crc_change(a, rng)
         near_entry, other_entry = (int(entry) for entry in rng.choice(NUM_RNTI, 2, replace=False))
         table = random_table(rng, 1.0)
-        table[near_entry] = (sent ^ 1, True)
+        table[near_entry] = (sent ^ near, True)
         table[other_entry] = (sent ^ rnti_change, True)
         values = [value for value, _ in table]
         if sent in values or len(set(values)) < NUM_RNTI:
@@ -1379,6 +1385,30 @@ def case_stop_last(rng):
             f"{offset} stops the attempt at that last check with an unflagged slot at PM {open_pm}"
         )
     raise SystemExit(f"stop_last: nothing found in {STOP_PAIR_DRAWS} draws")
+
+
+def case_stop_check(rng):
+    # the construction of stop_last with the path of A flagged at an earlier check, where B is already
+    # over the bound after the frozen leaf, so that the rule stops the attempt there
+    offset = decoder.LIST_STOP_RESET
+    crc_bit = nr_polar.CRC_LEN - STOP_CHECK_NEAR.bit_length()
+    for draw, code, table, entry, sent, payload, llrs, leaf in pair_draws(rng, STOP_PAIR_JUMP, STOP_CHECK_NEAR):
+        check = crc_bit_index(code, crc_bit)
+        free, winner_pm = pair_result(code, llrs, table, decoder.LIST_STOP_OFF)
+        if not pair_found(free, entry, payload):
+            continue
+        stopped, open_pm = pair_result(code, llrs, table, offset)
+        if stopped["found"][0] or int(stopped["stop_bit"][0]) != check or open_pm is None:
+            continue
+        if check == int(code.info[-1]) or open_pm <= check + offset:
+            continue
+        occasion = pair_occasion(code, table, entry, sent, payload, llrs, offset, rng)
+        return occasion, (
+            f"A={code.a} L={code.level}, draw {draw}: the DCI under entry {entry} wins without the rule with "
+            f"PM {winner_pm} after frozen leaf {leaf}, and LIST_STOP {offset} stops the attempt at CRC bit "
+            f"{crc_bit}, bit {check}, with an unflagged slot at PM {open_pm}"
+        )
+    raise SystemExit(f"stop_check: nothing found in {STOP_PAIR_DRAWS} draws")
 
 
 def case_stop_flagged(rng):
@@ -1442,6 +1472,62 @@ def case_stop_edge(rng):
             f"check, bit {last}"
         )
     raise SystemExit(f"stop_edge: nothing found in {STOP_PAIR_DRAWS} draws")
+
+
+def order_draws(rng):
+    # codewords B and C, payloads with the same CRC field under two enabled entries, with LLRs strong
+    # where the two agree and zero where they differ, then every sign of the coded bits of the frozen
+    # leaf after the last split at each magnitude of WINNER_ORDER_JUMPS
+    a, level = STOP_PAIR_CODE
+    code = nr_polar.dci_code(a, level)
+    leaf, jump = jump_bits(code)
+    positions = np.flatnonzero(jump)
+    for draw in range(STOP_PAIR_DRAWS):
+        rnti = int(rng.integers(1 << nr_polar.RNTI_BITS))
+        change, rnti_change = crc_change(a, rng)
+        entries = [int(entry) for entry in rng.choice(NUM_RNTI, 2, replace=False)]
+        table = random_table(rng, 1.0)
+        table[entries[0]] = (rnti, True)
+        table[entries[1]] = (rnti ^ rnti_change, True)
+        if len({value for value, _ in table}) < NUM_RNTI:
+            continue
+        payload = random_payloads(code, 1, rng)[0]
+        sent = [payload, payload ^ change]
+        first = code.encode(sent[0], rnti)
+        second = code.encode(sent[1], rnti ^ rnti_change)
+        base = np.where(first == second, STRONG_LLR, 0) * (1 - 2 * first.astype(np.int32))
+        for size in WINNER_ORDER_JUMPS:
+            for signs in itertools.product((1, -1), repeat=len(positions)):
+                llrs = base.copy()
+                llrs[positions] = size * np.array(signs)
+                yield draw, code, table, entries, sent, llrs, leaf
+
+
+def case_winner_order(rng):
+    # a pass whose winner, the unflagged slot of smallest PM, is not the lowest unflagged slot, because
+    # the frozen leaf after the last split charges the path ranked first there more than the other
+    offset = decoder.LIST_STOP_RESET
+    for draw, code, table, entries, sent, llrs, leaf in order_draws(rng):
+        result, winner_pm = pair_result(code, llrs, table, offset)
+        if not result["found"][0]:
+            continue
+        last = result["selections"][0][-1]
+        open_slots = [slot for slot, flag in enumerate(last["flag"]) if not flag]
+        winner = int(result["winner"][0])
+        if winner == open_slots[0]:
+            continue
+        side = [bool(pair_found(result, entry, payload)) for entry, payload in zip(entries, sent)]
+        if not any(side):
+            continue
+        entry, payload = entries[side[1]], sent[side[1]]
+        other, other_payload = entries[side[0]], sent[side[0]]
+        occasion = pair_occasion(code, table, entry, (table[other][0], other_payload), payload, llrs, offset, rng)
+        return occasion, (
+            f"A={code.a} L={code.level}, draw {draw}: the DCI under entry {entry} wins from slot {winner} with "
+            f"PM {winner_pm} after frozen leaf {leaf}, below slot {open_slots[0]} at PM "
+            f"{last['pm'][open_slots[0]]} under entry {other}"
+        )
+    raise SystemExit(f"winner_order: nothing found in {STOP_PAIR_DRAWS} draws")
 
 
 def case_stop_off(rng):
@@ -1539,9 +1625,11 @@ CASES = {
     "stop_first": case_stop_first,
     "stop_later": case_stop_later,
     "stop_last": case_stop_last,
+    "stop_check": case_stop_check,
     "stop_flagged": case_stop_flagged,
     "stop_edge": case_stop_edge,
     "stop_off": case_stop_off,
+    "winner_order": case_winner_order,
     "list_neighbour": case_list_neighbour,
 }
 

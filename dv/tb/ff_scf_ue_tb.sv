@@ -589,6 +589,8 @@ module ff_scf_ue_tb;
   int unsigned list_rule_stops;
   int unsigned list_rule_first;
   int unsigned list_rule_last;
+  int unsigned list_rule_check;
+  int unsigned list_winner_late;
   int unsigned list_edge_pass;
   int unsigned list_edge_fail;
   int unsigned list_past_reset;
@@ -604,9 +606,9 @@ module ff_scf_ue_tb;
           attempts, list_selects, list_stop_parity, list_stop_mask, list_fail_last,
           list_flagged_last, list_tie_selects, list_tie_end, list_two_rnti);
       $display(
-          "early stops %0d (at the first split %0d, at a later split %0d, at the last split %0d, one over the bound %0d), passes on the bound %0d, attempts past the reset bound %0d",
-          list_rule_stops, list_rule_first, list_rule_later, list_rule_last, list_edge_fail,
-          list_edge_pass, list_past_reset);
+          "early stops %0d (at the first split %0d, at a later split %0d, at the last split %0d, at a check before the last %0d, one over the bound %0d), passes on the bound %0d, attempts past the reset bound %0d, winners above the lowest unflagged slot %0d",
+          list_rule_stops, list_rule_first, list_rule_later, list_rule_last, list_rule_check,
+          list_edge_fail, list_edge_pass, list_past_reset, list_winner_late);
     end
     if ($test$plusargs("EXPECT_LIST") && attempts == 0) fail("no list attempt ended");
     if ($test$plusargs("EXPECT_LIST_PARITY") && list_stop_parity == 0) begin
@@ -632,6 +634,12 @@ module ff_scf_ue_tb;
     end
     if ($test$plusargs("EXPECT_LIST_STOP_LAST") && list_rule_last == 0) begin
       fail("no list attempt stopped by the early stop at its last split with an unflagged path");
+    end
+    if ($test$plusargs("EXPECT_LIST_STOP_CHECK") && list_rule_check == 0) begin
+      fail("no list attempt stopped by the early stop at a check before the last with an unflagged path");
+    end
+    if ($test$plusargs("EXPECT_LIST_WINNER_LATE") && list_winner_late == 0) begin
+      fail("no list attempt passed with a winner other than its lowest unflagged slot");
     end
     if ($test$plusargs("EXPECT_LIST_FLAGGED_LAST") && list_flagged_last == 0) begin
       fail("no list attempt failed at its last split with every path flagged");
@@ -969,6 +977,8 @@ module ff_scf_ue_tb;
     list_rule_first = 0;
     list_rule_later = 0;
     list_rule_last = 0;
+    list_rule_check = 0;
+    list_winner_late = 0;
     list_edge_pass = 0;
     list_edge_fail = 0;
     list_past_reset = 0;
@@ -1227,6 +1237,7 @@ module ff_scf_ue_tb;
     int               last_bit;
     int               role;
     bit               all_flagged;
+    int               lowest;
     a = list_attempts[i];
     a.closed = 1'b1;
     a.stop = monitor.occ_cycle();
@@ -1274,15 +1285,18 @@ module ff_scf_ue_tb;
       if (int'(core.stop_bit) == h.code.info_bits[0]) list_rule_first++;
       else if (int'(core.stop_bit) != last_bit) list_rule_later++;
       if (int'(core.stop_bit) == last_bit) list_rule_last++;
+      else if (role >= h.a + int'(CrcPlainBits)) list_rule_check++;
       if (a.open_pm == int'(core.stop_bit) + int'(a.list_stop) + 1) list_edge_fail++;
     end
     if (core.pass && a.open_pm == int'(core.stop_bit) + int'(a.list_stop)) list_edge_pass++;
     if (a.past_reset) list_past_reset++;
 
     // every unflagged path passes the full CRC under some enabled entry
+    lowest = -1;
     for (int r = 0; r < NumSlots; r++) begin
       logic [AMax-1:0] payload;
       if (!a.live[r] || a.flag[r] || int'(core.stop_bit) != last_bit) continue;
+      if (lowest < 0) lowest = r;
       a.final_rnti[r] = path_rnti(h, a.path[r], set, payload);
       if (a.final_rnti[r] < 0) begin
         list_fail($sformatf("hyp %0d: unflagged slot %0d at the end fails the CRC", a.hyp, r));
@@ -1308,6 +1322,7 @@ module ff_scf_ue_tb;
       if (a.final_rnti[r] != a.rnti_idx) a.two_rnti = 1'b1;
     end
     if (a.final_tie) list_tie_end++;
+    if (core.pass && a.winner >= 0 && a.winner != lowest) list_winner_late++;
     if (a.two_rnti) list_two_rnti++;
     list_attempts[i] = a;
   endfunction

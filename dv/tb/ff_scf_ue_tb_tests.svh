@@ -3816,8 +3816,8 @@ task automatic test_reset_list(input string phase);
 endtask
 
 // vector files of an early-stop case, checked to carry the LIST_STOP of the case: the reset value
-// (CASE=first, later, last or flagged), one block at two values one apart (CASE=edge), or the rule
-// off (CASE=off)
+// (CASE=first, later, check, last, flagged or winner), one block at two values one apart (CASE=edge),
+// or the rule off (CASE=off)
 function automatic void plan_list_stop(inout tb_occasion plan[$]);
   string kind;
   if (!$value$plusargs("CASE=%s", kind)) kind = "first";
@@ -3826,7 +3826,7 @@ function automatic void plan_list_stop(inout tb_occasion plan[$]);
     if (plan[i].set.mode != ModeList) $fatal(1, "%s is not in list mode", plan[i].label);
   end
   case (kind)
-    "first", "later", "last", "flagged": begin
+    "first", "later", "check", "last", "flagged", "winner": begin
       foreach (plan[i]) begin
         if (plan[i].set.list_stop != ListStopReset) begin
           $fatal(1, "%s has LIST_STOP %0d", plan[i].label, plan[i].set.list_stop);

@@ -975,6 +975,10 @@ tb_stop_last, tb2_stop_last           a DCI that passes with the early stop off 
                                       attempt within the bound until its mask empties at the last
                                       check, and the winner's excess comes from a frozen leaf after
                                       the last split, where no selection can drop it
+tb_stop_check, tb2_stop_check         the DCI of ``tb_stop_last`` with the enabled entry two RNTI
+                                      values away in place of one, so the path under the absent RNTI
+                                      is flagged at CRC bit 22 and the rule stops the attempt at that
+                                      check, before the last, with an unflagged path over the bound
 tb_stop_flagged, tb2_stop_flagged     a DCI under an absent RNTI with an entry one bit away in the last
                                       CRC bit, where every live path is flagged at the last check, so
                                       the attempt fails there with no unflagged slot, at the reset
@@ -985,6 +989,10 @@ tb_stop_edge, tb2_stop_edge           one DCI twice, first with LIST_STOP equal 
                                       check with the winner's slot unflagged and one over the bound
 tb_stop_off, tb2_stop_off             uniform noise with LIST_STOP = 0xFFFF, where at least one attempt
                                       must go on past a split at which the reset value would stop it
+tb_winner_order, tb2_winner_order     two payloads with one CRC field under two enabled entries, where
+                                      the frozen leaf after the last split charges the path ranked
+                                      first there more than the other, so the attempt passes with a
+                                      winner that is not the lowest unflagged slot
 ====================================  ==================================================================
 
 The three worked examples of the interface specification, section List mode, run in ``ff_list`` as
@@ -1390,8 +1398,9 @@ directed test alone, such as the abort phases, ``c_fifo_full_stopped`` and the r
 is hit only by ``tb_stop_edge`` and its ``tb2_`` form, which also stop at the last check with an
 unflagged slot, as do ``tb_stop_last`` and its ``tb2_`` form. The tie at the end is hit only by
 ``tb_list_tie_end``, ``tb_hunt_collide`` and ``tb2_list_tie_end``.
-Two list points are excluded because no test reaches them: an early stop at a check before the
-last, and a winner that is not the lowest unflagged slot (see the list of points). The two points of ``cg_list_reset`` are hit by the list-mode reset tests.
+The early stop at a check before the last is hit only by ``tb_stop_check`` and its ``tb2_`` form,
+and the winner that is not the lowest unflagged slot only by ``tb_winner_order`` and its ``tb2_``
+form. No other test hits either point, and a coverage run of these four tests alone hits both. The two points of ``cg_list_reset`` are hit by the list-mode reset tests.
 
 .. csv-table:: Cover points of the test plan
    :file: ../dv/cover_points.txt

@@ -2195,24 +2195,24 @@ under ``build/formal/UNIT_TASK/engine_0``. No task writes a VCD file, which save
 counterexample or a cover trace is kept as a Yosys witness file and a Verilog testbench there.
 
 The table gives the tasks that took more than a minute of CPU time in one run of
-``make formal FORMAL_JOBS=2`` on two cores of a shared machine, at a load average near 22. The other
-30 tasks took 519 seconds together, none more than 49. The whole target took 14 minutes 27 seconds
-for 1,511 seconds of CPU time, and no task used more than 19% of its limit. Because the tasks
-are started longest first, the wall time of the target is close to the larger of the longest task and
-the total CPU time divided by the number of jobs. On eight jobs the cover task of ``ff_list`` alone
-would set it, but no run on eight jobs was made.
+``make formal FORMAL_JOBS=2`` on two cores of a shared machine, at a load average of 2 to 5. The other
+31 tasks took 447 seconds together, none more than 39. The whole target took 9 minutes 42 seconds
+for 1,154 seconds of CPU time, and no task used more than 12% of its limit. Every task passed but
+``list_prove_select``, which ended in UNKNOWN on the unit's fault at a check with fewer than eight
+live slots. Because the tasks are started longest first, the wall time of the target is close to the
+larger of the longest task and the total CPU time divided by the number of jobs. No run on eight jobs
+was made.
 
 =====================  ==========  ==========  ==========
 Task                   Limit (s)   Wall (s)    CPU (s)
 =====================  ==========  ==========  ==========
-``list_cover``         1,500       280         244
-``list_prove_step``    1,500       230         186
-``list_prove_rise``    1,500       188         160
-``list_prove``         1,500       109         95
-``hyp_sched_prove``    600         110         94
-``list_ptr_prove``     600         93          83
-``list_ptr_cover``     600         81          68
-``hyp_sched_cover``    600         74          62
+``list_prove_step``    1,500       178         178
+``list_prove_rise``    1,500       133         132
+``list_prove``         1,500       107         108
+``list_cover``         1,500       88          92
+``list_prove_onto``    1,500       68          68
+``hyp_sched_prove``    600         67          68
+``list_ptr_prove``     600         59          61
 =====================  ==========  ==========  ==========
 
 Every property of the table for ``ff_llr_buf``, ``ff_hyp_sched`` and ``ff_dispatch`` was seen to fail on

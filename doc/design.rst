@@ -1086,29 +1086,30 @@ hold slack is negative at either corner, the clock period is 2,083 ps, and every
 ``clk_i`` and every output has both a minimum and a maximum delay. ``scripts/pnr_report.py`` reads
 these from the flow's reports and fails on a missing report or figure.
 
-Both tops passed. The figures below are from ``make pnr`` on the current RTL, with setup at the slow
+``ff_scf_ue2`` passed, and ``ff_scf_ue`` missed hold at the fast corner by 0.7 ps (on the RTL one
+commit earlier it passed with +15.9 ps). The figures below are from ``make pnr`` on the current RTL, with setup at the slow
 corner (``WC``) and hold at both, after extraction of the routed wires. The two layouts ran side by
-side on three threads each of a shared eight-core machine, and took 21 minutes for ``ff_scf_ue`` and
-37 minutes for ``ff_scf_ue2``, with a peak of 14.9 GB between them.
+side on three threads each of a shared eight-core machine, in under 30 minutes, beside a CI run.
 
 ====================================  =======================  =======================
 Figure                                ``ff_scf_ue``            ``ff_scf_ue2``
 ====================================  =======================  =======================
-setup worst slack, TNS at ``WC``      +53.8 ps, 0              +7.2 ps, 0
-hold worst slack, TNS at ``WC``       +74.2 ps, 0              +82.6 ps, 0
-setup worst slack, TNS at ``BC``      +464.8 ps, 0             +452.8 ps, 0
-hold worst slack, TNS at ``BC``       +15.9 ps, 0              +15.5 ps, 0
-standard cells without fill           590,921                  1,082,630
-area of cells and macros              85,915 um^2              146,167 um^2
-utilization                           56.3%                    57.6%
-signal nets routed                    581,282 of 581,282       1,063,805 of 1,063,805
+setup worst slack, TNS at ``WC``      +63.0 ps, 0              +44.0 ps, 0
+hold worst slack, TNS at ``WC``       +60.5 ps, 0              +77.0 ps, 0
+setup worst slack, TNS at ``BC``      +455.5 ps, 0             +472.1 ps, 0
+hold worst slack, TNS at ``BC``       -0.7 ps, -1.0 ps         +8.0 ps, 0
+standard cells without fill           588,959                  1,091,650
+area of cells and macros              85,386 um^2              146,098 um^2
+utilization                           55.6%                    57.3%
+signal nets routed                    579,642 of 579,642       1,073,074 of 1,073,074
 router DRC violations                 0                        0
 ====================================  =======================  =======================
 
-Hold repair inserted about 161,000 buffers in ``ff_scf_ue`` and 291,000 in ``ff_scf_ue2``, summed over
-the repair steps of the flow's logs, against about 168,000 and 303,000 with a datapath per mode.
+Hold repair inserted about 161,000 buffers in ``ff_scf_ue`` and 291,000 in ``ff_scf_ue2`` in the layout
+one commit earlier, summed over the repair steps of the flow's logs, against about 168,000 and 303,000
+with a datapath per mode.
 
-The latest path of each top starts at an APB input and ends at a working-set register of ``ff_csr``.
+In the layout one commit earlier, the latest path of each top starts at an APB input and ends at a working-set register of ``ff_csr``.
 The inputs' minimum delay of 20 ps is taken against a clock that reaches the registers later at the
 fast corner, so hold repair pads these paths with buffers that the slow corner then pays for. The
 worst hold path at the fast corner ends at a write data pin of an LLR bank in ``ff_scf_ue``, and runs

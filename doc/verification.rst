@@ -2468,6 +2468,22 @@ run again for release 1.1. Not run for the release: a DRC or LVS check beyond th
 gate-level run of the routed netlists or with delays, and a static timing run at corners other than
 the two of the layout.
 
+List checks of CRC bits 8 to 23
+-------------------------------
+
+The RTL with the list checks and the hold repair of both layout hooks to their margin was run as
+follows. ``.ci/run`` ran on a clean clone of the RTL commit that keeps the live count at a check, with
+an empty HOME, confined to four cores beside the two layouts, and passed in 2,135 s: 339 passed and 0
+failed in ``make test``, 97.5% of line points and 98.1% of branch points, 130 of 130 cover points with
+9 excluded, 50 mutants killed, 8 proved and 2 waived, and the recorded proofs current. The tests of
+the stop at a check before the last and of the winner order (``tb_stop_check``, ``tb_winner_order`` and
+their ``tb2_`` forms) were added after that clone and were run on their own. ``make release-regression``
+passed on the RTL before the live-count commit. ``make synth``, ``make pnr``, ``make lec`` and ``make
+gls`` ran on the final RTL: synthesis passed its slack and budget checks, both routed netlists were
+proved equal, 9 of 9 gate-level tests of each build passed, and the layout of ``ff_scf_ue`` missed hold
+at the fast corner by 0.7 ps. ``make bler`` ran in list mode only, and ``make mutant-proofs`` ran only
+for the five proofs whose files changed.
+
 Not yet covered
 ---------------
 

@@ -2198,8 +2198,8 @@ The table gives the tasks that took more than a minute of CPU time in one run of
 ``make formal FORMAL_JOBS=2`` on two cores of a shared machine, at a load average of 2 to 5. The other
 31 tasks took 447 seconds together, none more than 39. The whole target took 9 minutes 42 seconds
 for 1,154 seconds of CPU time, and no task used more than 12% of its limit. Every task passed but
-``list_prove_select``, which ended in UNKNOWN on the unit's fault at a check with fewer than eight
-live slots. Because the tasks are started longest first, the wall time of the target is close to the
+``list_prove_select``, which ended in UNKNOWN on a fault of ``ff_list`` at a check with fewer than
+eight live slots, and passed in 20 seconds once the fault was mended. Because the tasks are started longest first, the wall time of the target is close to the
 larger of the longest task and the total CPU time divided by the number of jobs. No run on eight jobs
 was made.
 

@@ -356,7 +356,7 @@ pnr:
 	$(MAKE) -s -k -j2 lec || failed=1; \
 	[[ $$failed -eq 0 ]]
 
-$(PNR_DIR)/%/flow.done: $(BUILD)/synth/%/report.txt syn/config.mk syn/pnr_figures.tcl syn/pnr_hold.tcl syn/pnr_setup.tcl $(SYNTH_SDC)
+$(PNR_DIR)/%/flow.done: $(BUILD)/synth/%/report.txt syn/config.mk syn/pnr_figures.tcl syn/pnr_hold.tcl syn/pnr_setup.tcl tools/pnr_route.tcl $(SYNTH_SDC)
 	@[[ -d "$(FLOW_HOME)" ]] || { echo "no layout flow at FLOW_HOME"; exit 1; }
 	@rm -rf $(@D) && mkdir -p $(@D)
 	@echo "layout of $*"

@@ -38,5 +38,9 @@ export POST_CTS_TCL = $(FF_SYN_DIR)/pnr_hold.tcl
 # setup repair after global route to a margin wider than the stock one, for the routed wires
 export POST_GLOBAL_ROUTE_TCL = $(FF_SYN_DIR)/pnr_setup.tcl
 
+# hold and setup repair on the routed and extracted wires, then routing again
+export ROUTED_HOLD_MARGIN = 10
+export POST_DETAIL_ROUTE_TCL = $(abspath $(FF_SYN_DIR)/../tools/pnr_route.tcl)
+
 # per-corner figures, routed nets and the clock after the final report
 export POST_FINAL_REPORT_TCL = $(FF_SYN_DIR)/pnr_figures.tcl

@@ -505,13 +505,13 @@ CRC of its own for each mode.
 =========================================================  ==================  ==============
 Figure                                                     Datapath per mode   Shared units
 =========================================================  ==================  ==============
-cells                                                      364,240             322,871
-registers                                                  63,339              57,341
-worst slack                                                +494.3 ps           +425.9 ps
+cells                                                      364,240             323,770
+registers                                                  63,339              57,350
+worst slack                                                +494.3 ps           +361.7 ps
 =========================================================  ==================  ==============
 
-The cells of the core with shared units take 46,866.1 um^2. With one datapath the worst path of the
-report runs from the set of the start request into the path metrics of ``ff_list``. The step loop
+The cells of the core with shared units take 47,164.2 um^2. With one datapath the worst path of the
+report runs from the attempt request port into the walk position of the list controller. The step loop
 from the operand registers through the elements back to them is not the worst path of the core.
 
 Step schedule
@@ -903,7 +903,7 @@ path metrics, flags, live      144         8 slots x (16 + 1 + 1) bits
 Pipeline and control registers come on top of these, among them the per-slot parity bits and winner
 of ``ff_crc`` and the candidate registers of ``ff_list``. The list mode has no operand registers of
 its own, since both modes use those of ``ff_sc_dp``. The arrays take a core from about 21,100 flops
-to about 54,800, and ``ff_scf_ue2`` holds two such cores. Synthesis of the core alone counts 57,341
+to about 54,800, and ``ff_scf_ue2`` holds two such cores. Synthesis of the core alone counts 57,350
 registers (see Datapath). Each slice is under the 4,096-bit macro threshold and stays in flops.
 
 ff_dup
@@ -1170,5 +1170,5 @@ engine, a count of the elaborated RTL of both releases finds 334 more flops in `
 ``ff_dispatch``, ``ff_frozen`` and the core control.
 
 The rows of ``ff_sc_dp``, ``ff_psum`` and ``ff_crc`` are those of SC-flip mode alone. These units now
-also hold slots 1 to 7 of list mode, and synthesis of the core alone counts 57,341 registers, against
+also hold slots 1 to 7 of list mode, and synthesis of the core alone counts 57,350 registers, against
 63,339 with a datapath per mode (see Datapath).

@@ -96,10 +96,10 @@ First review
    * - DR-12
      - About 18,000 flops per core and arrays near 4,096 bits were not budgeted.
      - low
-     - Each core array is at most 4,096 bits. The core is budgeted at 60,000 registers. The plan's
-       estimates of about 18,000 flops per core and about 38,000 more for the list mode sum to
-       56,000 and leave out the pipeline and control registers. The budget was set after the core
-       had synthesized to 57,350 registers, 2.4% above that sum.
+     - Each core array is at most 4,096 bits. The core is budgeted at 56,000 registers, the plan's
+       estimates of about 18,000 flops per core and about 38,000 more for the list mode. Those
+       estimates leave out the pipeline and control registers, and the core misses the budget (README,
+       Known issues).
      - ``make synth``, which fails when ``ff_sc_core`` synthesizes to more registers than its budget
 
 Second review

@@ -24,8 +24,8 @@ SYNTH_FILES_ff_scf_ue2 := rtl/ff_scf_ue2.f
 SYNTH_FILES_ff_sc_core := rtl/ff_sc_core.f
 
 # register budget of one core, compared by make synth: the plan's estimates of about 18,000 flops for
-# SC-flip and 38,000 for the list mode, rounded up for the pipeline and control registers they omit
-SYNTH_REGISTER_BUDGET_ff_sc_core := 60000
+# SC-flip and 38,000 more for the list mode
+SYNTH_REGISTER_BUDGET_ff_sc_core := 56000
 
 SYNTH_LEFS := \
   $(PLATFORM_DIR)/lef/asap7_tech_1x_201209.lef \

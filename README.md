@@ -81,9 +81,9 @@ RTL.
 | fixed-point against double-precision decoder at 1% BLER, T = 0 | within 0.2 dB | -0.01 to +0.01 dB for A = 40, 64 at L = 2, 8 | `make bler` |
 | fixed-point against double-precision decoder at 1% BLER, T = 8 | within 0.2 dB | -0.02 to +0.02 dB, same cases | `make bler` |
 | gain of T = 8 over T = 0, fixed point | at least 0.2 dB | 0.70 to 0.90 dB, same cases | `make bler` |
-| `ff_scf_ue` at the ASAP7 slow corner, 480 MHz, before layout | no negative slack | +316.7 ps worst slack, 67,304 flops, 379,005 cells, measured one RTL commit before the current one (with a datapath per mode: +355.8 ps, 73,286 flops, 421,010 cells; release 1.0: +163.8 ps, 31,013 flops, 182,782 cells) | `make synth` |
-| `ff_scf_ue2`, same corner and clock, before layout | no negative slack | +194.4 ps worst slack, 124,571 flops, 694,867 cells (with a datapath per mode: +290.4 ps, 136,550 flops, 784,970 cells; release 1.0: +232.3 ps, 52,311 flops, 312,649 cells) | `make synth` |
-| `ff_sc_core` alone, same corner and clock, before layout | no negative slack, at most 60,000 registers (the design review's budget) | +295.9 ps worst slack, 57,350 flops, 322,006 cells (with a datapath per mode: +494.3 ps, 63,339 flops, 364,240 cells; release 1.0: +90.5 ps with its observation port timed, 21,350 flops, 122,217 cells) | `make synth` |
+| `ff_scf_ue` at the ASAP7 slow corner, 480 MHz, before layout | no negative slack | +289.8 ps worst slack, 67,304 flops, 383,647 cells (with a datapath per mode: +355.8 ps, 73,286 flops, 421,010 cells; release 1.0: +163.8 ps, 31,013 flops, 182,782 cells) | `make synth` |
+| `ff_scf_ue2`, same corner and clock, before layout | no negative slack | +181.4 ps worst slack, 124,571 flops, 699,687 cells (with a datapath per mode: +290.4 ps, 136,550 flops, 784,970 cells; release 1.0: +232.3 ps, 52,311 flops, 312,649 cells) | `make synth` |
+| `ff_sc_core` alone, same corner and clock, before layout | no negative slack, at most 56,000 registers (the plan's estimates) | missed: +361.7 ps worst slack, 57,350 flops, over the budget (see Known issues), 323,770 cells (with a datapath per mode: +494.3 ps, 63,339 flops, 364,240 cells; release 1.0: +90.5 ps with its observation port timed, 21,350 flops, 122,217 cells) | `make synth` |
 | `ff_scf_ue` laid out whole, 2,083 ps: setup worst slack and TNS at the slow corner (WC), hold at WC and at the fast corner (BC) | no negative slack | missed: setup +63.0 ps (WC), +455.5 ps (BC), TNS 0; hold +60.5 ps (WC), -0.7 ps (BC), TNS -1.0 ps (see Known issues) | `make pnr` |
 | `ff_scf_ue2`, same | no negative slack | setup +44.0 ps (WC), +472.1 ps (BC), TNS 0; hold +77.0 ps (WC), +8.0 ps (BC), TNS 0 | `make pnr` |
 | cells without fill, area with macros, utilization | none set | ue: 588,959 cells, 85,386 um², 55.6%; ue2: 1,091,650 cells, 146,098 um², 57.3% | `make pnr` |
@@ -155,7 +155,8 @@ extraction.
 | The scheduler proofs assume the cores' verdict rule and read the hypothesis iterator through an abstraction whose rules the iterator proof does not derive. | Those rules are checked against the real iterator by the scheduler's unit tests. |
 | The first step of an attempt is a g step when the left child of the root is Rate-0. The core handles that case, but no code of the specification produces it, so no test runs it. | Every K from 36 to 164 leaves a live leaf in the left half of the tree. |
 | Two mutants are waived, `m025` and `m037` (see `dv/mutants.tsv`). | Both are equal to the design only in states reached from reset, which eqy cannot show. `make mutant-proofs` shows both equal from reset with SymbiYosys miters; the miter of `m025` keeps only the core's own logic, with every unit below it cut, and compares the response and monitor fields while they are qualified. |
-| The design-review rows on the step-loop timing and the flop budget (DR-10, DR-12, R2-2) are covered by `make synth`, which fails on a negative worst slack of any of its three runs and on a core over its budget of 60,000 registers, but is a release run, not a test of `make test`, `make formal` or `make gls`. | Timing and size are measured by synthesis and layout. |
+| The design-review rows on the step-loop timing and the flop budget (DR-10, DR-12, R2-2) are covered by `make synth`, which fails on a negative worst slack of any of its three runs and on a core over its budget of 56,000 registers, but is a release run, not a test of `make test`, `make formal` or `make gls`. | Timing and size are measured by synthesis and layout. |
+| `ff_sc_core` synthesizes to 57,350 registers, over its budget of 56,000, so `make synth` fails on that check (its slack checks pass). | The budget is the sum of the plan's estimates, about 18,000 flops for SC-flip and 38,000 more for the list mode, which leave out the pipeline and control registers, among them the per-slot parity bits and winner of the CRC store and the candidate registers of the list engine. |
 | The list length of `ff_frozen_len` repeats the shape of its SC-flip length stages instead of sharing a stage function. | Not yet tried. The CRC role decode, the stage offsets, the rate-matching index and the root operands each exist once in the shared units. |
 | The proof of `ff_list` in `make formal` runs at 5-bit path metrics, bit index and LIST_STOP, 3-bit leaf LLRs and 5-bit penalties, and covers only attempts in which no path metric passes 31. It is split into 18 tasks, each assuming claims that another task proves. | A solver does not find the rank argument over 16 candidates in one run. At full width the metric bound is checked only by the assertions of the unit and top-level tests, which drive metrics up to 60,100. |
 | The stage-pointer proof of `make formal` assumes the order in which the list controller walks the stages and hands out slices. | Those rules are checked against the real controller only by the assertions of the unit and top-level tests. |

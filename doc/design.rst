@@ -1056,65 +1056,65 @@ Setting                                   Value                                 
 ``POST_CTS_TCL``                          ``syn/pnr_hold.tcl``                       hold repair past the stock buffer cap
 ``POST_GLOBAL_ROUTE_TCL``                 ``syn/pnr_setup.tcl``                      setup repair to 120 ps and hold repair
                                                                                      to its margin before routing
+``ROUTED_HOLD_MARGIN``                    10 ps                                      hold margin on the routed wires
+``POST_DETAIL_ROUTE_TCL``                 ``tools/pnr_route.tcl``                    setup and hold repair on the extracted
+                                                                                     routed wires, then routing again
 ``POST_FINAL_REPORT_TCL``                 ``syn/pnr_figures.tcl``                    slacks per corner and unrouted nets
 ========================================  =========================================  ======================================
 
-Setup and hold are repaired before detailed routing, on estimated wires, and the routed wires move the
-slacks. The registers of the eight stage slices of ``ff_sc_dp`` are loaded straight from the
-elements, so each of them needs a hold buffer at the fast corner, more than the stock repair inserts.
-``syn/pnr_hold.tcl`` therefore repairs hold again after the clock tree, to ``HOLD_SLACK_MARGIN``
-whenever the worst hold slack is below it, with buffers allowed up to half the instance count, and
-legalizes the placement. Layouts of ``ff_scf_ue`` with hold margins of 0 and 10
-ps and no setup margin missed hold at the fast corner by 0.5 and 5.6 ps, at the write data pins of an
-LLR macro, where the routed clock and data wires took about 15 ps from the estimate. A hold margin of 40
-ps alone padded the APB write paths, whose inputs need some 250 ps of delay for hold against the
-propagated clock, until one of them missed setup at the slow corner by 38 ps after routing, 45 ps below
-its estimate. The setup margin keeps that room on the long paths while hold is padded.
+Beside the stock repairs, three hooks repair timing. The registers of the eight stage slices of ``ff_sc_dp`` are loaded
+straight from the elements, so each of them needs a hold buffer at the fast corner, more than the
+stock repair inserts. ``syn/pnr_hold.tcl`` therefore repairs hold again after the clock tree, to
+``HOLD_SLACK_MARGIN`` whenever the worst hold slack is below it, with buffers allowed up to half the
+instance count, and legalizes the placement. The APB write paths into ``ff_csr`` need some 250 ps of
+delay for hold against the propagated clock, so hold buffers can push them past setup. The setup
+margins keep room on those paths while hold is padded.
 
-The first layout of ``ff_scf_ue2`` on the RTL with one datapath left the APB input paths into
-``ff_csr`` at +72.9 ps on the wires of global route, and detailed routing took 78 ps of that, to
--5.4 ps at the slow corner. ``syn/pnr_setup.tcl`` therefore repairs setup once more after global route,
-to 120 ps on the estimated wires, and keeps every hold buffer. It then repairs hold to
-``HOLD_SLACK_MARGIN`` whenever the worst hold slack is below it, because the setup repair can give hold
-slack back, and writes the route guides anew after either repair. On the current RTL the setup repair
-left the worst hold slack at 29.95 ps in ``ff_scf_ue`` and 29.90 ps in ``ff_scf_ue2``, and the repair
-to the margin added 4,107 and 4,700 hold buffers, beside about 156,000 and 284,000 inserted after the
-clock tree.
+Detailed routing takes up to about 80 ps from the estimated setup slack of the APB input paths.
+``syn/pnr_setup.tcl`` therefore repairs setup once more after global route, to 120 ps on the
+estimated wires, keeping every hold buffer. It then repairs hold to ``HOLD_SLACK_MARGIN`` whenever
+the worst hold slack is below it, because the setup repair can give hold slack back, and writes the
+route guides anew after either repair.
+
+The routed clock and data wires still move hold slack by more than its margin at some ends, among
+them the write data pins of the LLR banks. After detailed routing, ``tools/pnr_route.tcl`` extracts
+the routed wires, repairs setup to zero slack and hold to ``ROUTED_HOLD_MARGIN`` where either falls
+short, and routes the changed nets again with the options of the stock routing step. The final
+report extracts the wires once more, and its figures are the ones checked.
 
 A layout passes only if every signal net is routed, the router reports no DRC violation, no setup or
 hold slack is negative at either corner, the clock period is 2,083 ps, and every input except
 ``clk_i`` and every output has both a minimum and a maximum delay. ``scripts/pnr_report.py`` reads
 these from the flow's reports and fails on a missing report or figure.
 
-``ff_scf_ue2`` passed, and ``ff_scf_ue`` missed hold at the fast corner by 0.7 ps (on the RTL one
-commit earlier it passed with +15.9 ps). The figures below are from ``make pnr`` on the current RTL, with setup at the slow
+Both tops pass. The figures below are from ``make pnr`` on the current RTL, with setup at the slow
 corner (``WC``) and hold at both, after extraction of the routed wires. The two layouts ran side by
-side on three threads each of a shared eight-core machine, in under 30 minutes, beside a CI run.
+side on four threads each of an eight-core machine, in 9 and 23 minutes.
 
 ====================================  =======================  =======================
 Figure                                ``ff_scf_ue``            ``ff_scf_ue2``
 ====================================  =======================  =======================
-setup worst slack, TNS at ``WC``      +63.0 ps, 0              +44.0 ps, 0
-hold worst slack, TNS at ``WC``       +60.5 ps, 0              +77.0 ps, 0
-setup worst slack, TNS at ``BC``      +455.5 ps, 0             +472.1 ps, 0
-hold worst slack, TNS at ``BC``       -0.7 ps, -1.0 ps         +8.0 ps, 0
-standard cells without fill           588,959                  1,091,650
-area of cells and macros              85,386 um^2              146,098 um^2
+setup worst slack, TNS at ``WC``      +62.2 ps, 0              +46.5 ps, 0
+hold worst slack, TNS at ``WC``       +94.7 ps, 0              +85.9 ps, 0
+setup worst slack, TNS at ``BC``      +455.5 ps, 0             +471.9 ps, 0
+hold worst slack, TNS at ``BC``       +19.5 ps, 0              +23.8 ps, 0
+standard cells without fill           589,004                  1,091,695
+area of cells and macros              85,388 um^2              146,100 um^2
 utilization                           55.6%                    57.3%
-signal nets routed                    579,642 of 579,642       1,073,074 of 1,073,074
+signal nets routed                    579,687 of 579,687       1,073,119 of 1,073,119
 router DRC violations                 0                        0
 ====================================  =======================  =======================
 
-Hold repair inserted about 161,000 buffers in ``ff_scf_ue`` and 291,000 in ``ff_scf_ue2`` in the layout
-one commit earlier, summed over the repair steps of the flow's logs, against about 168,000 and 303,000
-with a datapath per mode.
+Hold repair inserted about 158,000 buffers in ``ff_scf_ue`` and about 290,000 in ``ff_scf_ue2``, summed
+over the repair steps of the flow's logs, of which 45 in each top after detailed routing.
 
-In the layout one commit earlier, the latest path of each top starts at an APB input and ends at a working-set register of ``ff_csr``.
-The inputs' minimum delay of 20 ps is taken against a clock that reaches the registers later at the
-fast corner, so hold repair pads these paths with buffers that the slow corner then pays for. The
-worst hold path at the fast corner ends at a write data pin of an LLR bank in ``ff_scf_ue``, and runs
-from a shadow-set register of ``ff_csr`` into the registered LIST_STOP of a core's ``ff_list`` in
-``ff_scf_ue2``. The latest paths between registers were not reported for this layout.
+The latest path of ``ff_scf_ue`` starts at an APB input and ends at a working-set register of
+``ff_csr``. The inputs' minimum delay of 20 ps is taken against a clock that reaches the registers
+later at the fast corner, so hold repair pads these paths with buffers that the slow corner then pays
+for. Its worst hold path at the fast corner runs from a write data register of ``ff_llr_buf`` back
+to itself. In ``ff_scf_ue2`` the latest path runs from an APB input to the read data register of
+``ff_csr``, and the worst hold path at the fast corner from a register of ``ff_rate_rec`` back to
+itself.
 
 Paths that miss the clock are fixed in the RTL, by pipelining or by moving logic, never by a longer
 period. The SDC holds two exceptions, each with its reason in a comment beside it. The path from

@@ -20,8 +20,7 @@ release 1.0, and the ID register reports 0x4646_0101. Each core holds one datapa
 one stage memory of eight slices, one array of 64 elements, one partial-sum store and one CRC store,
 with SC-flip on slot 0. The SC-flip mode decides, records and times every attempt exactly as in
 release 1.0. This is release 1.1, synthesized, laid out whole at both corners, proved equal
-after routing and run at gate level on this RTL (see Measured results), where the layout of `ff_scf_ue`
-misses hold at the fast corner by 0.7 ps (see Known issues).
+after routing and run at gate level on this RTL (see Measured results).
 
 The specification is [doc/interface.rst](doc/interface.rst) and the design is described in
 [doc/design.rst](doc/design.rst). The review findings and the tests covering them are in
@@ -84,10 +83,10 @@ RTL.
 | `ff_scf_ue` at the ASAP7 slow corner, 480 MHz, before layout | no negative slack | +289.8 ps worst slack, 67,304 flops, 383,647 cells (with a datapath per mode: +355.8 ps, 73,286 flops, 421,010 cells; release 1.0: +163.8 ps, 31,013 flops, 182,782 cells) | `make synth` |
 | `ff_scf_ue2`, same corner and clock, before layout | no negative slack | +181.4 ps worst slack, 124,571 flops, 699,687 cells (with a datapath per mode: +290.4 ps, 136,550 flops, 784,970 cells; release 1.0: +232.3 ps, 52,311 flops, 312,649 cells) | `make synth` |
 | `ff_sc_core` alone, same corner and clock, before layout | no negative slack, at most 56,000 registers (the plan's estimates) | missed: +361.7 ps worst slack, 57,350 flops, over the budget (see Known issues), 323,770 cells (with a datapath per mode: +494.3 ps, 63,339 flops, 364,240 cells; release 1.0: +90.5 ps with its observation port timed, 21,350 flops, 122,217 cells) | `make synth` |
-| `ff_scf_ue` laid out whole, 2,083 ps: setup worst slack and TNS at the slow corner (WC), hold at WC and at the fast corner (BC) | no negative slack | missed: setup +63.0 ps (WC), +455.5 ps (BC), TNS 0; hold +60.5 ps (WC), -0.7 ps (BC), TNS -1.0 ps (see Known issues) | `make pnr` |
-| `ff_scf_ue2`, same | no negative slack | setup +44.0 ps (WC), +472.1 ps (BC), TNS 0; hold +77.0 ps (WC), +8.0 ps (BC), TNS 0 | `make pnr` |
-| cells without fill, area with macros, utilization | none set | ue: 588,959 cells, 85,386 um², 55.6%; ue2: 1,091,650 cells, 146,098 um², 57.3% | `make pnr` |
-| routed nets and router DRC violations | every net routed, no violation | ue: 579,642 of 579,642, 0; ue2: 1,073,074 of 1,073,074, 0 | `make pnr` |
+| `ff_scf_ue` laid out whole, 2,083 ps: setup worst slack and TNS at the slow corner (WC), hold at WC and at the fast corner (BC) | no negative slack | setup +62.2 ps (WC), +455.5 ps (BC), TNS 0; hold +94.7 ps (WC), +19.5 ps (BC), TNS 0 | `make pnr` |
+| `ff_scf_ue2`, same | no negative slack | setup +46.5 ps (WC), +471.9 ps (BC), TNS 0; hold +85.9 ps (WC), +23.8 ps (BC), TNS 0 | `make pnr` |
+| cells without fill, area with macros, utilization | none set | ue: 589,004 cells, 85,388 um², 55.6%; ue2: 1,091,695 cells, 146,100 um², 57.3% | `make pnr` |
+| routed nets and router DRC violations | every net routed, no violation | ue: 579,687 of 579,687, 0; ue2: 1,073,119 of 1,073,119, 0 | `make pnr` |
 | routed netlist against RTL | proved equal | both builds proved equal, macros compared at their pins | `make pnr` (`make lec`) |
 | synthesized netlists in top-level tests, started from X | pass, control outputs known after reset | 9 tests of each build pass, one of them in each build a list occasion and two with the reorder buffer full; TREADY, PREADY, PSLVERR, the interrupt, AWVALID, WVALID and BREADY known from the first edge | `make gls` |
 | line and branch coverage of `rtl/` under Verilator | at least 90% each | 97.5% of line points (776 of 796), 98.1% of branch points (877 of 894), over every test and over the tests that `make coverage` keeps | `make coverage-full`, `make coverage` |
@@ -146,8 +145,7 @@ extraction.
 | A deliberate fault that lets an abort in a selection cycle complete its slot-row copies is caught only by the engine's assertion `a_select_follows_leaf` (`tb_list_abort_select`, `tb2_list_abort_select`). | The next attempt sets every slot up again, so the copies have no effect that the ports or the model can see. |
 | The noise-only ratio at A = 64, L = 8 is 0.5954 over 200,000 draws (`make noise-stats`), a margin of about 0.005 below 0.60. `model_stats` gives 0.597 on its 4,000 draws, whose spread is about 0.002, so a change of its random stream could take that regression check over the limit. | The margin comes from shortening every attempt by two cycles. The design description lists the other schedules that were estimated. |
 | Several cover points are hit by one test alone in each build (the abort phases, the FIFO full with the reader stopped, the responder's ring points, the attempt timing cases, and in list mode the all-flagged fail at the last split, a pass exactly on the early-stop bound and a tie at the end), so a change to that test's stimulus fails the coverage gate. | Each such case needs a directed stimulus. |
-| The layout of `ff_scf_ue` on the current RTL misses hold at the fast corner by 0.7 ps (TNS -1.0 ps, `make pnr`), so `make pnr` fails for that top. Setup and every other figure pass, the routed netlist is proved equal, and `ff_scf_ue2` passes with +44.0 ps of setup slack and +8.0 ps of hold slack. The layout of the RTL one commit earlier, which differs in one line of `ff_list` (the live count at a check), passed with +53.8 ps setup and +15.9 ps hold in `ff_scf_ue`. | Timing is repaired before detailed routing only, on estimated wires, and the routed wires move hold by up to about 30 ps, the margin that the repairs keep. No further layout was run in the time left. |
-| Hold repair inserts about 161,000 buffers in `ff_scf_ue` and 291,000 in `ff_scf_ue2` (sums of the flow's repair logs of `make pnr`), over a quarter of the cells. | The registers of the eight stage slices of `ff_sc_dp` are loaded straight from the processing elements, so at the fast corner each needs a hold buffer. How many of the buffers sit on those paths was not counted, and retiming those loads or skewing the clock tree was not tried for this release. |
+| Hold repair inserts about 158,000 buffers in `ff_scf_ue` and 290,000 in `ff_scf_ue2` (sums of the flow's repair logs of `make pnr`), over a quarter of the cells. | The registers of the eight stage slices of `ff_sc_dp` are loaded straight from the processing elements, so at the fast corner each needs a hold buffer. How many of the buffers sit on those paths was not counted, and retiming those loads or skewing the clock tree was not tried for this release. |
 | The gate-level runs use the synthesized netlist, not the routed one, and cannot see the observation points, so attempt starts, decisions and stops are checked only through the records. | The netlist keeps no `dut.mon`. The retire into the duplicate check is predicted from the ports as in the RTL runs, and a retire in another cycle shows through the records' completion cycles and STATUS.FIFO_LEVEL. |
 | In `ff_scf_ue2` the model takes the cycles in which bursts are issued and answered from the AXI4 ports, so the issue cycle and the W beats are checked against the ring writer's rules by the memory responder, not predicted. The interrupt and ERR event cycles of the sinks are not compared with the model at the top level. | The retire rule needs only those handshakes; the rest is checked by the responder, the ring writer's unit tests and its proof. |
 | The vectors of a succeeding flip on the last information or CRC bit, on each of CRC bits 0 to 7, and on leaves decided in a pair of steps are built by editing the LLRs of a clean codeword, not found by a noise search. | Noise never placed the last bit among the eight least reliable decisions in 400,000 draws, and a noise search of 2,048 draws per point found no succeeding flip on CRC bits 0 to 7. |

@@ -2365,17 +2365,8 @@ Layout and equivalence
 ``make pnr`` lays out ``ff_scf_ue`` and ``ff_scf_ue2`` whole from the netlists of ``make synth``, with
 the stock layout flow and the settings of ``syn/config.mk``. The period is 2,083 ps, and every port
 except ``clk_i`` has a minimum and a maximum delay. Setup is repaired at the slow corner and hold at
-the slow and the fast corner, with margins of 60 ps for setup and 30 ps for hold, because the routed
-wires move the slacks from their estimates.
-
-After the clock tree, the hook ``syn/pnr_hold.tcl`` repairs hold again to the 30 ps margin when the
-worst hold slack is below it, with buffers allowed up to 50% of the instance count, and then legalizes
-the placement. The
-stock repair stops short of that, because the registers of the eight stage slices of ``ff_sc_dp`` are
-loaded straight from the processing elements, so each of them needs a hold buffer at the fast corner.
-After global route, the hook ``syn/pnr_setup.tcl`` repairs setup again to 120 ps on the estimated
-wires, keeping every buffer, because detailed routing took up to 78 ps on the APB input paths, and then
-repairs hold to the same 30 ps margin when the worst hold slack is below it.
+the slow and the fast corner, before routing on estimated wires and after routing on extracted ones,
+with the margins and hooks given in the design description, section Layout.
 ``syn/pnr_figures.tcl`` writes the figures of each corner, the routed nets and the clock
 after the final report, and ``scripts/pnr_report.py`` fails the layout unless every net is routed,
 the router reports no DRC violation and neither corner has negative setup or hold slack.
@@ -2479,10 +2470,29 @@ failed in ``make test``, 97.5% of line points and 98.1% of branch points, 130 of
 the stop at a check before the last and of the winner order (``tb_stop_check``, ``tb_winner_order`` and
 their ``tb2_`` forms) were added after that clone and were run on their own. ``make release-regression``
 passed on the RTL before the live-count commit. ``make synth``, ``make pnr``, ``make lec`` and ``make
-gls`` ran on the final RTL: synthesis passed its slack and budget checks, both routed netlists were
-proved equal, 9 of 9 gate-level tests of each build passed, and the layout of ``ff_scf_ue`` missed hold
+gls`` ran on the final RTL: synthesis passed its slack checks and the register budget of 60,000 that
+then stood, both routed netlists were proved equal, 9 of 9 gate-level tests of each build passed, and the layout of ``ff_scf_ue`` missed hold
 at the fast corner by 0.7 ps. ``make bler`` ran in list mode only, and ``make mutant-proofs`` ran only
 for the five proofs whose files changed.
+
+Hold repair on routed wires
+---------------------------
+
+The layout flow gained the timing repair after detailed routing, and the register budget of the core
+was set to the plan's 56,000. No file of ``rtl/`` changed. On the RTL of the list checks these runs
+were made on an eight-core machine. ``make synth`` gave no negative slack in any of its three runs and
+failed on the budget alone (57,350 registers). ``make pnr`` laid out both tops side by side, four
+threads each, in 9 and 23 minutes, with every figure passing (design description, section Layout).
+The repair after routing found a worst hold slack of -0.7 ps at the fast corner in ``ff_scf_ue`` and
++8.0 ps in ``ff_scf_ue2``, inserted 45 hold buffers in each, and left +19.5 and +23.8 ps after the
+final extraction. ``make lec`` proved both routed netlists equal in 14 minutes, and ``make gls``
+passed 9 of 9 tests of each build. ``.ci/run`` ran twice on a clean clone of the commit before the last document commits, with an empty
+HOME and nothing else running: on eight cores it passed in 26 minutes 42 seconds, and confined to two
+cores in 61 minutes 35 seconds, each with 343 tests passed and 0 failed, 97.5% of line points and
+98.1% of branch points, 132 of 132 cover points with 7 excluded, and 50 mutants killed, 8 proved
+and 2 waived.
+``make mutant-proofs``, ``make release-regression`` and ``make bler`` were not run, since no RTL,
+proof, test or model file changed.
 
 Not yet covered
 ---------------

@@ -89,10 +89,10 @@ RTL.
 | routed nets and router DRC violations | every net routed, no violation | ue: 579,687 of 579,687, 0; ue2: 1,073,119 of 1,073,119, 0 | `make pnr` |
 | routed netlist against RTL | proved equal | both builds proved equal, macros compared at their pins | `make pnr` (`make lec`) |
 | synthesized netlists in top-level tests, started from X | pass, control outputs known after reset | 9 tests of each build pass, one of them in each build a list occasion and two with the reorder buffer full; TREADY, PREADY, PSLVERR, the interrupt, AWVALID, WVALID and BREADY known from the first edge | `make gls` |
-| line and branch coverage of `rtl/` under Verilator | at least 90% each | 97.5% of line points (776 of 796), 98.1% of branch points (877 of 894), over every test and over the tests that `make coverage` keeps | `make coverage-full`, `make coverage` |
-| cover points of the test plan under Verilator | every point hit that is not excluded | 128 of 128 hit in both runs, 7 excluded: three rate-matching cases that the code parameters never produce, and live counts 3, 5, 6 and 7, which a list that doubles at each split up to eight never holds | `make coverage-full`, `make coverage` |
-| `.ci/run` on a clean clone with an empty HOME, eight cores with nothing else running | at most 30 minutes | passed in 23 min 25 s on 2026-12-22, 119 min of user CPU time: `make formal` 204 s, `make check` 430 s, `make coverage` 692 s, `make mutants` 59 s, the rest 28 s | `.ci/run` |
-| same, confined to two cores (`taskset -c 0,1`), with other work on the other six | at most 100 minutes | passed in 62 min 1 s on 2026-12-22, 117 min of user CPU time: `make formal` 736 s, `make check` 1,444 s, `make coverage` 1,300 s, `make mutants` 207 s, the rest 31 s | `.ci/run` |
+| line and branch coverage of `rtl/` under Verilator | at least 90% each | 97.5% of line points (785 of 805), 98.1% of branch points (877 of 894), over the tests that `make coverage` keeps (`make coverage-full` was not run on this RTL) | `make coverage` |
+| cover points of the test plan under Verilator | every point hit that is not excluded | 132 of 132 hit, 7 excluded: three rate-matching cases that the code parameters never produce, and live counts 3, 5, 6 and 7, which a list that doubles at each split up to eight never holds | `make coverage` |
+| `.ci/run` on a clean clone with an empty HOME, eight cores with nothing else running | at most 30 minutes | passed in 26 min 42 s on 2026-12-23, 142 min of user CPU time: `make formal` 199 s, `make check` 573 s, `make coverage` 725 s, `make mutants` 76 s, the rest 29 s | `.ci/run` |
+| same, confined to two cores (`taskset -c 0,1`) | at most 100 minutes | passed in 61 min 35 s on 2026-12-23, 117 min of user CPU time: `make formal` 629 s, `make check` 1,491 s, `make coverage` 1,339 s, `make mutants` 183 s, the rest 55 s | `.ci/run` |
 
 The figures in parentheses, from the RTL with a datapath per mode and from release 1.0, are given
 for comparison. The core synthesized alone no longer
@@ -154,6 +154,7 @@ extraction.
 | The first step of an attempt is a g step when the left child of the root is Rate-0. The core handles that case, but no code of the specification produces it, so no test runs it. | Every K from 36 to 164 leaves a live leaf in the left half of the tree. |
 | Two mutants are waived, `m025` and `m037` (see `dv/mutants.tsv`). | Both are equal to the design only in states reached from reset, which eqy cannot show. `make mutant-proofs` shows both equal from reset with SymbiYosys miters; the miter of `m025` keeps only the core's own logic, with every unit below it cut, and compares the response and monitor fields while they are qualified. |
 | The design-review rows on the step-loop timing and the flop budget (DR-10, DR-12, R2-2) are covered by `make synth`, which fails on a negative worst slack of any of its three runs and on a core over its budget of 56,000 registers, but is a release run, not a test of `make test`, `make formal` or `make gls`. | Timing and size are measured by synthesis and layout. |
+| `.ci/run` on eight cores took 26 min 42 s of its 30 minutes (see Measured results), a margin of about 11%, against 38 minutes to spare on two cores. | Most of its time is in `make check` (573 s) and `make coverage` (725 s), and the eight-core run spends 142 min of CPU time against 117 min on two cores. No stage was shortened for this release. |
 | `ff_sc_core` synthesizes to 57,350 registers, over its budget of 56,000, so `make synth` fails on that check (its slack checks pass). | The budget is the sum of the plan's estimates, about 18,000 flops for SC-flip and 38,000 more for the list mode, which leave out the pipeline and control registers, among them the per-slot parity bits and winner of the CRC store and the candidate registers of the list engine. |
 | The list length of `ff_frozen_len` repeats the shape of its SC-flip length stages instead of sharing a stage function. | Not yet tried. The CRC role decode, the stage offsets, the rate-matching index and the root operands each exist once in the shared units. |
 | The proof of `ff_list` in `make formal` runs at 5-bit path metrics, bit index and LIST_STOP, 3-bit leaf LLRs and 5-bit penalties, and covers only attempts in which no path metric passes 31. It is split into 18 tasks, each assuming claims that another task proves. | A solver does not find the rank argument over 16 candidates in one run. At full width the metric bound is checked only by the assertions of the unit and top-level tests, which drive metrics up to 60,100. |

@@ -1062,9 +1062,9 @@ Setting                                   Value                                 
 ``POST_FINAL_REPORT_TCL``                 ``syn/pnr_figures.tcl``                    slacks per corner and unrouted nets
 ========================================  =========================================  ======================================
 
-Beside the stock repairs, three hooks repair timing. The registers of the eight stage slices of ``ff_sc_dp`` are loaded
-straight from the elements, so each of them needs a hold buffer at the fast corner, more than the
-stock repair inserts. ``syn/pnr_hold.tcl`` therefore repairs hold again after the clock tree, to
+Beside the stock repairs, three hooks repair timing. The registers of the eight stage slices of
+``ff_sc_dp`` are loaded straight from the elements, so each of them needs a hold buffer at the fast
+corner, more than the stock repair inserts. ``syn/pnr_hold.tcl`` therefore repairs hold again after the clock tree, to
 ``HOLD_SLACK_MARGIN`` whenever the worst hold slack is below it, with buffers allowed up to half the
 instance count, and legalizes the placement. The APB write paths into ``ff_csr`` need some 250 ps of
 delay for hold against the propagated clock, so hold buffers can push them past setup. The setup

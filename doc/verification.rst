@@ -2471,9 +2471,9 @@ the stop at a check before the last and of the winner order (``tb_stop_check``, 
 their ``tb2_`` forms) were added after that clone and were run on their own. ``make release-regression``
 passed on the RTL before the live-count commit. ``make synth``, ``make pnr``, ``make lec`` and ``make
 gls`` ran on the final RTL: synthesis passed its slack checks and the register budget of 60,000 that
-then stood, both routed netlists were proved equal, 9 of 9 gate-level tests of each build passed, and the layout of ``ff_scf_ue`` missed hold
-at the fast corner by 0.7 ps. ``make bler`` ran in list mode only, and ``make mutant-proofs`` ran only
-for the five proofs whose files changed.
+then stood, both routed netlists were proved equal, 9 of 9 gate-level tests of each build passed, and
+the layout of ``ff_scf_ue`` missed hold at the fast corner by 0.7 ps. ``make bler`` ran in list mode
+only, and ``make mutant-proofs`` ran only for the five proofs whose files changed.
 
 Hold repair on routed wires
 ---------------------------
@@ -2486,11 +2486,11 @@ threads each, in 9 and 23 minutes, with every figure passing (design description
 The repair after routing found a worst hold slack of -0.7 ps at the fast corner in ``ff_scf_ue`` and
 +8.0 ps in ``ff_scf_ue2``, inserted 45 hold buffers in each, and left +19.5 and +23.8 ps after the
 final extraction. ``make lec`` proved both routed netlists equal in 14 minutes, and ``make gls``
-passed 9 of 9 tests of each build. ``.ci/run`` ran twice on a clean clone of the commit before the last document commits, with an empty
-HOME and nothing else running: on eight cores it passed in 26 minutes 42 seconds, and confined to two
-cores in 61 minutes 35 seconds, each with 343 tests passed and 0 failed, 97.5% of line points and
-98.1% of branch points, 132 of 132 cover points with 7 excluded, and 50 mutants killed, 8 proved
-and 2 waived.
+passed 9 of 9 tests of each build. ``.ci/run`` ran twice on a clean clone of the commit before the one
+that adds this record, which changes documents only, with an empty HOME and nothing else running: on
+eight cores it passed in 26 minutes 42 seconds, and confined to two cores in 61 minutes 35 seconds,
+each with 343 tests passed and 0 failed, 97.5% of line points and 98.1% of branch points, 132 of 132
+cover points with 7 excluded, and 50 mutants killed, 8 proved and 2 waived.
 ``make mutant-proofs``, ``make release-regression`` and ``make bler`` were not run, since no RTL,
 proof, test or model file changed.
 

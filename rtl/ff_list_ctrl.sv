@@ -53,7 +53,6 @@ module ff_list_ctrl
 
   // rate-0 flags of both sets, leaves past N counted as masked
   logic [NumSets-1:0][FlagBits-1:0] set_flags;
-  logic [FlagBits-1:0] flags_q;
 
   always_comb begin
     for (int unsigned k = 0; k < NumSets; k++) begin
@@ -69,13 +68,19 @@ module ff_list_ctrl
     end
   end
 
+  // the walk reads the flags of its own set, which no setup word reaches while the attempt runs
+  logic set_q;
+  logic [FlagBits-1:0] flags;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      flags_q <= '0;
+      set_q <= 1'b0;
     end else if (start_i) begin
-      flags_q <= set_flags[set_i];
+      set_q <= set_i;
     end
   end
+
+  assign flags = set_flags[set_q];
 
   // first step, f into the root's left child unless that child is rate-0
   logic [LogNWidth-1:0] first_log_n;
@@ -114,7 +119,7 @@ module ff_list_ctrl
 
   always_comb begin
     for (int unsigned y = 1; y <= LogNMax; y++) begin
-      pair[y] = flags_q[FlagIdxWidth'(flag_offset(y-1))+FlagIdxWidth'({pos_q>>y, 1'b0})+:2];
+      pair[y] = flags[FlagIdxWidth'(flag_offset(y-1))+FlagIdxWidth'({pos_q>>y, 1'b0})+:2];
     end
   end
 

@@ -55,8 +55,6 @@ module ff_sc_ctrl
   // request off them
   logic [NumSets-1:0][FlagBits-1:0] set_flags;
   logic [NumSets-1:0][FullBits-1:0] set_full;
-  logic [FlagBits-1:0] flags_q;
-  logic [FullBits-1:0] full_q;
 
   always_comb begin
     for (int unsigned k = 0; k < NumSets; k++) begin
@@ -94,15 +92,22 @@ module ff_sc_ctrl
     end
   end
 
+  // the walk reads the trees of its own set rather than a copy taken at start, because no setup
+  // word reaches a set while an attempt on it runs
+  logic set_q;
+  logic [FlagBits-1:0] flags;
+  logic [FullBits-1:0] full_flags;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      flags_q <= '0;
-      full_q  <= '0;
+      set_q <= 1'b0;
     end else if (start_i) begin
-      flags_q <= set_flags[set_i];
-      full_q  <= set_full[set_i];
+      set_q <= set_i;
     end
   end
+
+  assign flags = set_flags[set_q];
+  assign full_flags = set_full[set_q];
 
   // walk state: the node the last step landed in, its stage one-hot
   logic run_q;
@@ -121,11 +126,11 @@ module ff_sc_ctrl
   always_comb begin
     quad = '0;
     for (int unsigned s = 0; s + 2 <= LogNMax; s++) begin
-      quad[s] = flags_q[FlagIdxWidth'(flag_offset(s))+FlagIdxWidth'({pos_q>>(s+2), 2'b00})+:4];
+      quad[s] = flags[FlagIdxWidth'(flag_offset(s))+FlagIdxWidth'({pos_q>>(s+2), 2'b00})+:4];
     end
-    pair = flags_q[FlagIdxWidth'({pos_q[BitIdxWidth-1:1], 1'b0})+:2];
+    pair = flags[FlagIdxWidth'({pos_q[BitIdxWidth-1:1], 1'b0})+:2];
     for (int unsigned s = 1; s < LogNMax; s++) begin
-      full[s] = full_q[FullIdxWidth'(full_offset(s))+FullIdxWidth'({pos_q>>(s+1), 1'b0})+:2];
+      full[s] = full_flags[FullIdxWidth'(full_offset(s))+FullIdxWidth'({pos_q>>(s+1), 1'b0})+:2];
     end
   end
 

@@ -12,10 +12,9 @@ module list_ctrl_equal
 );
 
   localparam int unsigned ChunkWidth = $clog2(NMax / 2 / SlotPe);
-  localparam int unsigned FlagBits = 2 * NMax - 2;
 
   typedef struct packed {
-    logic [FlagBits-1:0]    flags;
+    logic                   set;
     logic                   run;
     logic                   wide;
     logic [LogNMax:0]       stage;
@@ -50,8 +49,8 @@ module list_ctrl_equal
       .in_halt_i          (halt_i),
       .in_stop_i          (stop_i),
       .trigger            (trigger),
-      .\gold.flags_q      (gold.flags),
-      .\gate.flags_q      (gate.flags),
+      .\gold.set_q        (gold.set),
+      .\gate.set_q        (gate.set),
       .\gold.run_q        (gold.run),
       .\gate.run_q        (gate.run),
       .\gold.wide_q       (gold.wide),

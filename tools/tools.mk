@@ -28,7 +28,7 @@ SYNTH = SYNTH_LIBS="$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)" \
   SYNTH_DONT_USE="$(SYNTH_DONT_USE)" \
   SYNTH_BLACKBOXES="$(SYNTH_BLACKBOXES)" \
   SYNTH_THREADS=$(SYNTH_THREADS) \
-  gatesyn tools/synth.tcl $(1) $(2) $(SYNTH_SDC) $(3)
+  gatesyn --run-record $(3)/run.json tools/synth.tcl $(1) $(2) $(SYNTH_SDC) $(3)
 
 # layout and equivalence, for the release flow
 LAYPNR := $(shell command -v laypnr)

@@ -3,6 +3,9 @@ SHELL := bash
 .DEFAULT_GOAL := help
 MAKEFLAGS += --no-builtin-rules
 
+# a recipe that fails leaves no target behind, so a later run cannot take a partial result
+.DELETE_ON_ERROR:
+
 include syn/synth.mk
 include tools/tools.mk
 
@@ -50,7 +53,7 @@ help:
 	@echo "make neighbour-stats  false finds of the list mode for DCIs sent to an RNTI next to the enabled one"
 	@echo "make synth         synthesis and timing at the slow corner"
 	@echo "make gls           top-level tests of the netlists of make synth"
-	@echo "make pnr           layout of both tops at both corners, then the equivalence check"
+	@echo "make pnr           layout of both tops at both corners, the equivalence check and make gls"
 	@echo "make lec           equivalence of each routed netlist against its RTL"
 	@echo "make coverage      line, branch and cover-point coverage under Verilator, of the tests of $(TEST_LIST)"
 	@echo "                   but those of $(COVERAGE_OMIT)"
@@ -308,7 +311,7 @@ synth: $(foreach top,$(SYNTH_TOPS),$(BUILD)/synth/$(top)/report.txt)
 	  $(SYNTH_REGISTER_BUDGET_$(top)) || failed=1;) \
 	[[ $$failed -eq 0 ]]
 
-$(BUILD)/synth/%/report.txt: $(RTL_SOURCES) $(SYNTH_SDC) syn/synth.mk tools/synth.tcl
+$(BUILD)/synth/%/report.txt: $(RTL_SOURCES) $(wildcard rtl/*.f) $(SYNTH_SDC) syn/synth.mk tools/synth.tcl tools/tools.mk
 	@[[ -d "$(PLATFORM_DIR)" ]] || { echo "no ASAP7 platform at $(PLATFORM_DIR); set FLOW_HOME"; exit 1; }
 	@[[ -f "$(SYNTH_FILES_$*)" ]] || { echo "no file list for $*"; exit 1; }
 	@rm -rf $(@D) && mkdir -p $(@D)
@@ -347,13 +350,15 @@ PNR_TOPS := ff_scf_ue ff_scf_ue2
 PNR_DIR := $(BUILD)/pnr
 PNR_RESULTS = $(PNR_DIR)/$(1)/results/asap7/$(1)/base
 
-# every top is laid out and reported before the target fails
+# every top is laid out and reported, each finished layout is proved equal to the RTL and the
+# synthesized tops run their gate-level tests, all before the target fails
 pnr:
-	@failed=0; for top in $(PNR_TOPS); do \
-	  $(MAKE) -s $(PNR_DIR)/$$top/flow.done || failed=1; \
+	@failed=0; proofs=; for top in $(PNR_TOPS); do \
+	  if $(MAKE) -s $(PNR_DIR)/$$top/flow.done; then proofs+=" $(LEC_DIR)/$$top/proved"; else failed=1; fi; \
 	  python3 scripts/pnr_report.py $(PNR_DIR)/$$top $$top || failed=1; \
 	done; \
-	$(MAKE) -s -k -j2 lec || failed=1; \
+	if [[ -n $$proofs ]]; then $(MAKE) -s -k -j2 $$proofs || failed=1; fi; \
+	$(MAKE) -s gls || failed=1; \
 	[[ $$failed -eq 0 ]]
 
 $(PNR_DIR)/%/flow.done: $(BUILD)/synth/%/report.txt syn/config.mk syn/pnr_figures.tcl syn/pnr_hold.tcl syn/pnr_setup.tcl tools/pnr_route.tcl $(SYNTH_SDC)
@@ -367,7 +372,7 @@ $(PNR_DIR)/%/flow.done: $(BUILD)/synth/%/report.txt syn/config.mk syn/pnr_figure
 LEC_DIR := $(BUILD)/lec
 lec: $(foreach top,$(PNR_TOPS),$(LEC_DIR)/$(top)/proved)
 
-$(LEC_DIR)/%/proved: $(PNR_DIR)/%/flow.done
+$(LEC_DIR)/%/proved: $(PNR_DIR)/%/flow.done tools/lec.sh tools/tools.mk
 	@netlist=$(call PNR_RESULTS,$*)/6_final.v; \
 	[[ -f $$netlist ]] || { echo "$*: no routed netlist"; exit 1; }; \
 	echo "equivalence of $*"; \

@@ -2,6 +2,7 @@
 """Check one layout's reports: scripts/pnr_report.py WORK_DIR TOP."""
 
 import json
+import math
 import re
 import sys
 from pathlib import Path
@@ -63,8 +64,11 @@ def main(work, top):
         print(f"{corner}: setup WS {slack['setup_ws']:.1f} ps TNS {slack['setup_tns']:.1f} ps, "
               f"hold WS {slack['hold_ws']:.1f} ps TNS {slack['hold_tns']:.1f} ps")
         for key, value in slack.items():
-            if value < 0:
+            if not math.isfinite(value) or value < 0:
                 passed = fail(f"{corner} {key} {value}")
+        for key in ("setup_ws", "hold_ws"):
+            if slack[key] >= PERIOD:
+                passed = fail(f"{corner} {key} {slack[key]} ps, so no path was timed")
 
     nets = int(figures["signal_nets"])
     unrouted = int(figures["unrouted_nets"])
@@ -72,10 +76,20 @@ def main(work, top):
     if nets == 0 or unrouted != 0:
         passed = fail(f"{unrouted} nets unrouted")
 
-    drc = len(re.findall(r"^\s*violation type", read(reports / "5_route_drc.rpt"), re.M))
+    drc_text = read(reports / "5_route_drc.rpt")
+    drc = len(re.findall(r"^\s*violation type", drc_text, re.M))
+    if drc == 0 and drc_text.strip():
+        raise ValueError("5_route_drc.rpt is not empty but lists no violation")
     print(f"router DRC violations: {drc}")
     if drc != 0:
         passed = fail(f"{drc} DRC violations")
+
+    wiring = read(reports / "wiring.txt").split()
+    if len(wiring) != 2 or wiring[0] != "wiring_faults" or not wiring[1].isdigit():
+        raise ValueError(f"unparsed wiring.txt: {' '.join(wiring)}")
+    print(f"opens, dead ends, rings and joints in the wiring: {wiring[1]}")
+    if int(wiring[1]) != 0:
+        passed = fail(f"{wiring[1]} wiring faults")
 
     metrics = json.loads(read(logs / "6_report.json"))
     keys = ("finish__design__instance__count__stdcell", "finish__design__instance__area",
@@ -101,6 +115,8 @@ def main(work, top):
     if not ports["input"] or not ports["output"]:
         raise ValueError("no ports found in 6_final.v")
     sdc = read(results / "6_final.sdc")
+    if not re.search(r"^set_clock_uncertainty\b", sdc, re.M):
+        passed = fail("no clock uncertainty in 6_final.sdc")
     for kind in ("input", "output"):
         untimed = sorted(ports[kind] - port_delays(sdc, kind))
         print(f"{kind} port bits with min and max delay: {len(ports[kind]) - len(untimed)} of {len(ports[kind])}")

@@ -367,9 +367,11 @@ reads and writes its quads with those selects. The datapath reads the channel LL
 through the inverse sub-block interleaver, which is fixed wiring per N, so no deinterleaving pass is
 needed.
 
-``ff_sc_ctrl`` registers the Rate-0 flags of every node of stages 0 to 8 (1,022 bits) and the Rate-1
-flags of stages 1 to 8 (510 bits) from the schedule mask of the attempt's set at start. Its walk state
-is the node last landed in (position and one-hot stage) and a chunk count for steps wider than 64 LLRs.
+``ff_sc_ctrl`` forms the Rate-0 flags of every node of stages 0 to 8 and the Rate-1 flags of stages 1
+to 8 from the schedule masks of both sets, and the walk reads those of the set that it registers at
+start. No copy is taken, because no setup word reaches a set from the start of an attempt on it to its
+last cycle (``a_start_set_setup``, ``a_set_in_use_setup``), which the frozen mask, the roles and the
+parameter word already rely on. Its walk state is the node last landed in (position and one-hot stage) and a chunk count for steps wider than 64 LLRs.
 Each cycle it works out the step out of every stage at once from the four grandchildren flags and the
 two Rate-1 flags around the position, picks the source stage (the current one, or after a leaf the
 first ancestor with a live right child), and applies the pair rule of the interface specification,
@@ -505,14 +507,15 @@ CRC of its own for each mode.
 =========================================================  ==================  ==============
 Figure                                                     Datapath per mode   Shared units
 =========================================================  ==================  ==============
-cells                                                      364,240             323,770
-registers                                                  63,339              57,350
-worst slack                                                +494.3 ps           +361.7 ps
+cells                                                      364,240             314,420
+registers                                                  63,339              54,812
+worst slack                                                +494.3 ps           +392.8 ps
 =========================================================  ==================  ==============
 
-The cells of the core with shared units take 47,164.2 um^2. With one datapath the worst path of the
-report runs from the attempt request port into the walk position of the list controller. The step loop
-from the operand registers through the elements back to them is not the worst path of the core.
+The cells of the core with shared units take 45,304.7 um^2. With one datapath the worst path of the
+report runs from the attempt's set register into the operand registers of the datapath. The step loop from the operand registers through the elements back to them is not
+the worst path of the core. Before the two step controllers read the flags of their set in place of a
+copy taken at start, the core held 57,350 registers and its worst slack was +361.7 ps.
 
 Step schedule
 ~~~~~~~~~~~~~
@@ -576,8 +579,8 @@ Flip lists and retries
 
 The core keeps one ``ff_flip`` list for each input set. A list is cleared when a first attempt on its
 set passes its first cycle, t + 1, and only a first attempt on that set inserts into it. The clear
-waits for t + 1 because the start request already drives the Rate-0 flags, the walk state, the first
-step and the CRC, and no leaf is decided before t + 4. Insertions follow their decisions by one
+waits for t + 1 because the start request already drives the walk state, the first step and the
+CRC, and no leaf is decided before t + 4. Insertions follow their decisions by one
 cycle, from a registered copy of the decision, so the stop bit enters the list at the end of the
 attempt's last cycle. Retries
 read the list of their own set and never write it, so an attempt on the other set may run between a
@@ -692,9 +695,8 @@ being stored. Wide steps read and write slice 0 alone.
 Walk
 ~~~~
 
-``ff_list_ctrl`` registers the Rate-0 flags of every node from the schedule mask of the attempt's
-set at start (1,022 bits), as ``ff_sc_ctrl`` does, and needs no Rate-1 flags, since list mode has no
-pairs. Its state is the target node of the current step, its chunk count, the walk mode and a
+``ff_list_ctrl`` reads the Rate-0 flags of every node of the attempt's set in the same way as
+``ff_sc_ctrl``, and needs no Rate-1 flags, since list mode has no pairs. Its state is the target node of the current step, its chunk count, the walk mode and a
 two-cycle gap after every list leaf. The walk mode is wide up to and including the step into b0 and
 narrow after it, and it chooses both the chunk width (64 or 8) and whether a Rate-0 child is skipped
 or stepped into. Whether a leaf splits is read from the frozen mask of the running set at the leaf
@@ -903,7 +905,7 @@ path metrics, flags, live      144         8 slots x (16 + 1 + 1) bits
 Pipeline and control registers come on top of these, among them the per-slot parity bits and winner
 of ``ff_crc`` and the candidate registers of ``ff_list``. The list mode has no operand registers of
 its own, since both modes use those of ``ff_sc_dp``. The arrays take a core from about 21,100 flops
-to about 54,800, and ``ff_scf_ue2`` holds two such cores. Synthesis of the core alone counts 57,350
+to about 54,800, and ``ff_scf_ue2`` holds two such cores. Synthesis of the core alone counts 54,812
 registers (see Datapath). Each slice is under the 4,096-bit macro threshold and stays in flops.
 
 ff_dup
@@ -1082,39 +1084,40 @@ the routed wires, repairs setup to zero slack and hold to ``ROUTED_HOLD_MARGIN``
 short, and routes the changed nets again with the options of the stock routing step. The final
 report extracts the wires once more, and its figures are the ones checked.
 
-A layout passes only if every signal net is routed, the router reports no DRC violation, no setup or
-hold slack is negative at either corner, the clock period is 2,083 ps, and every input except
+A layout passes only if every signal net is routed, the router finds no DRC violation and no open,
+dead end, ring or joint on the final wires, no setup or hold slack is negative at either corner, no
+corner is left untimed, the clock keeps its uncertainty, the clock period is 2,083 ps, and every input except
 ``clk_i`` and every output has both a minimum and a maximum delay. ``scripts/pnr_report.py`` reads
 these from the flow's reports and fails on a missing report or figure.
 
 Both tops pass. The figures below are from ``make pnr`` on the current RTL, with setup at the slow
-corner (``WC``) and hold at both, after extraction of the routed wires. The two layouts ran side by
-side on four threads each of an eight-core machine, in 9 and 23 minutes.
+corner (``WC``) and hold at both, after extraction of the routed wires. The two layouts ran one after
+the other on four threads each of an eight-core machine, in 14 and 34 minutes.
 
 ====================================  =======================  =======================
 Figure                                ``ff_scf_ue``            ``ff_scf_ue2``
 ====================================  =======================  =======================
-setup worst slack, TNS at ``WC``      +62.2 ps, 0              +46.5 ps, 0
-hold worst slack, TNS at ``WC``       +94.7 ps, 0              +85.9 ps, 0
-setup worst slack, TNS at ``BC``      +455.5 ps, 0             +471.9 ps, 0
-hold worst slack, TNS at ``BC``       +19.5 ps, 0              +23.8 ps, 0
-standard cells without fill           589,004                  1,091,695
-area of cells and macros              85,388 um^2              146,100 um^2
-utilization                           55.6%                    57.3%
-signal nets routed                    579,687 of 579,687       1,073,119 of 1,073,119
+setup worst slack, TNS at ``WC``      +56.6 ps, 0              +28.8 ps, 0
+hold worst slack, TNS at ``WC``       +99.4 ps, 0              +94.7 ps, 0
+setup worst slack, TNS at ``BC``      +453.1 ps, 0             +458.9 ps, 0
+hold worst slack, TNS at ``BC``       +21.6 ps, 0              +14.9 ps, 0
+standard cells without fill           590,436                  1,068,459
+area of cells and macros              84,775 um^2              142,519 um^2
+utilization                           55.8%                    56.7%
+signal nets routed                    579,398 of 579,398       1,049,326 of 1,049,326
 router DRC violations                 0                        0
+wiring faults                         0                        0
 ====================================  =======================  =======================
 
-Hold repair inserted about 158,000 buffers in ``ff_scf_ue`` and about 290,000 in ``ff_scf_ue2``, summed
-over the repair steps of the flow's logs, of which 45 in each top after detailed routing.
+Hold repair inserted about 154,000 buffers in ``ff_scf_ue`` and about 279,000 in ``ff_scf_ue2``, summed
+over the repair steps of the flow's logs, of which 33 in ``ff_scf_ue`` after detailed routing and none
+in ``ff_scf_ue2``, where the repair after routing found no hold slack below its margin.
 
-The latest path of ``ff_scf_ue`` starts at an APB input and ends at a working-set register of
-``ff_csr``. The inputs' minimum delay of 20 ps is taken against a clock that reaches the registers
-later at the fast corner, so hold repair pads these paths with buffers that the slow corner then pays
-for. Its worst hold path at the fast corner runs from a write data register of ``ff_llr_buf`` back
-to itself. In ``ff_scf_ue2`` the latest path runs from an APB input to the read data register of
-``ff_csr``, and the worst hold path at the fast corner from a register of ``ff_rate_rec`` back to
-itself.
+The latest path of ``ff_scf_ue`` starts at an APB input and ends at the read data register of
+``ff_csr``, and that of ``ff_scf_ue2`` at a working-set register of ``ff_csr``. The inputs' minimum
+delay of 20 ps is taken against a clock that reaches the registers later at the fast corner, so hold
+repair pads these paths with buffers that the slow corner then pays for. In both tops the worst hold
+path at the fast corner runs from a write data register of ``ff_llr_buf`` into an LLR bank macro.
 
 Paths that miss the clock are fixed in the RTL, by pipelining or by moving logic, never by a longer
 period. The SDC holds two exceptions, each with its reason in a comment beside it. The path from
@@ -1170,5 +1173,6 @@ engine, a count of the elaborated RTL of both releases finds 334 more flops in `
 ``ff_dispatch``, ``ff_frozen`` and the core control.
 
 The rows of ``ff_sc_dp``, ``ff_psum`` and ``ff_crc`` are those of SC-flip mode alone. These units now
-also hold slots 1 to 7 of list mode, and synthesis of the core alone counts 57,350 registers, against
-63,339 with a datapath per mode (see Datapath).
+also hold slots 1 to 7 of list mode, and synthesis of the core alone counts 54,812 registers, against
+63,339 with a datapath per mode (see Datapath). The row of ``ff_sc_ctrl`` counts its copy of the flags,
+which it no longer holds, and ``ff_list_ctrl`` holds no copy either.

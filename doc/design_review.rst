@@ -98,8 +98,8 @@ First review
      - low
      - Each core array is at most 4,096 bits. The core is budgeted at 56,000 registers, the plan's
        estimates of about 18,000 flops per core and about 38,000 more for the list mode. Those
-       estimates leave out the pipeline and control registers, and the core misses the budget (README,
-       Known issues).
+       estimates leave out the pipeline and control registers. The step controllers read the node flags
+       of their set rather than a copy, which keeps the core within the budget.
      - ``make synth``, which fails when ``ff_sc_core`` synthesizes to more registers than its budget
 
 Second review

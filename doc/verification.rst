@@ -1256,10 +1256,10 @@ File                   Lines         Reason
 ``ff_ram_2048x39.sv``  whole file    the same
 ``ff_scf_ue.sv``       whole file    a build top of one instance and one assignment
 ``ff_scf_ue2.sv``      whole file    the same
-``ff_list_ctrl.sv``    246           first step of a list attempt into the root's right child,
+``ff_list_ctrl.sv``    251           first step of a list attempt into the root's right child,
                                      which needs a Rate-0 left child of the root, and no code
                                      of the specification has one
-``ff_sc_ctrl.sv``      265           the same first step of an SC-flip attempt
+``ff_sc_ctrl.sv``      270           the same first step of an SC-flip attempt
 =====================  ============  =========================================================
 
 Verilator 5.052 never counts the taken branch of an ``if`` whose body returns from a function, so
@@ -1486,24 +1486,24 @@ Row        Unit and kind     Line                          Catching test        
            control
 ``m045``   ff_sc_core,       ``ff_sc_dp.sv`` 585           ``sc_core_list``            killed
            control
-``m046``   ff_scl, control   ``ff_list_ctrl.sv`` 252       ``sc_core_list``            proved equal
+``m046``   ff_scl, control   ``ff_list_ctrl.sv`` 257       ``sc_core_list``            proved equal
 ``m047``   ff_scl, control   ``ff_list.sv`` 176            ``list_s1``                 killed
 ``m049``   ff_psum, control  ``ff_psum.sv`` 54             ``list_state_s1``           proved equal
 ``m050``   ff_sc_core,       ``ff_sc_dp.sv`` 150           ``sc_core_list``            killed
            datapath
 ``m051``   ff_sc_core,       ``ff_sc_dp.sv`` 91            ``sc_core_list``            killed
            datapath
-``m052``   ff_scl, datapath  ``ff_list_ctrl.sv`` 328       ``sc_core_list``            proved equal
+``m052``   ff_scl, datapath  ``ff_list_ctrl.sv`` 333       ``sc_core_list``            proved equal
 ``m053``   ff_crc, datapath  ``ff_crc.sv`` 250             ``list_state_s1``           proved equal
 ``m054``   ff_sc_core,       ``ff_sc_dp.sv`` 105           ``sc_core_list``            killed
            datapath
-``m055``   ff_scl, datapath  ``ff_list_ctrl.sv`` 65        ``tb_list_flagged_parity``  killed
-``m056``   ff_scl, datapath  ``ff_list_ctrl.sv`` 308       ``sc_core_list``            killed
+``m055``   ff_scl, datapath  ``ff_list_ctrl.sv`` 64        ``tb_list_flagged_parity``  killed
+``m056``   ff_scl, datapath  ``ff_list_ctrl.sv`` 313       ``sc_core_list``            killed
 ``m057``   ff_psum,          ``ff_psum.sv`` 122            ``list_state_s1``           killed
            datapath
 ``m059``   ff_sc_core,       ``ff_sc_core.sv`` 101         ``sc_core_list``            killed
            control
-``m060``   ff_scl, datapath  ``ff_list_ctrl.sv`` 199       ``sc_core_list``            killed
+``m060``   ff_scl, datapath  ``ff_list_ctrl.sv`` 204       ``sc_core_list``            killed
 =========  ================  ============================  ==========================  ============
 
 Every kill of a list row ends with the simulator's exit code 1, from a failed assertion of the design
@@ -2493,6 +2493,22 @@ each with 343 tests passed and 0 failed, 97.5% of line points and 98.1% of branc
 cover points with 7 excluded, and 50 mutants killed, 8 proved and 2 waived.
 ``make mutant-proofs``, ``make release-regression`` and ``make bler`` were not run, since no RTL,
 proof, test or model file changed.
+
+Node flags read from the input set
+----------------------------------
+
+The two step controllers read the node flags of the attempt's set in place of a copy taken at start,
+and the release targets gained the checks of the final wires, the untimed corner, the clock
+uncertainty and the failed constraint, and ``make pnr`` runs ``make gls``. On an eight-core machine,
+``make test`` passed 343 of 343 tests, ``make lint`` passed, the mutants of the two controllers
+(``m028``, ``m046``, ``m052``, ``m055``, ``m056`` and ``m060``) were killed or proved as before at
+their new lines, and ``make mutant-proofs`` ran the four proofs whose files changed (``m025``,
+``m046``, ``m052`` and ``m062``), which passed and were recorded. On a clean clone of the RTL and
+script commits, plain ``make synth`` passed in 11 minutes (``ff_sc_core`` at 54,812 registers and
++392.8 ps, ``ff_scf_ue`` at +292.4 ps and ``ff_scf_ue2`` at +99.8 ps), and plain ``make pnr`` then
+passed in 72 minutes: both layouts one after the other on four threads, every figure passing (design
+description, section Layout), both routed netlists proved equal, and 9 of 9 gate-level tests of each
+build. ``make release-regression``, ``make bler`` and ``make coverage-full`` were not run.
 
 Not yet covered
 ---------------

@@ -80,15 +80,15 @@ RTL.
 | fixed-point against double-precision decoder at 1% BLER, T = 0 | within 0.2 dB | -0.01 to +0.01 dB for A = 40, 64 at L = 2, 8 | `make bler` |
 | fixed-point against double-precision decoder at 1% BLER, T = 8 | within 0.2 dB | -0.02 to +0.02 dB, same cases | `make bler` |
 | gain of T = 8 over T = 0, fixed point | at least 0.2 dB | 0.70 to 0.90 dB, same cases | `make bler` |
-| `ff_scf_ue` at the ASAP7 slow corner, 480 MHz, before layout | no negative slack | +289.8 ps worst slack, 67,304 flops, 383,647 cells (with a datapath per mode: +355.8 ps, 73,286 flops, 421,010 cells; release 1.0: +163.8 ps, 31,013 flops, 182,782 cells) | `make synth` |
-| `ff_scf_ue2`, same corner and clock, before layout | no negative slack | +181.4 ps worst slack, 124,571 flops, 699,687 cells (with a datapath per mode: +290.4 ps, 136,550 flops, 784,970 cells; release 1.0: +232.3 ps, 52,311 flops, 312,649 cells) | `make synth` |
-| `ff_sc_core` alone, same corner and clock, before layout | no negative slack, at most 56,000 registers (the plan's estimates) | missed: +361.7 ps worst slack, 57,350 flops, over the budget (see Known issues), 323,770 cells (with a datapath per mode: +494.3 ps, 63,339 flops, 364,240 cells; release 1.0: +90.5 ps with its observation port timed, 21,350 flops, 122,217 cells) | `make synth` |
-| `ff_scf_ue` laid out whole, 2,083 ps: setup worst slack and TNS at the slow corner (WC), hold at WC and at the fast corner (BC) | no negative slack | setup +62.2 ps (WC), +455.5 ps (BC), TNS 0; hold +94.7 ps (WC), +19.5 ps (BC), TNS 0 | `make pnr` |
-| `ff_scf_ue2`, same | no negative slack | setup +46.5 ps (WC), +471.9 ps (BC), TNS 0; hold +85.9 ps (WC), +23.8 ps (BC), TNS 0 | `make pnr` |
-| cells without fill, area with macros, utilization | none set | ue: 589,004 cells, 85,388 um², 55.6%; ue2: 1,091,695 cells, 146,100 um², 57.3% | `make pnr` |
-| routed nets and router DRC violations | every net routed, no violation | ue: 579,687 of 579,687, 0; ue2: 1,073,119 of 1,073,119, 0 | `make pnr` |
+| `ff_scf_ue` at the ASAP7 slow corner, 480 MHz, before layout | no negative slack | +292.4 ps worst slack, 64,769 flops, 384,301 cells (with a datapath per mode: +355.8 ps, 73,286 flops, 421,010 cells; release 1.0: +163.8 ps, 31,013 flops, 182,782 cells) | `make synth` |
+| `ff_scf_ue2`, same corner and clock, before layout | no negative slack | +99.8 ps worst slack, 119,504 flops, 699,429 cells (with a datapath per mode: +290.4 ps, 136,550 flops, 784,970 cells; release 1.0: +232.3 ps, 52,311 flops, 312,649 cells) | `make synth` |
+| `ff_sc_core` alone, same corner and clock, before layout | no negative slack, at most 56,000 registers (the plan's estimates) | +392.8 ps worst slack, 54,812 flops, 314,420 cells (with a datapath per mode: +494.3 ps, 63,339 flops, 364,240 cells; release 1.0: +90.5 ps with its observation port timed, 21,350 flops, 122,217 cells) | `make synth` |
+| `ff_scf_ue` laid out whole, 2,083 ps: setup worst slack and TNS at the slow corner (WC), hold at WC and at the fast corner (BC) | no negative slack | setup +56.6 ps (WC), +453.1 ps (BC), TNS 0; hold +99.4 ps (WC), +21.6 ps (BC), TNS 0 | `make pnr` |
+| `ff_scf_ue2`, same | no negative slack | setup +28.8 ps (WC), +458.9 ps (BC), TNS 0; hold +94.7 ps (WC), +14.9 ps (BC), TNS 0 | `make pnr` |
+| cells without fill, area with macros, utilization | none set | ue: 590,436 cells, 84,775 um², 55.8%; ue2: 1,068,459 cells, 142,519 um², 56.7% | `make pnr` |
+| routed nets, router DRC violations on the final wires, opens and other wiring faults | every net routed, no violation | ue: 579,398 of 579,398, 0, 0; ue2: 1,049,326 of 1,049,326, 0, 0 | `make pnr` |
 | routed netlist against RTL | proved equal | both builds proved equal, macros compared at their pins | `make pnr` (`make lec`) |
-| synthesized netlists in top-level tests, started from X | pass, control outputs known after reset | 9 tests of each build pass, one of them in each build a list occasion and two with the reorder buffer full; TREADY, PREADY, PSLVERR, the interrupt, AWVALID, WVALID and BREADY known from the first edge | `make gls` |
+| synthesized netlists in top-level tests, started from X | pass, control outputs known after reset | 9 tests of each build pass, one of them in each build a list occasion and two with the reorder buffer full; TREADY, PREADY, PSLVERR, the interrupt, AWVALID, WVALID and BREADY known from the first edge | `make pnr` (`make gls`) |
 | line and branch coverage of `rtl/` under Verilator | at least 90% each | 97.5% of line points (785 of 805), 98.1% of branch points (877 of 894), over the tests that `make coverage` keeps (`make coverage-full` was not run on this RTL) | `make coverage` |
 | cover points of the test plan under Verilator | every point hit that is not excluded | 132 of 132 hit, 7 excluded: three rate-matching cases that the code parameters never produce, and live counts 3, 5, 6 and 7, which a list that doubles at each split up to eight never holds | `make coverage` |
 | `.ci/run` on a clean clone with an empty HOME, eight cores with nothing else running | at most 30 minutes | passed in 26 min 42 s on 2026-12-23, 142 min of user CPU time: `make formal` 199 s, `make check` 573 s, `make coverage` 725 s, `make mutants` 76 s, the rest 29 s | `.ci/run` |
@@ -145,7 +145,7 @@ extraction.
 | A deliberate fault that lets an abort in a selection cycle complete its slot-row copies is caught only by the engine's assertion `a_select_follows_leaf` (`tb_list_abort_select`, `tb2_list_abort_select`). | The next attempt sets every slot up again, so the copies have no effect that the ports or the model can see. |
 | The noise-only ratio at A = 64, L = 8 is 0.5954 over 200,000 draws (`make noise-stats`), a margin of about 0.005 below 0.60. `model_stats` gives 0.597 on its 4,000 draws, whose spread is about 0.002, so a change of its random stream could take that regression check over the limit. | The margin comes from shortening every attempt by two cycles. The design description lists the other schedules that were estimated. |
 | Several cover points are hit by one test alone in each build (the abort phases, the FIFO full with the reader stopped, the responder's ring points, the attempt timing cases, and in list mode the all-flagged fail at the last split, a pass exactly on the early-stop bound and a tie at the end), so a change to that test's stimulus fails the coverage gate. | Each such case needs a directed stimulus. |
-| Hold repair inserts about 158,000 buffers in `ff_scf_ue` and 290,000 in `ff_scf_ue2` (sums of the flow's repair logs of `make pnr`), over a quarter of the cells. | The registers of the eight stage slices of `ff_sc_dp` are loaded straight from the processing elements, so at the fast corner each needs a hold buffer. How many of the buffers sit on those paths was not counted, and retiming those loads or skewing the clock tree was not tried for this release. |
+| Hold repair inserts about 154,000 buffers in `ff_scf_ue` and 279,000 in `ff_scf_ue2` (sums of the flow's repair logs of `make pnr`), over a quarter of the cells. | The registers of the eight stage slices of `ff_sc_dp` are loaded straight from the processing elements, so at the fast corner each needs a hold buffer. How many of the buffers sit on those paths was not counted, and retiming those loads or skewing the clock tree was not tried for this release. |
 | The gate-level runs use the synthesized netlist, not the routed one, and cannot see the observation points, so attempt starts, decisions and stops are checked only through the records. | The netlist keeps no `dut.mon`. The retire into the duplicate check is predicted from the ports as in the RTL runs, and a retire in another cycle shows through the records' completion cycles and STATUS.FIFO_LEVEL. |
 | In `ff_scf_ue2` the model takes the cycles in which bursts are issued and answered from the AXI4 ports, so the issue cycle and the W beats are checked against the ring writer's rules by the memory responder, not predicted. The interrupt and ERR event cycles of the sinks are not compared with the model at the top level. | The retire rule needs only those handshakes; the rest is checked by the responder, the ring writer's unit tests and its proof. |
 | The vectors of a succeeding flip on the last information or CRC bit, on each of CRC bits 0 to 7, and on leaves decided in a pair of steps are built by editing the LLRs of a clean codeword, not found by a noise search. | Noise never placed the last bit among the eight least reliable decisions in 400,000 draws, and a noise search of 2,048 draws per point found no succeeding flip on CRC bits 0 to 7. |
@@ -155,7 +155,7 @@ extraction.
 | Two mutants are waived, `m025` and `m037` (see `dv/mutants.tsv`). | Both are equal to the design only in states reached from reset, which eqy cannot show. `make mutant-proofs` shows both equal from reset with SymbiYosys miters; the miter of `m025` keeps only the core's own logic, with every unit below it cut, and compares the response and monitor fields while they are qualified. |
 | The design-review rows on the step-loop timing and the flop budget (DR-10, DR-12, R2-2) are covered by `make synth`, which fails on a negative worst slack of any of its three runs and on a core over its budget of 56,000 registers, but is a release run, not a test of `make test`, `make formal` or `make gls`. | Timing and size are measured by synthesis and layout. |
 | `.ci/run` on eight cores took 26 min 42 s of its 30 minutes (see Measured results), a margin of about 11%, against 38 minutes to spare on two cores. | Most of its time is in `make check` (573 s) and `make coverage` (725 s), and the eight-core run spends 142 min of CPU time against 117 min on two cores. No stage was shortened for this release. |
-| `ff_sc_core` synthesizes to 57,350 registers, over its budget of 56,000, so `make synth` fails on that check (its slack checks pass). | The budget is the sum of the plan's estimates, about 18,000 flops for SC-flip and 38,000 more for the list mode, which leave out the pipeline and control registers, among them the per-slot parity bits and winner of the CRC store and the candidate registers of the list engine. |
+| The setup margin of `ff_scf_ue2` after layout is +28.8 ps at the slow corner (was +46.5 ps), and its worst path before layout (+99.8 ps) runs from the log2 N of an input set through the past-N marks of the leaves, the flag trees and the set select of the step controller into the operand registers. | The controllers read the flags of their set instead of a copy, which takes the trees into the walk's paths. A form that marks the nodes past N after the trees, proved equal to this one, shortens that path but was not synthesized or laid out for this release. |
 | The list length of `ff_frozen_len` repeats the shape of its SC-flip length stages instead of sharing a stage function. | Not yet tried. The CRC role decode, the stage offsets, the rate-matching index and the root operands each exist once in the shared units. |
 | The proof of `ff_list` in `make formal` runs at 5-bit path metrics, bit index and LIST_STOP, 3-bit leaf LLRs and 5-bit penalties, and covers only attempts in which no path metric passes 31. It is split into 18 tasks, each assuming claims that another task proves. | A solver does not find the rank argument over 16 candidates in one run. At full width the metric bound is checked only by the assertions of the unit and top-level tests, which drive metrics up to 60,100. |
 | The stage-pointer proof of `make formal` assumes the order in which the list controller walks the stages and hands out slices. | Those rules are checked against the real controller only by the assertions of the unit and top-level tests. |
@@ -189,7 +189,7 @@ of CI; the others run for a release.
 | `make coverage-pick` | `make coverage-full`, then the choice of the tests that `make coverage` leaves out | no |
 | `make formal` | SymbiYosys proofs of the LLR banks, hypothesis iterator, scheduler in both configurations with the deadline rule, dispatch, ring writer, reorder buffer, flip list, duplicate check, list selection (`ff_list`) and the stage-pointer rule of the shared datapath (`ff_sc_dp`) | yes |
 | `make gls` | top-level tests of both builds on the netlists of `make synth`, started from X | no |
-| `make pnr` | synthesis, layout of both tops whole at both corners, the check of the layout reports, then `make lec` | no |
+| `make pnr` | synthesis, layout of both tops whole at both corners, the check of the layout reports, then `make lec` of each finished layout and `make gls` | no |
 | `make lec` | equivalence of each routed netlist against its RTL | no |
 | `make mutants` | planted one-line faults against their catching tests | yes |
 | `make mutant-proofs` | equivalence proofs of the surviving mutants that are equal to the design, and the port-rule proofs, each pass recorded in `dv/proof_record.tsv` | no |
@@ -222,5 +222,7 @@ one that it passed on.
 Test vectors are generated at test time by `dv/py/gen_vectors.py` from py3gpp 0.6.0 and NumPy.
 py3gpp's polar encoder ignores the pre-frozen bits of puncturing and shortening, so the generator
 builds the frozen set itself and uses py3gpp for the CRC, the interleaver tables and the reliability
-sequence. The tools and their versions are listed in [tools/README.rst](tools/README.rst). The register
+sequence. The tools and their versions are listed in [tools/README.rst](tools/README.rst). The release targets
+(`make synth`, `make pnr`, `make lec` and `make gls`) take the ASAP7 platform and the layout flow from
+the folder that FLOW_HOME names. The register
 header for software is `sw/ff_scf_regs.h`.

@@ -154,7 +154,7 @@ extraction.
 | The first step of an attempt is a g step when the left child of the root is Rate-0. The core handles that case, but no code of the specification produces it, so no test runs it. | Every K from 36 to 164 leaves a live leaf in the left half of the tree. |
 | Two mutants are waived, `m025` and `m037` (see `dv/mutants.tsv`). | Both are equal to the design only in states reached from reset, which eqy cannot show. `make mutant-proofs` shows both equal from reset with SymbiYosys miters; the miter of `m025` keeps only the core's own logic, with every unit below it cut, and compares the response and monitor fields while they are qualified. |
 | The design-review rows on the step-loop timing and the flop budget (DR-10, DR-12, R2-2) are covered by `make synth`, which fails on a negative worst slack of any of its three runs and on a core over its budget of 56,000 registers, but is a release run, not a test of `make test`, `make formal` or `make gls`. | Timing and size are measured by synthesis and layout. |
-| `.ci/run` on eight cores took 26 min 42 s of its 30 minutes (see Measured results), a margin of about 11%, against 38 minutes to spare on two cores. | Most of its time is in `make check` (573 s) and `make coverage` (725 s), and the eight-core run spends 142 min of CPU time against 117 min on two cores. No stage was shortened for this release. |
+| `.ci/run` on eight cores took 26 min 42 s of its 30 minutes (see Measured results), a margin of about 11%, against 38 minutes to spare on two cores. A later run on the RTL that reads the flags of the input set, on an eight-core machine that gave every stage 1.3 to 1.7 times its earlier time (`make formal` 319 s, `make check` 798 s, `make coverage` 1,209 s), passed in 2,472 s, over the limit. | Most of its time is in `make check` (573 s) and `make coverage` (725 s), and the eight-core run spends 142 min of CPU time against 117 min on two cores. No stage was shortened for this release. |
 | The setup margin of `ff_scf_ue2` after layout is +28.8 ps at the slow corner (was +46.5 ps), and its worst path before layout (+99.8 ps) runs from the log2 N of an input set through the past-N marks of the leaves, the flag trees and the set select of the step controller into the operand registers. | The controllers read the flags of their set instead of a copy, which takes the trees into the walk's paths. A form that marks the nodes past N after the trees, proved equal to this one, shortens that path but was not synthesized or laid out for this release. |
 | The list length of `ff_frozen_len` repeats the shape of its SC-flip length stages instead of sharing a stage function. | Not yet tried. The CRC role decode, the stage offsets, the rate-matching index and the root operands each exist once in the shared units. |
 | The proof of `ff_list` in `make formal` runs at 5-bit path metrics, bit index and LIST_STOP, 3-bit leaf LLRs and 5-bit penalties, and covers only attempts in which no path metric passes 31. It is split into 18 tasks, each assuming claims that another task proves. | A solver does not find the rank argument over 16 candidates in one run. At full width the metric bound is checked only by the assertions of the unit and top-level tests, which drive metrics up to 60,100. |
